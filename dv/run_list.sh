@@ -1,0 +1,33 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_list.sh : Run a test list against one simulator binary
+# ============================================================================
+# A test passes only when the binary exits 0 and its last line is TEST PASSED.
+set -u
+list=$1; bin=$2; out=$3; rflags=$4; label=$5
+fails=0; known=0; ran=0
+while read -r first rest; do
+  [ -z "$first" ] && continue
+  case "$first" in \#*) continue;; esac
+  expect=pass
+  if [ "$first" = known-fail ]; then expect=fail; read -r first rest <<< "$rest"; fi
+  name=$first
+  log="$out/$name.log"
+  ran=$((ran + 1))
+  # shellcheck disable=SC2086
+  timeout 900 "$bin" $rflags +TEST=$name $rest > "$log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ] && [ "$(tail -n 1 "$log")" = "TEST PASSED" ]; then ok=1; else ok=0; fi
+  if [ $ok -eq 1 ] && [ $expect = pass ]; then
+    echo "PASS $label/$name"
+  elif [ $ok -eq 1 ]; then
+    echo "PASS $label/$name (listed as a known failure)"
+  elif [ $expect = fail ]; then
+    echo "KNOWN-FAIL $label/$name (rc $rc, see $log)"; known=$((known + 1))
+  else
+    echo "FAIL $label/$name (rc $rc)"; tail -15 "$log"; fails=$((fails + 1))
+  fi
+done < "$list"
+[ $ran -gt 0 ] || { echo "FAIL $label: empty test list"; exit 1; }
+echo "$label: $ran run, $fails failed, $known known failures"
+[ $fails -eq 0 ]

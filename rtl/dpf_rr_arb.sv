@@ -1,0 +1,67 @@
+// ============================================================================
+// dpf_rr_arb.sv : Round-robin arbiter
+// ============================================================================
+
+// One-hot grant among the requests. The priority pointer moves past the
+// granted requester when advance_i is set.
+module dpf_rr_arb #(
+  parameter int unsigned N = 4,
+  localparam int unsigned IdxWidth = (N > 1) ? $clog2(N) : 1
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  input  logic [N-1:0]        req_i,
+  input  logic                advance_i,
+  output logic [N-1:0]        gnt_o,
+  output logic [IdxWidth-1:0] gnt_idx_o,
+  output logic                valid_o
+);
+
+  logic [N-1:0]   mask_q;
+  logic [N-1:0]   req_masked;
+  logic [N-1:0]   gnt_masked;
+  logic [N-1:0]   gnt_plain;
+  logic [2*N-1:0] mask_shift;
+
+  assign req_masked = req_i & mask_q;
+
+  // Lowest set bit, masked requests first
+  assign gnt_masked = req_masked & ~(req_masked - 1'b1);
+  assign gnt_plain  = req_i & ~(req_i - 1'b1);
+  assign gnt_o      = (req_masked != '0) ? gnt_masked : gnt_plain;
+  assign valid_o    = (req_i != '0);
+
+  always_comb begin
+    gnt_idx_o = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (gnt_o[i]) begin
+        gnt_idx_o = IdxWidth'(i);
+      end
+    end
+  end
+
+  // Requesters above the granted one keep priority
+  assign mask_shift = {{N{1'b0}}, ~((gnt_o << 1) - 1'b1)} & {{N{1'b0}}, {N{1'b1}}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_q <= '1;
+    end else if (advance_i && valid_o) begin
+      mask_q <= (mask_shift[N-1:0] == '0) ? '1 : mask_shift[N-1:0];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  a_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(gnt_o))
+    else $error("dpf_rr_arb: grant not one-hot");
+  a_grant_requested: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (gnt_o & ~req_i) == '0)
+    else $error("dpf_rr_arb: grant without request");
+  a_progress: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> gnt_o != '0)
+    else $error("dpf_rr_arb: requests without a grant");
+`endif
+
+endmodule

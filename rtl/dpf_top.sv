@@ -1,0 +1,461 @@
+// ============================================================================
+// dpf_top.sv : Downpour-PF top level
+// ============================================================================
+
+module dpf_top
+  import dpf_pkg::*;
+#(
+  parameter dpf_cfg_t Cfg          = DefaultCfg,
+  parameter type      lookup_req_t = dpf_pkg::lookup_req_t,
+  parameter type      lookup_rsp_t = dpf_pkg::lookup_rsp_t,
+  parameter type      retire_req_t = dpf_pkg::retire_req_t,
+  parameter type      hint_req_t   = dpf_pkg::hint_req_t,
+  parameter type      snoop_req_t  = dpf_pkg::snoop_req_t,
+  parameter type      llc_req_t    = dpf_pkg::llc_req_t,
+  parameter type      llc_rsp_t    = dpf_pkg::llc_rsp_t,
+  parameter type      axi_req_t    = dpf_pkg::axi_req_t,
+  parameter type      axi_rsp_t    = dpf_pkg::axi_rsp_t,
+  parameter type      apb_req_t    = dpf_pkg::apb_req_t,
+  parameter type      apb_rsp_t    = dpf_pkg::apb_rsp_t
+) (
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+
+  // Core ports
+  input  lookup_req_t [Cfg.NumCores-1:0]     lookup_req_i,
+  output logic        [Cfg.NumCores-1:0]     lookup_ready_o,
+  output lookup_rsp_t [Cfg.NumCores-1:0]     lookup_rsp_o,
+  input  retire_req_t [Cfg.NumCores-1:0]     retire_req_i,
+  output logic        [Cfg.NumCores-1:0]     retire_ready_o,
+  input  hint_req_t   [Cfg.NumCores-1:0]     hint_req_i,
+  output logic        [Cfg.NumCores-1:0]     hint_ready_o,
+
+  // Home node
+  input  snoop_req_t                         snoop_req_i,
+  output logic                               snoop_ready_o,
+  output logic                               snoop_ack_o,
+
+  // LLC read ports
+  output llc_req_t    [NumLlcPorts-1:0]      llc_req_o,
+  input  llc_rsp_t    [NumLlcPorts-1:0]      llc_rsp_i,
+
+  // Metadata manager
+  output axi_req_t                           axi_req_o,
+  input  axi_rsp_t                           axi_rsp_i,
+
+  // Registers
+  input  apb_req_t                           apb_req_i,
+  output apb_rsp_t                           apb_rsp_o,
+  output logic                               irq_o
+);
+
+  localparam int unsigned NumCores = Cfg.NumCores;
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  logic rst_sync_n;
+
+  dpf_sync_reset u_sync_reset (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .rst_sync_no(rst_sync_n)
+  );
+
+  // ==========================================================================
+  // Interconnect
+  // ==========================================================================
+
+  // Registers and maintenance
+  csr_cfg_t                         cfg;
+  maint_t                           maint;
+  logic          [NumCores-1:0]     rec_active;
+  logic          [NumCores-1:0]     pf_active;
+  logic                             port_ready;
+  logic                             idx_walk_done;
+  logic                             ifl_walk_done;
+  logic          [NumCores-1:0]     drain_done;
+  mif_err_t                         mif_err;
+  lookahead_t    [NumCores-1:0]     lookahead;
+  sample_exp_t   [NumCores-1:0]     sample_exp;
+
+  // Counter events
+  rec_cnt_t      [NumCores-1:0]     rec_cnt;
+  str_cnt_t      [NumCores-1:0]     str_cnt;
+  idx_core_cnt_t [NumCores-1:0]     idx_core_cnt;
+  idx_cnt_t                         idx_cnt;
+  pfq_core_cnt_t [NumCores-1:0]     pfq_core_cnt;
+  pbuf_cnt_t     [NumCores-1:0]     pbuf_cnt;
+  ifl_cnt_t                         ifl_cnt;
+  err_cnt_t                         pfq_err_cnt;
+  err_cnt_t                         mif_err_cnt;
+
+  // Recording path
+  logic          [NumCores-1:0]     rec_valid;
+  rec_entry_t    [NumCores-1:0]     rec_entry;
+  logic          [NumCores-1:0]     rec_ready;
+  logic          [NumCores-1:0]     rec_idle;
+  upd_cand_t     [UpdLanes-1:0]     upd_cand;
+  hist_req_t                        hist_req;
+  logic                             hist_req_ready;
+  hist_rsp_t                        hist_rsp;
+
+  // Metadata clients
+  logic                             hist_rd_req_valid;
+  mif_req_t                         hist_rd_req;
+  logic                             hist_rd_req_ready;
+  logic                             hist_rdata_valid;
+  mif_rdata_t                       hist_rdata;
+  logic                             hist_wr_req_valid;
+  mif_req_t                         hist_wr_req;
+  logic                             hist_wr_req_ready;
+  logic                             hist_wdata_valid;
+  mif_wdata_t                       hist_wdata;
+  logic                             hist_wdata_ready;
+  logic                             hist_wrsp_valid;
+  mif_wrsp_t                        hist_wrsp;
+  logic                             idx_rd_req_valid;
+  mif_req_t                         idx_rd_req;
+  logic                             idx_rd_req_ready;
+  logic                             idx_rdata_valid;
+  mif_rdata_t                       idx_rdata;
+  logic                             idx_wr_req_valid;
+  mif_req_t                         idx_wr_req;
+  logic                             idx_wr_req_ready;
+  logic                             idx_wdata_valid;
+  mif_wdata_t                       idx_wdata;
+  logic                             idx_wdata_ready;
+  logic                             idx_wrsp_valid;
+  mif_wrsp_t                        idx_wrsp;
+
+  // Index path
+  trig_req_t     [NumCores-1:0]     trig_req;
+  rsv_req_t      [TrigLanes-1:0]    rsv_req;
+  logic          [TrigLanes-1:0]    rsv_gnt;
+  trig_rsp_t     [TrigLanes-1:0]    trig_rsp;
+  fill_req_t     [TrigLanes-1:0]    fill_req;
+  idx_install_t                     install;
+  logic                             install_ready;
+  idx_victim_t                      victim;
+  stream_start_t                    stream_start;
+
+  // Prefetch path
+  pbuf_lookup_t  [NumCores-1:0]     pbuf_lookup;
+  head_cand_t    [TrigLanes-1:0]    head_cand;
+  pf_cand_t      [NumCores-1:0]     pf_cand;
+  logic          [NumCores-1:0]     pf_cand_ready;
+  pf_event_t     [NumCores-1:0]     cand_drop;
+  pf_event_t     [TrigLanes-1:0]    head_drop;
+  stream_realloc_t [StreamAllocLanes-1:0] realloc;
+  pf_event_t     [NumCores-1:0][PbufEventLanes-1:0] pbuf_event;
+  line_addr_t    [NumCores-1:0][PbufProbes-1:0]     probe_addr;
+  logic          [NumCores-1:0][PbufProbes-1:0]     probe_hit;
+  pbuf_idx_t     [NumCores-1:0][NumLlcPorts-1:0]    pbuf_free;
+  pbuf_alloc_t   [NumCores-1:0][NumLlcPorts-1:0]    pbuf_alloc;
+  pbuf_idx_t     [NumCores-1:0][NumLlcPorts-1:0]    pbuf_alloc_line;
+  pbuf_fill_t    [NumCores-1:0][NumLlcPorts-1:0]    pbuf_fill;
+  logic          [NumCores-1:0]     snoop_ack;
+
+  // ==========================================================================
+  // Ready outputs
+  // ==========================================================================
+
+  assign lookup_ready_o = {NumCores{port_ready}};
+  assign retire_ready_o = {NumCores{port_ready}};
+  assign hint_ready_o   = {NumCores{port_ready}};
+  assign snoop_ready_o  = port_ready;
+  assign snoop_ack_o    = snoop_ack[0];
+
+  // ==========================================================================
+  // Per-core units
+  // ==========================================================================
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_core
+    dpf_rec #(
+      .Cfg         (Cfg),
+      .retire_req_t(retire_req_t),
+      .hint_req_t  (hint_req_t)
+    ) u_rec (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_sync_n),
+      .retire_i    (retire_req_i[c]),
+      .hint_i      (hint_req_i[c]),
+      .port_ready_i(port_ready),
+      .mode_i      (cfg.mode[c]),
+      .rec_active_i(rec_active[c]),
+      .rec_valid_o (rec_valid[c]),
+      .rec_o       (rec_entry[c]),
+      .rec_ready_i (rec_ready[c]),
+      .idle_o      (rec_idle[c]),
+      .cnt_o       (rec_cnt[c])
+    );
+
+    dpf_pbuf #(
+      .Cfg         (Cfg),
+      .CoreId      (c),
+      .lookup_req_t(lookup_req_t),
+      .lookup_rsp_t(lookup_rsp_t),
+      .snoop_req_t (snoop_req_t)
+    ) u_pbuf (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_sync_n),
+      .port_ready_i(port_ready),
+      .lookup_i    (lookup_req_i[c]),
+      .lookup_rsp_o(lookup_rsp_o[c]),
+      .lookup_o    (pbuf_lookup[c]),
+      .snoop_i     (snoop_req_i),
+      .snoop_ack_o (snoop_ack[c]),
+      .alloc_i     (pbuf_alloc[c]),
+      .alloc_line_o(pbuf_alloc_line[c]),
+      .fill_i      (pbuf_fill[c]),
+      .probe_addr_i(probe_addr[c]),
+      .probe_hit_o (probe_hit[c]),
+      .free_o      (pbuf_free[c]),
+      .event_o     (pbuf_event[c]),
+      .realloc_i   (realloc),
+      .maint_i     (maint),
+      .cnt_o       (pbuf_cnt[c])
+    );
+  end
+
+  // ==========================================================================
+  // Recording path
+  // ==========================================================================
+
+  dpf_hwc #(
+    .Cfg(Cfg)
+  ) u_hwc (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_sync_n),
+    .cfg_i            (cfg),
+    .maint_i          (maint),
+    .rec_valid_i      (rec_valid),
+    .rec_i            (rec_entry),
+    .rec_ready_o      (rec_ready),
+    .rec_idle_i       (rec_idle),
+    .upd_o            (upd_cand),
+    .hist_req_i       (hist_req),
+    .hist_req_ready_o (hist_req_ready),
+    .hist_rsp_o       (hist_rsp),
+    .wr_req_valid_o   (hist_wr_req_valid),
+    .wr_req_o         (hist_wr_req),
+    .wr_req_ready_i   (hist_wr_req_ready),
+    .wdata_valid_o    (hist_wdata_valid),
+    .wdata_o          (hist_wdata),
+    .wdata_ready_i    (hist_wdata_ready),
+    .wrsp_valid_i     (hist_wrsp_valid),
+    .wrsp_i           (hist_wrsp),
+    .rd_req_valid_o   (hist_rd_req_valid),
+    .rd_req_o         (hist_rd_req),
+    .rd_req_ready_i   (hist_rd_req_ready),
+    .rdata_valid_i    (hist_rdata_valid),
+    .rdata_i          (hist_rdata),
+    .drain_done_o     (drain_done)
+  );
+
+  dpf_mif #(
+    .Cfg      (Cfg),
+    .axi_req_t(axi_req_t),
+    .axi_rsp_t(axi_rsp_t)
+  ) u_mif (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_sync_n),
+    .hist_rd_req_valid_i   (hist_rd_req_valid),
+    .hist_rd_req_i         (hist_rd_req),
+    .hist_rd_req_ready_o   (hist_rd_req_ready),
+    .hist_rdata_valid_o    (hist_rdata_valid),
+    .hist_rdata_o          (hist_rdata),
+    .hist_wr_req_valid_i   (hist_wr_req_valid),
+    .hist_wr_req_i         (hist_wr_req),
+    .hist_wr_req_ready_o   (hist_wr_req_ready),
+    .hist_wdata_valid_i    (hist_wdata_valid),
+    .hist_wdata_i          (hist_wdata),
+    .hist_wdata_ready_o    (hist_wdata_ready),
+    .hist_wrsp_valid_o     (hist_wrsp_valid),
+    .hist_wrsp_o           (hist_wrsp),
+    .idx_rd_req_valid_i    (idx_rd_req_valid),
+    .idx_rd_req_i          (idx_rd_req),
+    .idx_rd_req_ready_o    (idx_rd_req_ready),
+    .idx_rdata_valid_o     (idx_rdata_valid),
+    .idx_rdata_o           (idx_rdata),
+    .idx_wr_req_valid_i    (idx_wr_req_valid),
+    .idx_wr_req_i          (idx_wr_req),
+    .idx_wr_req_ready_o    (idx_wr_req_ready),
+    .idx_wdata_valid_i     (idx_wdata_valid),
+    .idx_wdata_i           (idx_wdata),
+    .idx_wdata_ready_o     (idx_wdata_ready),
+    .idx_wrsp_valid_o      (idx_wrsp_valid),
+    .idx_wrsp_o            (idx_wrsp),
+    .axi_req_o             (axi_req_o),
+    .axi_rsp_i             (axi_rsp_i),
+    .err_o                 (mif_err),
+    .err_cnt_o             (mif_err_cnt)
+  );
+
+  // ==========================================================================
+  // Index path
+  // ==========================================================================
+
+  dpf_idx #(
+    .Cfg(Cfg)
+  ) u_idx (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_sync_n),
+    .cfg_i          (cfg),
+    .maint_i        (maint),
+    .rec_active_i   (rec_active),
+    .pf_active_i    (pf_active),
+    .sample_exp_i   (sample_exp),
+    .upd_i          (upd_cand),
+    .trig_i         (trig_req),
+    .rsv_req_o      (rsv_req),
+    .rsv_gnt_i      (rsv_gnt),
+    .trig_rsp_o     (trig_rsp),
+    .fill_req_o     (fill_req),
+    .install_i      (install),
+    .install_ready_o(install_ready),
+    .start_o        (stream_start),
+    .victim_o       (victim),
+    .walk_done_o    (idx_walk_done),
+    .core_cnt_o     (idx_core_cnt),
+    .cnt_o          (idx_cnt)
+  );
+
+  dpf_ifl #(
+    .Cfg(Cfg)
+  ) u_ifl (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_sync_n),
+    .cfg_i            (cfg),
+    .maint_i          (maint),
+    .fill_req_i       (fill_req),
+    .victim_i         (victim),
+    .install_o        (install),
+    .install_ready_i  (install_ready),
+    .rd_req_valid_o   (idx_rd_req_valid),
+    .rd_req_o         (idx_rd_req),
+    .rd_req_ready_i   (idx_rd_req_ready),
+    .rdata_valid_i    (idx_rdata_valid),
+    .rdata_i          (idx_rdata),
+    .wr_req_valid_o   (idx_wr_req_valid),
+    .wr_req_o         (idx_wr_req),
+    .wr_req_ready_i   (idx_wr_req_ready),
+    .wdata_valid_o    (idx_wdata_valid),
+    .wdata_o          (idx_wdata),
+    .wdata_ready_i    (idx_wdata_ready),
+    .wrsp_valid_i     (idx_wrsp_valid),
+    .wrsp_i           (idx_wrsp),
+    .walk_done_o      (ifl_walk_done),
+    .cnt_o            (ifl_cnt)
+  );
+
+  // ==========================================================================
+  // Prefetch path
+  // ==========================================================================
+
+  dpf_str #(
+    .Cfg(Cfg)
+  ) u_str (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_sync_n),
+    .cfg_i           (cfg),
+    .maint_i         (maint),
+    .pf_active_i     (pf_active),
+    .lookahead_i     (lookahead),
+    .lookup_i        (pbuf_lookup),
+    .trig_o          (trig_req),
+    .trig_rsp_i      (trig_rsp),
+    .start_i         (stream_start),
+    .head_o          (head_cand),
+    .cand_o          (pf_cand),
+    .cand_ready_i    (pf_cand_ready),
+    .cand_drop_i     (cand_drop),
+    .head_drop_i     (head_drop),
+    .pbuf_event_i    (pbuf_event),
+    .realloc_o       (realloc),
+    .hist_req_o      (hist_req),
+    .hist_req_ready_i(hist_req_ready),
+    .hist_rsp_i      (hist_rsp),
+    .cnt_o           (str_cnt)
+  );
+
+  dpf_pfq #(
+    .Cfg      (Cfg),
+    .llc_req_t(llc_req_t),
+    .llc_rsp_t(llc_rsp_t)
+  ) u_pfq (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_sync_n),
+    .maint_i       (maint),
+    .head_i        (head_cand),
+    .cand_i        (pf_cand),
+    .cand_ready_o  (pf_cand_ready),
+    .cand_drop_o   (cand_drop),
+    .head_drop_o   (head_drop),
+    .rsv_req_i     (rsv_req),
+    .rsv_gnt_o     (rsv_gnt),
+    .lookup_i      (pbuf_lookup),
+    .probe_addr_o  (probe_addr),
+    .probe_hit_i   (probe_hit),
+    .pbuf_free_i   (pbuf_free),
+    .alloc_o       (pbuf_alloc),
+    .alloc_line_i  (pbuf_alloc_line),
+    .fill_o        (pbuf_fill),
+    .realloc_i     (realloc),
+    .llc_req_o     (llc_req_o),
+    .llc_rsp_i     (llc_rsp_i),
+    .cnt_o         (pfq_core_cnt),
+    .err_cnt_o     (pfq_err_cnt)
+  );
+
+  // ==========================================================================
+  // Throttle and registers
+  // ==========================================================================
+
+  dpf_thr #(
+    .Cfg(Cfg)
+  ) u_thr (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_sync_n),
+    .cfg_i        (cfg),
+    .issued_i     (pfq_core_cnt),
+    .pbuf_cnt_i   (pbuf_cnt),
+    .str_cnt_i    (str_cnt),
+    .lookahead_o  (lookahead),
+    .sample_exp_o (sample_exp)
+  );
+
+  dpf_csr #(
+    .Cfg      (Cfg),
+    .apb_req_t(apb_req_t),
+    .apb_rsp_t(apb_rsp_t)
+  ) u_csr (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_sync_n),
+    .apb_req_i      (apb_req_i),
+    .apb_rsp_o      (apb_rsp_o),
+    .irq_o          (irq_o),
+    .cfg_o          (cfg),
+    .maint_o        (maint),
+    .rec_active_o   (rec_active),
+    .pf_active_o    (pf_active),
+    .port_ready_o   (port_ready),
+    .idx_walk_done_i(idx_walk_done),
+    .ifl_walk_done_i(ifl_walk_done),
+    .drain_done_i   (drain_done),
+    .err_i          (mif_err),
+    .lookahead_i    (lookahead),
+    .sample_exp_i   (sample_exp),
+    .rec_cnt_i      (rec_cnt),
+    .str_cnt_i      (str_cnt),
+    .idx_core_cnt_i (idx_core_cnt),
+    .idx_cnt_i      (idx_cnt),
+    .pfq_core_cnt_i (pfq_core_cnt),
+    .pbuf_cnt_i     (pbuf_cnt),
+    .ifl_cnt_i      (ifl_cnt),
+    .pfq_err_cnt_i  (pfq_err_cnt),
+    .mif_err_cnt_i  (mif_err_cnt)
+  );
+
+endmodule
