@@ -1,0 +1,898 @@
+.. ============================================================================
+.. interface.rst : Downpour-PF interface specification
+.. ============================================================================
+
+=====================================
+Downpour-PF Interface Specification
+=====================================
+
+1 Design
+========
+
+Downpour-PF records the retired L1 data misses of every core into a history
+ring in memory and indexes them in an on-chip index cache shared by all cores.
+When a core misses on an address that the index knows, a stream context
+follows the recorded history from that point and prefetches the successor
+lines from the last-level cache (LLC) into the core's own prefetch buffer. The
+core looks up every L1 miss in its buffer first. A hit returns the line and
+credits the stream, which then runs further ahead.
+
+The block has one clock (``clk_i``) and one active-low asynchronous reset
+(``rst_ni``). Every port is synchronous to ``clk_i``. This document specifies
+what is seen at the ports and registers. Where it and the RTL disagree, this
+document decides.
+
+2 Configuration
+===============
+
+The block is configured by one parameter of type ``dpf_cfg_t`` from
+``dpf_pkg``. The fields that change behaviour at the ports are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Tested
+     - Meaning
+   * - NumCores
+     - 16
+     - 4, 8, 16
+     - Cores served. Per-core ports are arrays of this size.
+   * - NumStreams
+     - 64
+     - 16 to 64
+     - Stream contexts, NumStreams/NumCores per core.
+   * - PbufLines
+     - 32
+     - 16 to 64
+     - Buffer lines per core, two banks of PbufLines/2.
+   * - IndexEntries
+     - 8192
+     - 2048 to 8192
+     - On-chip index entries, 8 ways per set.
+   * - InflightMax
+     - 128
+     - 128
+     - LLC prefetches in flight, whole block.
+   * - LlcCredits
+     - 64
+     - 64
+     - Credits of each LLC read port after reset.
+   * - AxiReadIds, AxiWriteIds
+     - 32, 16
+     - 32, 16
+     - AXI IDs, one transaction per ID at a time.
+
+Physical addresses are 46 bits and lines are 64 bytes, so a line address is
+40 bits. ASID and VMID are 16 bits each.
+
+3 Ports
+=======
+
+Every port struct below is a type parameter of ``dpf_top`` whose default is
+the struct of the same name in ``dpf_pkg``. A replacement type must keep the
+field names and widths.
+
+3.1 Clock and reset
+-------------------
+
+The clock and reset are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk_i
+     - in
+     - 1
+     - Clock, 400 MHz nominal.
+   * - rst_ni
+     - in
+     - 1
+     - Asynchronous reset, active low. Deassertion is synchronized inside the
+       block.
+
+3.2 Core ports
+--------------
+
+Each core c has three request ports and one response port, listed below. The
+``valid`` of a request is a transfer only in a cycle where the matching
+``ready`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - lookup_req_i[c]
+     - in
+     - lookup_req_t
+     - L1-miss lookup: valid, addr (40-bit line address), asid, vmid.
+   * - lookup_ready_o[c]
+     - out
+     - 1
+     - Lookup accepted when high.
+   * - lookup_rsp_o[c]
+     - out
+     - lookup_rsp_t
+     - Answer: valid, hit, data (512 bits, byte 0 in bits [7:0]).
+   * - retire_req_i[c]
+     - in
+     - retire_req_t
+     - Retired L1 data miss in commit order: valid, addr, asid, vmid.
+   * - retire_ready_o[c]
+     - out
+     - 1
+     - Retire accepted when high.
+   * - hint_req_i[c]
+     - in
+     - hint_req_t
+     - Hot-region hint: valid, is_end (0 begin, 1 end).
+   * - hint_ready_o[c]
+     - out
+     - 1
+     - Hint accepted when high.
+
+The lookup, retire and hint ports never stall. Their ``ready`` outputs are low
+while the block is in reset and in the first cycle after, and high in every
+other cycle. Every lookup handshaked in cycle t is answered in cycle t+2 with
+``lookup_rsp_o.valid`` high, whether it hits or misses. ``valid`` is high in no
+other cycle. On a miss ``data`` is don't-care.
+
+3.3 Snoop port
+--------------
+
+The home node sends invalidating snoops on the port listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - snoop_req_i
+     - in
+     - snoop_req_t
+     - valid, addr (line address), core_mask (16 bits, bit c for core c).
+   * - snoop_ready_o
+     - out
+     - 1
+     - Same rule as the core ports: low only in reset and the cycle after.
+   * - snoop_ack_o
+     - out
+     - 1
+     - One pulse per snoop, in order, in cycle t+2 for a snoop handshaked in
+       cycle t.
+
+Mask bits at or above NumCores are ignored. A snoop handshaked in cycle t is
+ordered before every lookup handshaked in cycle t or later. Once its
+acknowledge is seen, no buffer of a masked core holds the line, and no fill
+that could carry a value older than the snoop will be installed.
+
+3.4 LLC read ports
+------------------
+
+The block has two LLC read ports, p = 0 and 1, listed below. Each request is a
+read-shared, no-allocate request for one line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - llc_req_o[p]
+     - out
+     - llc_req_t
+     - valid, addr (line address), core (requesting buffer), id (7 bits).
+   * - llc_rsp_i[p]
+     - in
+     - llc_rsp_t
+     - credit, valid, id, poison, data (512 bits).
+
+Flow control is by credits. Each port holds LlcCredits credits after reset,
+spends one per request and regains one for each cycle in which
+``llc_rsp_i[p].credit`` is high. The LLC must be able to accept every request
+the credits allow. There is no ready signal on either direction.
+
+Every request gets exactly one response on the same port, carrying the
+request's ``id``. Responses may return in any order. The block accepts one
+response per port per cycle and never stalls a response. A response with
+``poison`` set is discarded. Ids are unique among the requests outstanding on
+both ports. A response whose id is not outstanding is counted as stray and
+dropped.
+
+3.5 AXI4 metadata manager
+-------------------------
+
+The block is an AXI4 manager with a 256-bit data bus and 46-bit addresses. It
+uses the channels and fields listed below. It drives ``size`` = 5 (32 bytes),
+``burst`` = INCR, ``cache`` = 0011 and ``prot`` = 000, and all write strobes
+high. It never uses locked or exclusive access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Fields used
+     - Notes
+   * - AW, AR
+     - id (5 bits), addr, len, size, burst, cache, prot
+     - ``addr`` is 32-byte aligned. No burst crosses 4 KB.
+   * - W
+     - data, strb, last
+     - Beats in AW order. The block does not interleave write data.
+   * - B
+     - id, resp
+     - ``b_ready`` is high except in reset.
+   * - R
+     - id, data, resp, last
+     - ``r_ready`` is high except in reset.
+
+The block has at most 32 reads and 16 writes outstanding and at most one
+transaction per ID. Read IDs 0 to 7 carry index-table traffic and 8 to 31
+history reads. Write IDs 0 to 13 carry history bursts and 14 to 15 index
+write-back. AW, W and AR hold ``valid`` and the payload stable until
+``ready``, and accept any backpressure. Once an AW is sent, its W beats are
+presented without a wait caused by the block. The subordinate may return
+responses of different IDs in any order.
+
+The block never has a read or a write outstanding to a 64-byte granule that
+overlaps a write it has outstanding. A transaction that would overlap waits
+until the B response of that write. Reads to one granule are not ordered
+against each other.
+
+3.6 APB4 registers and interrupt
+--------------------------------
+
+The register port is an APB4 completer with a 16-bit byte address and 32-bit
+data. Its signals are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - apb_req_i
+     - in
+     - apb_req_t
+     - paddr, pprot, psel, penable, pwrite, pwdata, pstrb.
+   * - apb_rsp_o
+     - out
+     - apb_rsp_t
+     - pready, prdata, pslverr.
+   * - irq_o
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt status bit is set.
+
+A transfer completes in the first access cycle in which ``pready`` is high.
+An access to an unmapped address completes with ``pslverr`` high, has no
+effect and reads zero. A write to a read-only register or field is ignored
+without an error. ``pstrb`` applies to read-write registers byte by byte. The
+register map is in section 9.
+
+4 Data formats
+==============
+
+4.1 History line
+----------------
+
+A history line is 64 bytes, written to memory as two AXI beats (bytes 0 to 31
+in the first). Its layout is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [40k+39:40k], k = 0 to 11
+     - Slot k, a line address. An empty slot holds all ones.
+   * - [511:480]
+     - Tag, the low 32 bits of the line's sequence number.
+
+Each core c records into its own ring of ``ring_lines[c]`` = 2^RING_SIZE lines
+at ``ring_base[c]``, which is 4 KB aligned. Line ``seq`` of core c is stored at
+``ring_base[c] + (seq mod ring_lines[c]) * 64``. Records fill slots 0 to 11 in
+commit order. A line is written when its slot 11 is filled, or with empty
+slots when the core is drained.
+
+4.2 Sequence numbers and pointers
+---------------------------------
+
+Each core has a 48-bit sequence counter, the number of the line being filled.
+It is cleared by reset only and advances by one for every line written. A
+history pointer is {core (4 bits), seq (48 bits), slot (4 bits)}, 56 bits, and
+names exactly one recorded miss.
+
+A pointer is followed only when two checks pass. The window check, on all 48
+bits, is ``current_seq - ring_lines < seq <= current_seq`` and ``seq >=
+first_valid_seq``. ``first_valid_seq`` of a core is set to its current
+sequence number whenever its ring registers are written or its recording is
+re-enabled after an error, so a ring that is moved or resized never serves a
+line written under the old settings. The tag check compares the line's tag
+with ``seq[31:0]``. A line read from memory is checked against the window
+again when its last beat returns, so a read torn by a ring wrap is stale.
+After a history write error on a ring, every read of that ring is stale until
+software re-enables recording of the core.
+
+4.3 Index entry and in-memory table
+-----------------------------------
+
+An index entry in memory takes one 32-byte beat. Its fields are listed below,
+from bit 0 up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [0]
+     - valid
+   * - [40:1]
+     - addr, the line address the entry is for
+   * - [56:41]
+     - asid
+   * - [72:57]
+     - vmid
+   * - [128:73]
+     - pointer: slot [76:73], seq [124:77], core [128:125]
+   * - [130:129]
+     - successor count, 0 to 2
+   * - [170:131]
+     - successor 0, the first recorded miss after the pointer
+   * - [210:171]
+     - successor 1, the second
+   * - [213:211]
+     - age, 0 for the most recently written entry of the bucket
+   * - [255:214]
+     - zero
+
+A bucket is 8 entries, 256 bytes, at ``table_base + bucket * 256``. The table
+has 2^TABLE_SIZE buckets and is aligned to 4 KB.
+
+4.4 Hash
+--------
+
+One hash selects both the on-chip set and the in-memory bucket. For line
+address ``a``::
+
+    h      = a[23:0] ^ {a[39:24], a[39:32]}
+    set    = h mod (IndexEntries / 8)
+    bucket = h mod 2^TABLE_SIZE
+
+TABLE_SIZE must be at least log2(IndexEntries/8), so every entry of one
+on-chip set comes from buckets that share the set's bits.
+
+5 Operation
+===========
+
+5.1 Recording
+-------------
+
+A retire of core c is recorded when prefetching is initialized (section 8),
+``CTRL.enable`` and ``CORE_CTRL.rec_enable`` are set, the core is not drained,
+and its mode is *always*, or *hinted* with a hint depth above zero. The hint
+depth is a nesting counter, incremented by a begin hint (saturating at 255)
+and decremented by an end hint (not below zero), whatever the mode. A hint
+handshaked in cycle t affects retires from cycle t+1 on, so a hint and a
+retire in one cycle see the old depth. A record whose line address equals one
+of the last four recorded line addresses of the core is dropped as a
+duplicate. A record that finds the core's 8-entry record FIFO full is
+dropped. Each case is counted (section 9).
+
+Records enter the history line of their core in FIFO order, up to four
+records per cycle over all cores. For record n of a core, the block forms an
+index update for record n-2 with its pointer and records n-1 and n as its
+successors. Updates are sampled at 2^-s per core, where s is the sampling
+exponent of the core (0 to 7), and a sampled update is written into the
+index cache. The sampling decisions come from an LFSR and are not predicted
+by the testbench.
+
+5.2 Triggers and streams
+------------------------
+
+A lookup that misses the buffer is a trigger when it hits no line with a fill
+in flight and matches none of the first four queued addresses of the core's
+streams, and prefetching of the core is active. At most two triggers are
+admitted per cycle over all cores. A trigger that cannot be admitted is
+refused and counted. An admitted trigger hits the index when an entry's
+address and VMID equal the lookup's.
+
+On an index hit a stream context of the core is allocated, and the first
+successor is requested from the LLC. The LLC request for it is valid no later
+than cycle 6, counting the lookup handshake as cycle 0, unless the successor is
+filtered (already in flight, in the core's buffer, recently prefetched for the
+core, or missed by the core in the same or previous cycle). The second
+successor is queued, and the stream reads the history line holding the
+pointer and continues with the records after the two successors. A stream
+keeps at most ``lookahead`` prefetches issued and unresolved (1 to 16). A
+prefetch is resolved when its line is hit, found late, evicted unused,
+snooped, poisoned or dropped.
+
+A demand miss that matches one of the first four queued addresses of a
+stream removes that address and those before it from the stream and counts
+as late. A demand miss that matches nothing raises the mismatch count of the
+core's active streams. A stream is killed when its mismatch count reaches
+``kill_threshold`` (0 disables the rule), when a history read is stale or
+fails, when it reaches an empty slot in a complete line, and by maintenance.
+When a trigger misses on chip and the core is recording, the block reads the
+in-memory bucket and, if it holds the address, installs the entry and starts a
+stream from it. Such a start has no latency bound.
+
+5.3 Prefetch buffer
+-------------------
+
+Each core's buffer holds PbufLines lines, each invalid, pending (fill in
+flight), pending-drop (fill to be discarded) or valid. A line becomes pending
+in the cycle its LLC request is valid. A lookup hits only a valid line. The
+hit frees the line, so a second lookup of the same line misses unless it was
+prefetched again. A lookup that finds a pending line misses and makes it
+pending-drop.
+
+A fill is installed as valid only if its line is still pending, it carries no
+poison, and no snoop of the line for that core was handshaked between the
+cycle the request was sent and the cycle after the response arrived. In
+every other case the fill is discarded and the line is freed. A new prefetch
+takes an invalid line of the bank of its port, otherwise the oldest valid line
+of that bank, which is evicted unused. A pending line is never evicted. A line
+address is never held twice in one buffer, and never has two prefetches of one
+core in flight.
+
+A fill that arrives on ``llc_rsp_i`` in cycle f is seen as installed by a
+lookup handshaked in cycle f+1 or later. A lookup handshaked in cycle f or
+earlier sees the line pending, misses and makes it pending-drop, and the fill
+is then discarded.
+
+The testbench can therefore check every lookup answer as follows. A lookup of
+core c handshaked in cycle t may hit line L only if a prefetch of L for core c
+was requested, its response arrived without poison in a cycle f < t, no
+lookup of L by core c was handshaked from the request's cycle up to cycle t-1
+(a hit consumes the line, a lookup before f makes it pending-drop), and no
+snoop of L masked for core c was handshaked from the request's cycle up to
+cycle t. The data of a hit equals the memory value current at cycle t. A miss
+is always allowed.
+
+6 Home node contract
+====================
+
+The block relies on the home node and the integrator for the following rules.
+The testbench models them.
+
+1. An LLC read returns the value of the line current when the home node
+   serves it, and it first downgrades any owner of the line to shared,
+   including the requesting core's own L1. A later store by that core needs
+   a new ownership request.
+2. Any request that gives a core ownership of a line, the buffer's own core
+   included, is preceded by an invalidating snoop whose mask has the bit of
+   every core whose buffer may hold the line. The ownership is granted, and
+   the line written, only after the snoop's acknowledge.
+3. A snoop that is to invalidate both a buffer and the same core's L1 is sent
+   to the buffer first. The L1 is snooped only after the buffer's acknowledge,
+   which follows the answers of all older lookups, and the L1 applies that
+   snoop to a hit line it is still installing.
+4. An LLC read that is served after a write to the line returns the written
+   value. A write whose snoop was handshaked before a read request was sent
+   is applied before that read is served.
+
+7 Reset contract
+================
+
+``rst_ni`` resets the block and the channel state of its peers together. The
+snoop, LLC and AXI peers must drop every request, acknowledge and response
+outstanding at reset, as ARESETn does on AXI, while memory contents are kept.
+No transfer is outstanding across a reset.
+
+While ``rst_ni`` is low, and for three cycles after it is released (the
+synchronizer and one registered cycle), no ready output is high, ``llc_req_o`` and the AXI
+``valid`` outputs are low, and ``snoop_ack_o``, ``lookup_rsp_o.valid`` and
+``irq_o`` are low. The first cycle in which ``lookup_ready_o`` is high
+accepts a transfer.
+
+After reset, recording and prefetching stay off until software has
+programmed the rings and the table and an invalidate-all has completed
+(``MAINT_STATUS.init_done``), whatever the enables say, because the in-memory
+table may hold pointers from before the reset. Sequence counters restart at
+zero.
+
+8 Ordering and collisions
+=========================
+
+The outcome, or that the order is free, is given below wherever two requests
+meet on one address or resource.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Lookup and snoop of one line in one cycle
+     - The snoop is first. The lookup misses.
+   * - Lookup and fill of one line in one cycle
+     - A lookup handshaked in the cycle the fill arrives, or earlier, misses
+       and the fill is discarded. A lookup handshaked later can hit.
+   * - Snoop and fill in the fill's cycle or the cycle after
+     - The fill is discarded. A fill that arrived earlier is installed and
+       then invalidated by the snoop. Either way the line is gone when the
+       acknowledge is seen.
+   * - Two fills to one core in one cycle
+     - Both are taken. Port p fills bank p only.
+   * - Lookup hit and allocation in one bank in one cycle
+     - The hit line is freed in the match cycle and is taken by the
+       allocation only if no other line of the bank is free or valid.
+   * - Two index updates to one set in one cycle
+     - Merged. With the same address, the higher-numbered core is applied
+       last.
+   * - Index update and trigger on one set
+     - The trigger has priority. The order of their effects is free.
+   * - History read and completion or write-back of the same line
+     - The read sees the open line, the queued line or memory, and always a
+       complete and current copy. The answer is never lost.
+   * - Two candidates for one line
+     - One is issued and the other dropped. Which is free.
+   * - Head and ordinary candidates in one cycle
+     - The first successor of an index hit is served first.
+   * - Demand miss and queued prefetch of one line
+     - A prefetch is not issued for a line that the core missed in the same
+       or previous cycle.
+   * - Flush and stream start
+     - A stream whose ASID or VMID matches a running flush is not started.
+       Nothing installed or updated during the flush matches it.
+   * - Drain and record of the same core
+     - Records retired after the drain command are not recorded.
+   * - Hint and retire in one cycle
+     - The retire sees the depth before the hint.
+   * - AXI read and write to one 64-byte granule
+     - The later one waits for the write's B response.
+   * - Maintenance command while another runs
+     - The new command is rejected and ``MAINT_STATUS.rejected`` is set.
+   * - Register write to the ring of an enabled core
+     - Takes effect at once. Reads of lines written before it are stale.
+       Software should drain the core first to avoid losing records.
+   * - Stream context reused while its old lines are outstanding
+     - The old lines no longer credit or release the new stream.
+
+9 Registers
+===========
+
+Registers are 32 bits wide. Access types are RW (read-write), RO (read-only),
+W1C (write one to clear) and WO (write-only, reads zero). Fields not listed
+read zero. Counters are 32-bit, wrap, are RO and are cleared by reset only.
+
+9.1 Global registers
+--------------------
+
+The global registers are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - [31:0]
+     - RO
+     - 0x44504631
+     - Block identifier.
+   * - 0x004
+     - BUILD
+     - [7:0] [15:8] [23:16] [28:24]
+     - RO
+     - build
+     - NumCores, NumStreams, PbufLines, log2 IndexEntries.
+   * - 0x008
+     - CTRL
+     - [0] enable
+     - RW
+     - 0
+     - Global enable of recording and prefetching.
+   * - 0x010
+     - TABLE_BASE_LO
+     - [31:12]
+     - RW
+     - 0
+     - Table base address bits [31:12].
+   * - 0x014
+     - TABLE_BASE_HI
+     - [13:0]
+     - RW
+     - 0
+     - Table base address bits [45:32].
+   * - 0x018
+     - TABLE_SIZE
+     - [4:0]
+     - RW
+     - log2(IndexEntries/8)
+     - log2 of the bucket count, from log2(IndexEntries/8) to 24.
+   * - 0x020
+     - THROTTLE
+     - [0] pin_lookahead, [8:4] lookahead, [12] pin_sample,
+       [18:16] sample_exp, [27:24] kill_threshold
+     - RW
+     - 1, 8, 1, 2, 4
+     - Pinned lookahead (1 to 16) and sampling exponent, and the mismatch
+       count that kills a stream (0 never kills).
+   * - 0x024
+     - THR_LIMITS
+     - [3:0] used_hi_shift, [11:8] used_lo_shift, [19:16] late_hi_shift
+     - RW
+     - 2, 1, 2
+     - Throttle thresholds (section 10).
+   * - 0x030
+     - MAINT_CMD
+     - [2:0] op, [11:8] core
+     - WO
+     - 0
+     - Starts a command: 1 invalidate-all, 2 flush by ASID, 3 by VMID,
+       4 by both, 5 drain of ``core``.
+   * - 0x034
+     - MAINT_ARG
+     - [15:0] asid, [31:16] vmid
+     - RW
+     - 0
+     - Flush match.
+   * - 0x038
+     - MAINT_STATUS
+     - [0] busy, [1] done, [2] rejected, [3] init_done
+     - RO, W1C, W1C, RO
+     - 0
+     - Command state. init_done is set when an invalidate-all has completed
+       since reset.
+   * - 0x040
+     - ERR_STATUS
+     - [0] valid, [1] overflow, [6:4] kind, [11:8] core
+     - W1C, W1C, RO, RO
+     - 0
+     - First logged metadata error. A second error while valid sets
+       overflow.
+   * - 0x044
+     - ERR_ADDR_LO
+     - [31:0]
+     - RO
+     - 0
+     - Error address bits [31:0].
+   * - 0x048
+     - ERR_ADDR_HI
+     - [13:0]
+     - RO
+     - 0
+     - Error address bits [45:32].
+   * - 0x050
+     - IRQ_ENABLE
+     - [0] error, [1] maint_done
+     - RW
+     - 0
+     - Interrupt enables.
+   * - 0x054
+     - IRQ_STATUS
+     - [0] error, [1] maint_done
+     - W1C
+     - 0
+     - Interrupt status. ``irq_o`` is high while any enabled bit is set.
+
+The error kind is {index traffic, write, DECERR}: 0 history read SLVERR,
+1 history read DECERR, 2 history write SLVERR, 3 history write DECERR, 4 index
+read SLVERR, 5 index read DECERR, 6 index write SLVERR, 7 index write DECERR.
+
+The global counters are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x100
+     - UPD_SAMPLED
+     - Index updates kept by sampling
+   * - 0x104
+     - UPD_DROPPED
+     - Sampled updates dropped by a full update queue
+   * - 0x108
+     - MERGES
+     - Same-set update pairs merged
+   * - 0x10C
+     - FILLS
+     - Bucket fills completed
+   * - 0x110
+     - FILLS_DROPPED
+     - Bucket fills dropped for want of a miss entry
+   * - 0x114
+     - VICTIMS_WRITTEN
+     - Victim write-backs completed
+   * - 0x118
+     - VICTIMS_DROPPED
+     - Victims dropped for want of a miss entry
+   * - 0x11C
+     - STRAY_OR_ERROR
+     - Stray LLC or AXI responses and AXI error responses
+
+9.2 Per-core registers
+----------------------
+
+The registers of core c are at 0x1000 + c * 0x100 and are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - +0x00
+     - CORE_CTRL
+     - [1:0] mode, [4] pf_enable, [8] rec_enable
+     - RW
+     - 0
+     - Mode 0 off, 1 always, 2 hinted. rec_enable is cleared by hardware on a
+       metadata error of the core. Writing it from 0 to 1 re-enables
+       recording.
+   * - +0x04
+     - RING_BASE_LO
+     - [31:12]
+     - RW
+     - 0
+     - Ring base bits [31:12].
+   * - +0x08
+     - RING_BASE_HI
+     - [13:0]
+     - RW
+     - 0
+     - Ring base bits [45:32].
+   * - +0x0C
+     - RING_SIZE
+     - [4:0]
+     - RW
+     - 10
+     - log2 of the ring's line count, 6 to 24.
+   * - +0x10
+     - CORE_STATUS
+     - [0] rec_error, [8:4] lookahead, [14:12] sample_exp, [16] drained
+     - RO
+     - 0
+     - Recording disabled by an error, the throttle's current values, and
+       drain complete.
+
+The per-core counters are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - +0x40
+     - RECORDS
+     - Retires recorded
+   * - +0x44
+     - REC_DROPPED
+     - Retires dropped by a full record FIFO
+   * - +0x48
+     - DUPLICATES
+     - Retires dropped as duplicates
+   * - +0x4C
+     - GATED
+     - Retires not recorded in hinted mode at depth zero
+   * - +0x50
+     - TRIGGERS
+     - Triggers presented to the index
+   * - +0x54
+     - REFUSED
+     - Triggers refused
+   * - +0x58
+     - INDEX_HITS
+     - Triggers that hit the on-chip index
+   * - +0x5C
+     - ISSUED
+     - Prefetches sent to the LLC
+   * - +0x60
+     - USED
+     - Buffer hits
+   * - +0x64
+     - LATE
+     - Prefetches found late (pending line or queued address)
+   * - +0x68
+     - EVICTED
+     - Lines evicted unused
+   * - +0x6C
+     - SNOOPED
+     - Lines or fills removed by snoops
+   * - +0x70
+     - POISONED
+     - Poisoned fills
+   * - +0x74
+     - STARTED
+     - Streams started
+   * - +0x78
+     - KILLED
+     - Streams killed
+
+10 Throttling
+=============
+
+Each core counts, over windows of 64 issued prefetches, the used, late and
+evicted lines. When ``pin_lookahead`` or ``pin_sample`` is set the pinned value
+is used. Otherwise the window result adjusts lookahead between 1 and 16 and
+the sampling exponent between 0 and 7.
+
+11 Maintenance and errors
+=========================
+
+11.1 Commands
+-------------
+
+A command is started by a write to MAINT_CMD while MAINT_STATUS.busy is
+clear. It sets busy until it completes, then sets done and IRQ_STATUS
+maint_done. The commands are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Effect
+   * - Invalidate-all
+     - Kills every stream, frees every buffer line (fills in flight are
+       discarded), discards open history lines, clears the on-chip index and
+       writes zero to every in-memory bucket. Sequence counters are kept.
+   * - Flush by ASID, VMID or both
+     - Kills matching streams when it starts. Until it ends, no matching
+       entry is installed, updated, hit or used to start a stream, and
+       matching on-chip entries are cleared.
+   * - Drain of core c
+     - Stops recording of the core, writes its open line with empty slots,
+       waits for its history writes to complete and kills its streams.
+       CORE_STATUS.drained is then set until recording is re-enabled or a
+       ring register of the core is written.
+
+11.2 Error cases
+----------------
+
+Every error case and its effect are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Effect
+   * - SLVERR or DECERR on a history write
+     - The ring answers every read as stale until recording is re-enabled.
+       The core's rec_enable is cleared, the error is logged, the interrupt
+       raised.
+   * - SLVERR or DECERR on a history read
+     - The reading stream is killed. Logged against the ring's core.
+   * - SLVERR or DECERR on a bucket read
+     - Nothing is installed. Logged against the core that started the fill,
+       whose recording is disabled.
+   * - SLVERR or DECERR on a bucket write
+     - The old bucket is left as the memory holds it. Logged against the
+       core that owns the victim's history.
+   * - Poisoned LLC response
+     - The fill is discarded and counted.
+   * - Stray LLC or AXI response
+     - Dropped and counted in STRAY_OR_ERROR.
+   * - Full record FIFO
+     - The retire is dropped and counted.
+   * - Full update queue or no free miss entry
+     - The update, fill or victim is dropped and counted.
+   * - APB access to an unmapped address
+     - PSLVERR, no effect, read data zero.
+
+An error on any beat fails the whole transaction. Every failed transaction is
+logged once.
