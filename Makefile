@@ -16,12 +16,12 @@ YOSYS       ?= yosys
 VLINT_FLAGS := --lint-only -Wall -Isyn syn/lint.vlt
 VSIM_FLAGS  := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                --x-initial unique --x-assign unique -CFLAGS -O1 -Irtl
-RUN_FLAGS   := +verilator+rand+reset+2
+RUN_FLAGS   := +verilator+rand+reset+2 +verilator+quiet
 
 UNIT_DIRS   := $(sort $(dir $(wildcard dv/unit/*/tests.txt)))
 UNITS       := $(patsubst dv/unit/%/,%,$(UNIT_DIRS))
 
-.PHONY: all lint test elab unit-tests top-tests clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model unit-tests top-tests clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -63,6 +63,14 @@ $(addprefix unit-,$(UNITS)): unit-%:
 top-tests:
 	@if [ -f dv/top/tests.txt ]; then dv/run_top.sh $(BUILD)/top "$(VERILATOR) $(VSIM_FLAGS)" "$(RUN_FLAGS)"; \
 	 else echo "top-tests: dv/top/tests.txt missing"; exit 1; fi
+
+# ----------------------------------------------------------------------------
+# Murphi models of the buffer coherence, outside CI
+# ----------------------------------------------------------------------------
+
+model:
+	@command -v rumur > /dev/null || { apt-get update -q && apt-get install -y -q rumur; }
+	@dv/model/run.sh $(BUILD)/model
 
 clean:
 	rm -rf $(BUILD)

@@ -482,8 +482,9 @@ The testbench models them.
    which follows the answers of all older lookups, and the L1 applies that
    snoop to a hit line it is still installing.
 4. An LLC read that is served after a write to the line returns the written
-   value. A write whose snoop was handshaked before a read request was sent
-   is applied before that read is served.
+   value. The home node serves no read of a line between the snoop of an
+   ownership request and the write that follows it, so a read requested after
+   that snoop returns the written value.
 
 7 Reset contract
 ================
@@ -896,3 +897,52 @@ Every error case and its effect are listed below.
 
 An error on any beat fails the whole transaction. Every failed transaction is
 logged once.
+
+12 Coherence model checking
+===========================
+
+The buffer's coherence is model-checked with two Murphi models, run by
+``make model``. Neither found a counterexample against this specification.
+
+The message model has one core with its L1, a two-entry buffer, two lines,
+two values, one other agent that takes ownership and stores, and a home node
+under the contract of section 6, serving one transaction per line at a time.
+Fills with and without poison, snoops, lookups, core stores, L1 evictions and
+stores by the other agent are free to occur in any order. A message that a
+state does not expect is an error. It checks that a hit returns the current
+value, that an L1 copy is current, that no line is twice in the buffer or
+twice in flight, and that the model cannot deadlock.
+
+The pipeline model follows the buffer cycle by cycle with one bank of two
+lines, three addresses and two in-flight indices, and data reduced to a flag
+that says whether a copy is still current. Within a cycle the updates apply
+in the order snoop, lookup, fill, allocation. It checks the same properties,
+that a fill reaches only a line holding its own in-flight index, that a
+lookup handshaked in or after a snoop's cycle never hits a line the snoop
+covers, that a fill arriving in a snoop's cycle or the next is never
+installed, and that every issued line ends in exactly one event.
+
+The models leave out the following. The other agent is an owner with atomic
+stores, and the L1 has no silent upgrade. The message model lets any
+non-pending entry be the victim and has no in-flight indices. The pipeline
+model has one bank, at most one snoop per line in flight, and no
+invalidate-all, stream reallocation, probe, free count or reset, which the
+unit testbench covers instead.
+
+The writer of the models had to decide the following, and this
+specification follows them. The home node snoops the buffer before every
+ownership request. It starts a new transaction on a line only after the L1
+has taken its previous reply. It serves no read of a line between an
+ownership snoop and the store (section 6, rule 4), because without that rule
+a line allocated in the cycle after the snoop is filled with the old value
+and hit after the store. A line allocated in the cycle after a snoop's
+handshake is not covered by it. A lookup that meets a pending line in the
+cycle its fill arrives wins, and the fill is discarded.
+
+Each model was also run on copies with one rule broken, to show that its
+checks can fail. An own-core upgrade without a buffer snoop, a prefetch read
+that does not downgrade the L1, a snoop that leaves a pending line pending,
+a lookup applied before its same-cycle snoop, a fill that wins over the
+snoop of its cycle, and a home node that serves reads inside an ownership
+transaction each gave a counterexample. Each of those that concerns the
+buffer is a directed test of the buffer's unit testbench.

@@ -21,7 +21,7 @@ module dpf_rr_arb #(
   logic [N-1:0]   req_masked;
   logic [N-1:0]   gnt_masked;
   logic [N-1:0]   gnt_plain;
-  logic [2*N-1:0] mask_shift;
+  logic [N-1:0]   mask_next;
 
   assign req_masked = req_i & mask_q;
 
@@ -41,13 +41,13 @@ module dpf_rr_arb #(
   end
 
   // Requesters above the granted one keep priority
-  assign mask_shift = {{N{1'b0}}, ~((gnt_o << 1) - 1'b1)} & {{N{1'b0}}, {N{1'b1}}};
+  assign mask_next = ~((gnt_o << 1) - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_q <= '1;
     end else if (advance_i && valid_o) begin
-      mask_q <= (mask_shift[N-1:0] == '0) ? '1 : mask_shift[N-1:0];
+      mask_q <= (mask_next == '0) ? '1 : mask_next;
     end
   end
 

@@ -6,3 +6,12 @@
 
 // Package maxima are kept for every build, and the smaller builds leave some unused
 lint_off -rule UNUSEDPARAM -file "*dpf_pkg.sv"
+
+// The configuration helpers each read one field of the configuration struct
+lint_off -rule UNUSEDSIGNAL -file "*dpf_pkg.sv"
+
+// Every buffer produces the same snoop acknowledge, and instance 0 drives the port
+lint_off -rule UNUSEDSIGNAL -file "*dpf_top.sv" -match "*snoop_ack*"
+
+// The synchronizer output is the block reset and also the end of its own flop chain
+lint_off -rule SYNCASYNCNET -file "*dpf_sync_reset.sv"

@@ -1,0 +1,3 @@
+dv/unit/mif/tb_axi_pkg.sv
+dv/unit/mif/tb_axi_mem.sv
+dv/unit/ifl/tb_ifl.sv

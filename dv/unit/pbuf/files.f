@@ -1,0 +1,1 @@
+dv/unit/pbuf/tb_pbuf.sv
