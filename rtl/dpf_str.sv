@@ -5,28 +5,593 @@
 module dpf_str
   import dpf_pkg::*;
 #(
-  parameter dpf_cfg_t Cfg = DefaultCfg
+    parameter dpf_cfg_t Cfg = DefaultCfg
 ) (
-  input  logic                                                clk_i,
-  input  logic                                                rst_ni,
-  input  csr_cfg_t                                            cfg_i,
-  input  maint_t                                              maint_i,
-  input  logic            [Cfg.NumCores-1:0]                  pf_active_i,
-  input  lookahead_t      [Cfg.NumCores-1:0]                  lookahead_i,
-  input  pbuf_lookup_t    [Cfg.NumCores-1:0]                  lookup_i,
-  output trig_req_t       [Cfg.NumCores-1:0]                  trig_o,
-  input  trig_rsp_t       [TrigLanes-1:0]                     trig_rsp_i,
-  input  stream_start_t                                       start_i,
-  output head_cand_t      [TrigLanes-1:0]                     head_o,
-  output pf_cand_t        [Cfg.NumCores-1:0]                  cand_o,
-  input  logic            [Cfg.NumCores-1:0]                  cand_ready_i,
-  input  pf_event_t       [Cfg.NumCores-1:0]                  cand_drop_i,
-  input  pf_event_t       [TrigLanes-1:0]                     head_drop_i,
-  input  pf_event_t       [Cfg.NumCores-1:0][PbufEventLanes-1:0] pbuf_event_i,
-  output stream_realloc_t [StreamAllocLanes-1:0]              realloc_o,
-  output hist_req_t                                           hist_req_o,
-  input  logic                                                hist_req_ready_i,
-  input  hist_rsp_t                                           hist_rsp_i,
-  output str_cnt_t        [Cfg.NumCores-1:0]                  cnt_o
+    input  logic                                                       clk_i,
+    input  logic                                                       rst_ni,
+    input  csr_cfg_t                                                   cfg_i,
+    input  maint_t                                                     maint_i,
+    input  logic            [    Cfg.NumCores-1:0]                     pf_active_i,
+    input  lookahead_t      [    Cfg.NumCores-1:0]                     lookahead_i,
+    input  pbuf_lookup_t    [    Cfg.NumCores-1:0]                     lookup_i,
+    output trig_req_t       [    Cfg.NumCores-1:0]                     trig_o,
+    input  trig_rsp_t       [       TrigLanes-1:0]                     trig_rsp_i,
+    input  stream_start_t                                              start_i,
+    output head_cand_t      [       TrigLanes-1:0]                     head_o,
+    output pf_cand_t        [    Cfg.NumCores-1:0]                     cand_o,
+    input  logic            [    Cfg.NumCores-1:0]                     cand_ready_i,
+    input  pf_event_t       [    Cfg.NumCores-1:0]                     cand_drop_i,
+    input  pf_event_t       [       TrigLanes-1:0]                     head_drop_i,
+    input  pf_event_t       [    Cfg.NumCores-1:0][PbufEventLanes-1:0] pbuf_event_i,
+    output stream_realloc_t [StreamAllocLanes-1:0]                     realloc_o,
+    output hist_req_t                                                  hist_req_o,
+    input  logic                                                       hist_req_ready_i,
+    input  hist_rsp_t                                                  hist_rsp_i,
+    output str_cnt_t        [    Cfg.NumCores-1:0]                     cnt_o
 );
+
+  localparam int unsigned NumCores = Cfg.NumCores;
+  localparam int unsigned NumStreams = Cfg.NumStreams;
+  localparam int unsigned Spc = NumStreams / NumCores;
+  localparam int unsigned QueueDepth = Cfg.StreamQueueDepth;
+  localparam int unsigned QIdxWidth = $clog2(QueueDepth);
+  localparam int unsigned QCntWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned IssueWidth = 5;
+  localparam int unsigned PopWidth = 3;
+  localparam int unsigned RelWidth = 4;
+  localparam int unsigned PushWidth = 4;
+  localparam int unsigned LocalWidth = (Spc > 1) ? $clog2(Spc) : 1;
+  localparam int unsigned Lanes = StreamAllocLanes;
+  localparam int unsigned StartLane = TrigLanes;
+  localparam int unsigned BacklogWidth = 8;
+  localparam int unsigned KillCntMax = 3;
+
+  // ==========================================================================
+  // Context state
+  // ==========================================================================
+
+  logic       [NumStreams-1:0]                                active;
+  gen_t       [NumStreams-1:0]                                gen;
+  asid_t      [NumStreams-1:0]                                asid;
+  vmid_t      [NumStreams-1:0]                                vmid;
+  core_id_t   [NumStreams-1:0]                                ring;
+  seq_t       [NumStreams-1:0]                                seq;
+  slot_t      [NumStreams-1:0]                                slot;
+  logic       [NumStreams-1:0][       QIdxWidth-1:0]          tail;
+  logic       [NumStreams-1:0][       QCntWidth-1:0]          qcount;
+  line_addr_t [NumStreams-1:0][StreamQueueMatch-1:0]          front;
+  logic       [NumStreams-1:0][      IssueWidth-1:0]          issued;
+  logic       [NumStreams-1:0]                                hist_want;
+  logic       [NumStreams-1:0]                                kill;
+  logic       [NumStreams-1:0]                                maint_kill;
+
+  // Per-core control
+  logic       [  NumCores-1:0]                                mismatch;
+  logic       [  NumCores-1:0]                                late;
+  logic       [NumStreams-1:0][        PopWidth-1:0]          pop;
+  logic       [NumStreams-1:0]                                issue;
+  logic       [NumStreams-1:0][        RelWidth-1:0]          release_count;
+  logic       [NumStreams-1:0]                                credit;
+  logic       [  NumCores-1:0][           Lanes-1:0]          pick_valid;
+  logic       [  NumCores-1:0][           Lanes-1:0][Spc-1:0] pick;
+
+  // ==========================================================================
+  // Maintenance
+  // ==========================================================================
+
+  logic       [  MaxCores-1:0]                                drain_q;
+  logic       [  MaxCores-1:0]                                drain_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= '0;
+    end else begin
+      drain_q <= maint_i.drain;
+    end
+  end
+
+  assign drain_start = maint_i.drain & ~drain_q;
+
+  logic  flush_use_asid;
+  logic  flush_use_vmid;
+  asid_t flush_asid;
+  vmid_t flush_vmid;
+
+  assign flush_use_asid = maint_i.flush_use_asid;
+  assign flush_use_vmid = maint_i.flush_use_vmid;
+  assign flush_asid     = maint_i.flush_asid;
+  assign flush_vmid     = maint_i.flush_vmid;
+
+  function automatic logic flush_match(asid_t a, vmid_t v);
+    return (!flush_use_asid || (a == flush_asid)) && (!flush_use_vmid || (v == flush_vmid));
+  endfunction
+
+  // Only the kill threshold is used here
+  logic unused_cfg;
+
+  assign unused_cfg = ^{cfg_i.enable, cfg_i.mode, cfg_i.pf_enable, cfg_i.ring_base,
+                        cfg_i.ring_log2, cfg_i.table_base, cfg_i.table_log2,
+                        cfg_i.pin_lookahead, cfg_i.lookahead, cfg_i.pin_sample,
+                        cfg_i.sample_exp, cfg_i.used_hi_shift, cfg_i.used_lo_shift,
+                        cfg_i.late_hi_shift, maint_i.ring_reset};
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_maint
+    localparam int unsigned C = s / Spc;
+
+    logic flushed;
+
+    assign flushed = maint_i.flush_start && flush_match(asid[s], vmid[s]);
+    assign maint_kill[s] = maint_i.inv_all || flushed || drain_start[C] || drain_start[ring[s]] ||
+                           !pf_active_i[C];
+  end
+
+  // ==========================================================================
+  // Allocation lanes
+  // ==========================================================================
+
+  logic       [     Lanes-1:0]                 lane_valid;
+  core_id_t   [     Lanes-1:0]                 lane_core;
+  idx_entry_t [     Lanes-1:0]                 lane_entry;
+  logic       [     Lanes-1:0]                 lane_want;
+  logic       [     Lanes-1:0]                 lane_pf_active;
+  logic       [     Lanes-1:0]                 lane_alloc;
+  logic       [     Lanes-1:0][           1:0] lane_rank;
+  logic       [     Lanes-1:0][LocalWidth-1:0] lane_local;
+  stream_id_t [     Lanes-1:0]                 lane_stream;
+  gen_t       [     Lanes-1:0]                 lane_gen;
+  logic       [     Lanes-1:0]                 lane_head;
+  logic       [     Lanes-1:0][IssueWidth-1:0] lane_issued;
+  logic       [NumStreams-1:0]                 alloc;
+  logic       [NumStreams-1:0]                 alloc_start;
+  idx_entry_t [NumStreams-1:0]                 alloc_entry;
+  logic       [NumStreams-1:0][IssueWidth-1:0] alloc_issued;
+
+  for (genvar l = 0; l < TrigLanes; l++) begin : g_trig_lane
+    assign lane_valid[l] = trig_rsp_i[l].valid && trig_rsp_i[l].hit;
+    assign lane_core[l]  = trig_rsp_i[l].core;
+    assign lane_entry[l] = trig_rsp_i[l].entry;
+  end
+
+  assign lane_valid[StartLane] = start_i.valid;
+  assign lane_core[StartLane]  = start_i.core;
+  assign lane_entry[StartLane] = start_i.entry;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane
+    logic     core_ok;
+    logic     flushed;
+    logic     blocked;
+    core_id_t ring_core;
+
+    assign core_ok = (32'(lane_core[l]) < NumCores);
+    assign ring_core = lane_entry[l].ptr.core;
+    assign flushed = (maint_i.flush || maint_i.flush_start) && flush_match(
+        lane_entry[l].asid, lane_entry[l].vmid
+    );
+    assign blocked   = maint_i.inv_all || flushed || drain_start[lane_core[l]] ||
+                       drain_start[ring_core];
+    assign lane_want[l] = lane_valid[l] && core_ok && !blocked && lane_pf_active[l];
+
+    // Earlier lanes of the same core take the earlier picks
+    always_comb begin
+      lane_rank[l] = '0;
+      for (int m = 0; m < l; m++) begin
+        if (lane_want[m] && (lane_core[m] == lane_core[l])) begin
+          lane_rank[l] = lane_rank[l] + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      logic [Spc-1:0] onehot;
+      logic           found;
+      onehot            = '0;
+      found             = 1'b0;
+      lane_pf_active[l] = 1'b0;
+      for (int c = 0; c < NumCores; c++) begin
+        if (32'(lane_core[l]) == c) begin
+          onehot            = pick[c][lane_rank[l]];
+          found             = pick_valid[c][lane_rank[l]];
+          lane_pf_active[l] = pf_active_i[c];
+        end
+      end
+      lane_alloc[l] = lane_want[l] && found;
+      lane_local[l] = '0;
+      for (int i = 0; i < Spc; i++) begin
+        if (onehot[i]) begin
+          lane_local[l] = LocalWidth'(i);
+        end
+      end
+    end
+
+    assign lane_stream[l] = StreamIdWidth'(32'(lane_core[l]) * Spc) + StreamIdWidth'(lane_local[l]);
+    always_comb begin
+      lane_gen[l] = '0;
+      for (int i = 0; i < NumStreams; i++) begin
+        if (lane_stream[l] == StreamIdWidth'(i)) begin
+          lane_gen[l] = gen[i] + 1'b1;
+        end
+      end
+    end
+    assign lane_head[l] = lane_alloc[l] && (l < StartLane) && (lane_entry[l].succ_count != '0);
+
+    // A head dropped in its own allocation cycle is settled here
+    always_comb begin
+      logic dropped;
+      dropped = 1'b0;
+      for (int m = 0; m < TrigLanes; m++) begin
+        if (head_drop_i[m].valid && (head_drop_i[m].stream == lane_stream[l]) &&
+            (head_drop_i[m].gen == lane_gen[l])) begin
+          dropped = 1'b1;
+        end
+      end
+      lane_issued[l] = (lane_head[l] && !dropped) ? IssueWidth'(1) : '0;
+    end
+
+    assign realloc_o[l].valid  = lane_alloc[l];
+    assign realloc_o[l].stream = lane_alloc[l] ? lane_stream[l] : '0;
+  end
+
+  for (genvar l = 0; l < TrigLanes; l++) begin : g_head
+    assign head_o[l].valid  = trig_rsp_i[l].valid;
+    assign head_o[l].issue  = lane_head[l];
+    assign head_o[l].core   = trig_rsp_i[l].core;
+    assign head_o[l].port   = trig_rsp_i[l].port;
+    assign head_o[l].addr   = trig_rsp_i[l].entry.succ0;
+    assign head_o[l].stream = lane_alloc[l] ? lane_stream[l] : '0;
+    assign head_o[l].gen    = lane_alloc[l] ? lane_gen[l] : '0;
+  end
+
+  // Steer each allocation to its context
+  for (genvar s = 0; s < NumStreams; s++) begin : g_alloc
+    always_comb begin
+      alloc[s]        = 1'b0;
+      alloc_start[s]  = 1'b0;
+      alloc_entry[s]  = lane_entry[0];
+      alloc_issued[s] = '0;
+      for (int l = 0; l < Lanes; l++) begin
+        if (lane_alloc[l] && (lane_stream[l] == StreamIdWidth'(s))) begin
+          alloc[s]        = 1'b1;
+          alloc_start[s]  = (l == StartLane);
+          alloc_entry[s]  = lane_entry[l];
+          alloc_issued[s] = lane_issued[l];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // History responses
+  // ==========================================================================
+
+  hist_rsp_t                     rsp_q;
+  stream_id_t                    rsp_stream;
+  logic                          rsp_active;
+  gen_t                          rsp_gen;
+  hist_tag_t                     rsp_tag;
+  logic                          rsp_current;
+  logic                          rsp_tag_bad;
+  logic                          rsp_ok;
+  logic                          rsp_bad;
+  slot_t                         rsp_start;
+  logic                          rsp_complete;
+  logic       [     SlotWidth:0] rsp_limit;
+  logic       [     SlotWidth:0] rsp_stop;
+  logic                          rsp_end;
+  slot_t                         rsp_next_slot;
+  logic       [   PushWidth-1:0] rsp_push_count;
+  logic       [   QIdxWidth-1:0] rsp_tail;
+  line_addr_t [SlotsPerLine-1:0] rsp_rotated;
+  logic       [  QueueDepth-1:0] rsp_push_mask;
+  line_addr_t [  QueueDepth-1:0] rsp_push_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_q <= '0;
+    end else begin
+      rsp_q.valid <= hist_rsp_i.valid;
+      if (hist_rsp_i.valid) begin
+        rsp_q <= hist_rsp_i;
+      end
+    end
+  end
+
+  assign rsp_stream = rsp_q.stream;
+
+  // Context of the response
+  always_comb begin
+    rsp_active = 1'b0;
+    rsp_gen    = '0;
+    rsp_tag    = '0;
+    rsp_start  = '0;
+    rsp_tail   = '0;
+    for (int i = 0; i < NumStreams; i++) begin
+      if (rsp_stream == StreamIdWidth'(i)) begin
+        rsp_active = active[i];
+        rsp_gen    = gen[i];
+        rsp_tag    = seq[i][TagWidth-1:0];
+        rsp_start  = slot[i];
+        rsp_tail   = tail[i];
+      end
+    end
+  end
+
+  assign rsp_current  = rsp_q.valid && rsp_active && (rsp_gen == rsp_q.gen);
+  assign rsp_tag_bad  = rsp_q.from_mem && (rsp_q.line.tag != rsp_tag);
+  assign rsp_ok       = rsp_current && (rsp_q.status == HistOk) && !rsp_tag_bad;
+  assign rsp_bad      = rsp_current && ((rsp_q.status != HistOk) || rsp_tag_bad);
+  assign rsp_complete = (rsp_q.filled >= 4'(SlotsPerLine));
+  assign rsp_limit    = rsp_complete ? 5'(SlotsPerLine) : {1'b0, rsp_q.filled};
+
+  // Stop at the fill limit or the first empty slot from the start slot
+  always_comb begin
+    rsp_stop = rsp_limit;
+    for (int k = SlotsPerLine - 1; k >= 0; k--) begin
+      if ((k >= 32'(rsp_start)) && (k < 32'(rsp_limit)) && (rsp_q.line.slot[k] == EmptySlot)) begin
+        rsp_stop = 5'(k);
+      end
+    end
+  end
+
+  assign rsp_end = rsp_complete && (rsp_stop < 5'(SlotsPerLine));
+  assign rsp_push_count = (rsp_stop > {1'b0, rsp_start}) ? PushWidth'(rsp_stop - {1'b0, rsp_start}) : '0;
+  assign rsp_next_slot = (rsp_stop > {1'b0, rsp_start}) ? SlotWidth'(rsp_stop) : rsp_start;
+
+  // Align the line to the start slot, then to the queue tail
+  always_comb begin
+    for (int k = 0; k < SlotsPerLine; k++) begin
+      rsp_rotated[k] = '0;
+      for (int j = 0; j < SlotsPerLine; j++) begin
+        if (32'(rsp_start) + k == j) begin
+          rsp_rotated[k] = rsp_q.line.slot[j];
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < QueueDepth; i++) begin : g_push
+    logic [QIdxWidth-1:0] offset;
+
+    assign offset = QIdxWidth'(i) - rsp_tail;
+
+    assign rsp_push_mask[i] = (32'(offset) < 32'(rsp_push_count));
+
+    always_comb begin
+      rsp_push_data[i] = '0;
+      for (int k = 0; k < SlotsPerLine; k++) begin
+        if (32'(offset) == k) begin
+          rsp_push_data[i] = rsp_rotated[k];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // History requests
+  // ==========================================================================
+
+  hist_req_t                          hist_req_q;
+  logic                               hist_load;
+  logic      [        NumStreams-1:0] hist_req;
+  logic      [        NumStreams-1:0] hist_gnt;
+  logic      [$clog2(NumStreams)-1:0] hist_gnt_idx;
+  logic                               hist_gnt_valid;
+  logic      [        NumStreams-1:0] hist_grant;
+
+  assign hist_load = !hist_req_q.valid || hist_req_ready_i;
+  assign hist_req  = hist_want & ~alloc;
+
+  dpf_rr_arb #(
+      .N(NumStreams)
+  ) u_hist_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (hist_req),
+      .advance_i(hist_load),
+      .gnt_o    (hist_gnt),
+      .gnt_idx_o(hist_gnt_idx),
+      .valid_o  (hist_gnt_valid)
+  );
+
+  assign hist_grant = hist_load ? hist_gnt : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_req_q <= '0;
+    end else if (hist_load) begin
+      hist_req_q.valid <= hist_gnt_valid;
+      if (hist_gnt_valid) begin
+        hist_req_q.core   <= ring[hist_gnt_idx];
+        hist_req_q.seq    <= seq[hist_gnt_idx];
+        hist_req_q.stream <= StreamIdWidth'(hist_gnt_idx);
+        hist_req_q.gen    <= gen[hist_gnt_idx];
+      end
+    end
+  end
+
+  assign hist_req_o = hist_req_q;
+
+  // ==========================================================================
+  // Contexts
+  // ==========================================================================
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_ctx
+    localparam int unsigned C = s / Spc;
+
+    logic rsp_here;
+
+    assign rsp_here = rsp_q.valid && (rsp_stream == StreamIdWidth'(s));
+
+    dpf_str_ctx #(
+        .Cfg(Cfg)
+    ) u_ctx (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .kill_threshold_i(cfg_i.kill_threshold),
+        .alloc_i         (alloc[s]),
+        .alloc_start_i   (alloc_start[s]),
+        .alloc_entry_i   (alloc_entry[s]),
+        .alloc_issued_i  (alloc_issued[s]),
+        .kill_i          (maint_kill[s]),
+        .mismatch_i      (mismatch[C]),
+        .credit_i        (credit[s]),
+        .release_i       (release_count[s]),
+        .issue_i         (issue[s]),
+        .pop_i           (pop[s]),
+        .hist_grant_i    (hist_grant[s]),
+        .rsp_done_i      (rsp_here),
+        .rsp_apply_i     (rsp_here && rsp_ok),
+        .rsp_kill_i      (rsp_here && rsp_bad),
+        .rsp_complete_i  (rsp_complete),
+        .rsp_end_i       (rsp_end),
+        .rsp_next_slot_i (rsp_next_slot),
+        .rsp_push_count_i(rsp_push_count),
+        .rsp_push_mask_i (rsp_push_mask),
+        .rsp_push_data_i (rsp_push_data),
+        .active_o        (active[s]),
+        .gen_o           (gen[s]),
+        .asid_o          (asid[s]),
+        .vmid_o          (vmid[s]),
+        .ring_o          (ring[s]),
+        .seq_o           (seq[s]),
+        .slot_o          (slot[s]),
+        .tail_o          (tail[s]),
+        .qcount_o        (qcount[s]),
+        .front_o         (front[s]),
+        .issued_o        (issued[s]),
+        .hist_want_o     (hist_want[s]),
+        .kill_o          (kill[s])
+    );
+  end
+
+  // ==========================================================================
+  // Per-core trigger and issue
+  // ==========================================================================
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_core
+    localparam int unsigned Lo = c * Spc;
+    localparam int unsigned Hi = c * Spc + Spc - 1;
+
+    dpf_str_core #(
+        .Cfg (Cfg),
+        .Core(c)
+    ) u_core (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .pf_active_i (pf_active_i[c]),
+        .lookahead_i (lookahead_i[c]),
+        .lookup_i    (lookup_i[c]),
+        .trig_o      (trig_o[c]),
+        .mismatch_o  (mismatch[c]),
+        .late_o      (late[c]),
+        .active_i    (active[Hi:Lo]),
+        .gen_i       (gen[Hi:Lo]),
+        .qcount_i    (qcount[Hi:Lo]),
+        .front_i     (front[Hi:Lo]),
+        .issued_i    (issued[Hi:Lo]),
+        .alloc_i     (alloc[Hi:Lo]),
+        .kill_i      (kill[Hi:Lo]),
+        .pop_o       (pop[Hi:Lo]),
+        .issue_o     (issue[Hi:Lo]),
+        .release_o   (release_count[Hi:Lo]),
+        .credit_o    (credit[Hi:Lo]),
+        .pick_valid_o(pick_valid[c]),
+        .pick_o      (pick[c]),
+        .cand_o      (cand_o[c]),
+        .cand_ready_i(cand_ready_i[c]),
+        .pbuf_event_i(pbuf_event_i[c]),
+        .cand_drop_i (cand_drop_i[c]),
+        .head_drop_i (head_drop_i)
+    );
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  // Kills can exceed the per-cycle counter width, so they drain from a backlog
+  logic [NumCores-1:0][BacklogWidth-1:0] kill_backlog_q;
+  logic [NumCores-1:0]                   late_q;
+  logic [NumCores-1:0][             1:0] started_q;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_cnt
+    localparam int unsigned Lo = c * Spc;
+
+    logic [BacklogWidth-1:0] kills_now;
+    logic [BacklogWidth-1:0] kill_emit;
+    logic [  BacklogWidth:0] backlog_next;
+    logic [             1:0] started_now;
+
+    always_comb begin
+      kills_now = '0;
+      for (int i = 0; i < Spc; i++) begin
+        kills_now = kills_now + BacklogWidth'(kill[Lo+i]);
+      end
+      started_now = '0;
+      for (int l = 0; l < Lanes; l++) begin
+        if (lane_alloc[l] && (32'(lane_core[l]) == c)) begin
+          started_now = started_now + 1'b1;
+        end
+      end
+    end
+
+    assign kill_emit    = (kill_backlog_q[c] > BacklogWidth'(KillCntMax)) ?
+                          BacklogWidth'(KillCntMax) : kill_backlog_q[c];
+    assign backlog_next = {1'b0, kill_backlog_q[c]} - {1'b0, kill_emit} + {1'b0, kills_now};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        kill_backlog_q[c] <= '0;
+        late_q[c]         <= 1'b0;
+        started_q[c]      <= '0;
+      end else begin
+        kill_backlog_q[c] <= backlog_next[BacklogWidth] ? '1 : backlog_next[BacklogWidth-1:0];
+        late_q[c]         <= late[c];
+        started_q[c]      <= started_now;
+      end
+    end
+
+    assign cnt_o[c].triggers = trig_o[c].valid;
+    assign cnt_o[c].started  = started_q[c];
+    assign cnt_o[c].killed   = kill_emit[1:0];
+    assign cnt_o[c].late     = late_q[c];
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  if ((Spc < 1) || (Spc * NumCores != NumStreams)) begin : g_spc_check
+    $error("dpf_str: NumStreams must be a multiple of NumCores");
+  end
+
+  // verilog_format: off
+  a_hist_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hist_req_q.valid && !hist_req_ready_i |=> hist_req_q.valid && $stable(hist_req_q))
+    else $error("dpf_str: history request changed before acceptance");
+  a_rsp_stream: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hist_rsp_i.valid |-> 32'(hist_rsp_i.stream) < NumStreams)
+    else $error("dpf_str: history response for an unknown stream");
+  a_rsp_filled: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hist_rsp_i.valid && (hist_rsp_i.status == HistOk) |-> 32'(hist_rsp_i.filled) <= SlotsPerLine)
+    else $error("dpf_str: history response with more than twelve slots");
+  a_one_lane_per_ctx: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_alloc[0] && lane_alloc[1] |-> lane_stream[0] != lane_stream[1])
+    else $error("dpf_str: two lanes took one context");
+  a_start_own_ctx: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_alloc[StartLane] |-> (!lane_alloc[0] || (lane_stream[0] != lane_stream[StartLane])) &&
+                              (!lane_alloc[1] || (lane_stream[1] != lane_stream[StartLane])))
+    else $error("dpf_str: start lane took a context of a trigger lane");
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_lane_check
+    a_no_flushed_alloc: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_i.flush && lane_alloc[l] |-> !flush_match(lane_entry[l].asid, lane_entry[l].vmid))
+      else $error("dpf_str: stream of a flushed tag allocated");
+    a_head_needs_alloc: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_head[l] |-> lane_alloc[l] && lane_pf_active[l])
+      else $error("dpf_str: head issued without a context");
+  end
+  // verilog_format: on
+`endif
+
 endmodule

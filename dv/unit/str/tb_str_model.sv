@@ -1,0 +1,668 @@
+// ============================================================================
+// tb_str_model.sv : Cycle reference model and checker of dpf_str
+// ============================================================================
+
+// The model keeps its own stream contexts and follows the unit contract. It
+// accepts any legal context choice and any legal candidate or history request
+// order from the design, then checks every output field and the per-context
+// active flag, generation, issued count and queue against its own state.
+module tb_str_model
+  import dpf_pkg::*;
+#(
+  parameter dpf_cfg_t Cfg = SmallCfg,
+  localparam int unsigned NumCores   = Cfg.NumCores,
+  localparam int unsigned NumStreams = Cfg.NumStreams,
+  localparam int unsigned Spc        = NumStreams / NumCores,
+  localparam int unsigned QCntWidth  = $clog2(Cfg.StreamQueueDepth + 1)
+) (
+  input  logic                                              clk_i,
+  input  logic                                              rst_ni,
+  input  csr_cfg_t                                          cfg_i,
+  input  maint_t                                            maint_i,
+  input  logic            [NumCores-1:0]                    pf_active_i,
+  input  lookahead_t      [NumCores-1:0]                    lookahead_i,
+  input  pbuf_lookup_t    [NumCores-1:0]                    lookup_i,
+  input  trig_req_t       [NumCores-1:0]                    trig_o,
+  input  trig_rsp_t       [TrigLanes-1:0]                   trig_rsp_i,
+  input  stream_start_t                                     start_i,
+  input  head_cand_t      [TrigLanes-1:0]                   head_o,
+  input  pf_cand_t        [NumCores-1:0]                    cand_o,
+  input  logic            [NumCores-1:0]                    cand_ready_i,
+  input  pf_event_t       [NumCores-1:0]                    cand_drop_i,
+  input  pf_event_t       [TrigLanes-1:0]                   head_drop_i,
+  input  pf_event_t       [NumCores-1:0][PbufEventLanes-1:0] pbuf_event_i,
+  input  stream_realloc_t [StreamAllocLanes-1:0]            realloc_o,
+  input  hist_req_t                                         hist_req_o,
+  input  logic                                              hist_req_ready_i,
+  input  hist_rsp_t                                         hist_rsp_i,
+  input  str_cnt_t        [NumCores-1:0]                    cnt_o,
+  // Probes of the design state
+  input  logic            [NumStreams-1:0]                  dut_active,
+  input  gen_t            [NumStreams-1:0]                  dut_gen,
+  input  logic            [NumStreams-1:0][4:0]             dut_issued,
+  input  logic            [NumStreams-1:0][QCntWidth-1:0]   dut_qcount,
+  input  line_addr_t      [NumStreams-1:0][StreamQueueMatch-1:0] dut_front
+);
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+
+  typedef struct {
+    line_addr_t addr;
+    int         id;
+  } qentry_t;
+
+  bit         m_active [NumStreams];
+  gen_t       m_gen    [NumStreams];
+  asid_t      m_asid   [NumStreams];
+  vmid_t      m_vmid   [NumStreams];
+  int         m_ring   [NumStreams];
+  seq_t       m_seq    [NumStreams];
+  int         m_slot   [NumStreams];
+  qentry_t    m_q      [NumStreams][$];
+  int         m_issued [NumStreams];
+  int         m_mism   [NumStreams];
+  longint     m_age    [NumStreams];
+  bit         m_pend   [NumStreams];
+  bit         m_wait   [NumStreams];
+  bit         m_busy   [NumStreams];
+  bit         m_end    [NumStreams];
+  int         m_staged [NumCores];
+  int         next_id;
+
+  // Checks carried to the next cycle
+  trig_req_t  exp_trig      [NumCores];
+  bit         hist_load_prev;
+  bit         hist_ok_prev  [NumStreams];
+  hist_req_t  hist_exp_prev [NumStreams];
+  bit         hist_must_prev;
+  bit         cand_load_prev [NumCores];
+  bit         cand_ok_prev   [NumCores][NumStreams];
+  pf_cand_t   cand_exp_prev  [NumCores][NumStreams];
+  int         cand_id_prev   [NumCores][NumStreams];
+  bit         cand_must_prev [NumCores];
+  hist_rsp_t  rsp_pipe;
+  logic [MaxCores-1:0] drain_prev;
+
+  // Totals
+  int         errors;
+  longint     cyc;
+  int         m_cnt_trig    [NumCores];
+  int         m_cnt_started [NumCores];
+  int         m_cnt_killed  [NumCores];
+  int         m_cnt_late    [NumCores];
+  int         d_cnt_trig    [NumCores];
+  int         d_cnt_started [NumCores];
+  int         d_cnt_killed  [NumCores];
+  int         d_cnt_late    [NumCores];
+  int         n_kills_mismatch;
+  int         n_kills_hist;
+  int         n_kills_end;
+  int         n_kills_maint;
+  int         n_late_pops;
+  int         n_pushes;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20) begin
+      $display("[%0t] MODEL ERROR cycle %0d: %s", $time, cyc, msg);
+    end
+  endfunction
+
+  function automatic int core_of(int s);
+    return s / Spc;
+  endfunction
+
+  function automatic bit flush_hit(asid_t a, vmid_t v);
+    return (!maint_i.flush_use_asid || (a == maint_i.flush_asid)) &&
+           (!maint_i.flush_use_vmid || (v == maint_i.flush_vmid));
+  endfunction
+
+  function automatic int la_limit(int c);
+    int la;
+    la = int'(lookahead_i[c]);
+    if (la < 1) la = 1;
+    if (la > 16) la = 16;
+    return la;
+  endfunction
+
+  function automatic void reset_model();
+    for (int s = 0; s < NumStreams; s++) begin
+      m_active[s] = 0;
+      m_gen[s]    = '0;
+      m_asid[s]   = '0;
+      m_vmid[s]   = '0;
+      m_ring[s]   = 0;
+      m_seq[s]    = '0;
+      m_slot[s]   = 0;
+      m_q[s].delete();
+      m_issued[s] = 0;
+      m_mism[s]   = 0;
+      m_age[s]    = 0;
+      m_pend[s]   = 0;
+      m_wait[s]   = 0;
+      m_busy[s]   = 0;
+      m_end[s]    = 0;
+      hist_ok_prev[s] = 0;
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      m_staged[c]       = -1;
+      exp_trig[c]       = '0;
+      cand_load_prev[c] = 0;
+      cand_must_prev[c] = 0;
+      for (int s = 0; s < NumStreams; s++) cand_ok_prev[c][s] = 0;
+    end
+    hist_load_prev = 0;
+    hist_must_prev = 0;
+    rsp_pipe       = '0;
+    drain_prev     = '0;
+  endfunction
+
+  initial begin
+    errors  = 0;
+    next_id = 1;
+    cyc     = 0;
+    for (int c = 0; c < NumCores; c++) begin
+      m_cnt_trig[c] = 0; m_cnt_started[c] = 0; m_cnt_killed[c] = 0; m_cnt_late[c] = 0;
+      d_cnt_trig[c] = 0; d_cnt_started[c] = 0; d_cnt_killed[c] = 0; d_cnt_late[c] = 0;
+    end
+    n_kills_mismatch = 0; n_kills_hist = 0; n_kills_end = 0; n_kills_maint = 0;
+    n_late_pops = 0; n_pushes = 0;
+    reset_model();
+  end
+
+  // ==========================================================================
+  // Per-cycle step
+  // ==========================================================================
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_model();
+    end else begin
+      step();
+    end
+  end
+
+  task automatic step();
+    // Decisions of this cycle, taken from the state at the start of the cycle
+    bit       alloc_now   [NumStreams];
+    bit       kill_now    [NumStreams];
+    int       late_pop    [NumStreams];
+    int       rel         [NumStreams];
+    bit       credit      [NumStreams];
+    bit       inc         [NumStreams];
+    bit       hs_pop      [NumStreams];
+    bit       mism_core   [NumCores];
+    bit       late_core   [NumCores];
+    bit       addr_hit    [NumStreams];
+    bit       push_now    [NumStreams];
+    bit       busy_start  [NumStreams];
+    qentry_t  push_list   [$];
+    int       push_stream;
+    bit       push_end;
+    bit       push_complete;
+    int       push_next_slot;
+    int       rsp_kill_stream;
+    logic [MaxCores-1:0] drain_start;
+    int       taken       [NumCores][$];
+    int       started_now [NumCores];
+    int       killed_now  [NumCores];
+    trig_req_t trig_next  [NumCores];
+
+    cyc++;
+
+    // ------------------------------------------------------------------------
+    // Design state against the model
+    // ------------------------------------------------------------------------
+    for (int s = 0; s < NumStreams; s++) begin
+      if (dut_active[s] !== m_active[s])
+        fail($sformatf("stream %0d active %0b, model %0b", s, dut_active[s], m_active[s]));
+      if (dut_gen[s] !== m_gen[s])
+        fail($sformatf("stream %0d gen %0d, model %0d", s, dut_gen[s], m_gen[s]));
+      if (int'(dut_issued[s]) != m_issued[s])
+        fail($sformatf("stream %0d issued %0d, model %0d", s, dut_issued[s], m_issued[s]));
+      if (int'(dut_qcount[s]) != m_q[s].size())
+        fail($sformatf("stream %0d queue %0d, model %0d", s, dut_qcount[s], m_q[s].size()));
+      for (int k = 0; k < StreamQueueMatch; k++) begin
+        if (k < m_q[s].size() && dut_front[s][k] !== m_q[s][k].addr)
+          fail($sformatf("stream %0d queue[%0d] %h, model %h", s, k, dut_front[s][k], m_q[s][k].addr));
+      end
+    end
+
+    for (int c = 0; c < NumCores; c++) begin
+      if (trig_o[c].valid !== exp_trig[c].valid)
+        fail($sformatf("core %0d trig valid %0b, model %0b", c, trig_o[c].valid, exp_trig[c].valid));
+      else if (trig_o[c].valid && (trig_o[c].addr !== exp_trig[c].addr ||
+               trig_o[c].asid !== exp_trig[c].asid || trig_o[c].vmid !== exp_trig[c].vmid))
+        fail($sformatf("core %0d trig fields %h, model %h", c, trig_o[c].addr, exp_trig[c].addr));
+    end
+
+    // New history request, chosen in the previous cycle
+    if (hist_load_prev) begin
+      if (hist_req_o.valid) begin
+        int s;
+        s = int'(hist_req_o.stream);
+        if (s >= NumStreams || !hist_ok_prev[s]) begin
+          fail($sformatf("history request for stream %0d not eligible", s));
+        end else if (hist_req_o.core !== hist_exp_prev[s].core || hist_req_o.seq !== hist_exp_prev[s].seq ||
+                     hist_req_o.gen !== hist_exp_prev[s].gen) begin
+          fail($sformatf("history request stream %0d core %0d seq %0d gen %0d, model %0d %0d %0d", s,
+                         hist_req_o.core, hist_req_o.seq, hist_req_o.gen, hist_exp_prev[s].core,
+                         hist_exp_prev[s].seq, hist_exp_prev[s].gen));
+        end
+        if (s < NumStreams) m_busy[s] = 1;
+      end else if (hist_must_prev) begin
+        fail("history request withheld while a stream was eligible");
+      end
+    end
+
+    // New candidates, chosen in the previous cycle
+    for (int c = 0; c < NumCores; c++) begin
+      if (cand_load_prev[c]) begin
+        if (cand_o[c].valid) begin
+          int s;
+          s = int'(cand_o[c].stream);
+          if (s >= NumStreams || !cand_ok_prev[c][s]) begin
+            fail($sformatf("core %0d candidate from stream %0d not eligible", c, s));
+            m_staged[c] = -1;
+          end else begin
+            if (cand_o[c].addr !== cand_exp_prev[c][s].addr || cand_o[c].gen !== cand_exp_prev[c][s].gen)
+              fail($sformatf("core %0d candidate %h gen %0d, model %h gen %0d", c, cand_o[c].addr,
+                             cand_o[c].gen, cand_exp_prev[c][s].addr, cand_exp_prev[c][s].gen));
+            m_staged[c] = cand_id_prev[c][s];
+          end
+        end else begin
+          m_staged[c] = -1;
+          if (cand_must_prev[c]) fail($sformatf("core %0d candidate withheld", c));
+        end
+      end
+    end
+
+    // Counters seen at the ports
+    for (int c = 0; c < NumCores; c++) begin
+      d_cnt_trig[c]    += int'(cnt_o[c].triggers);
+      d_cnt_started[c] += int'(cnt_o[c].started);
+      d_cnt_killed[c]  += int'(cnt_o[c].killed);
+      d_cnt_late[c]    += int'(cnt_o[c].late);
+    end
+
+    // ------------------------------------------------------------------------
+    // Decisions of this cycle
+    // ------------------------------------------------------------------------
+    for (int s = 0; s < NumStreams; s++) begin
+      alloc_now[s] = 0; kill_now[s] = 0; late_pop[s] = 0; rel[s] = 0; credit[s] = 0;
+      inc[s] = 0; hs_pop[s] = 0; addr_hit[s] = 0; push_now[s] = 0;
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      started_now[c] = 0;
+      killed_now[c]  = 0;
+    end
+    drain_start = maint_i.drain & ~drain_prev;
+
+    // Lookup: late advance, mismatch and trigger
+    for (int c = 0; c < NumCores; c++) begin
+      mism_core[c] = 0;
+      late_core[c] = 0;
+      trig_next[c] = '0;
+      if (lookup_i[c].valid) begin
+        for (int i = 0; i < Spc; i++) begin
+          int s;
+          s = c * Spc + i;
+          if (!m_active[s]) continue;
+          for (int k = 0; k < StreamQueueMatch && k < m_q[s].size(); k++) begin
+            if (m_q[s][k].addr == lookup_i[c].addr) begin
+              addr_hit[s] = 1;
+              if (!lookup_i[c].hit && late_pop[s] == 0) late_pop[s] = k + 1;
+            end
+          end
+          if (late_pop[s] != 0) late_core[c] = 1;
+        end
+        if (!lookup_i[c].hit && !lookup_i[c].pending && !late_core[c]) begin
+          mism_core[c] = 1;
+          if (pf_active_i[c]) begin
+            trig_next[c].valid = 1;
+            trig_next[c].addr  = lookup_i[c].addr;
+            trig_next[c].asid  = lookup_i[c].asid;
+            trig_next[c].vmid  = lookup_i[c].vmid;
+          end
+        end
+      end
+    end
+
+    // Events
+    for (int c = 0; c < NumCores; c++) begin
+      pf_event_t evs [$];
+      for (int e = 0; e < PbufEventLanes; e++) evs.push_back(pbuf_event_i[c][e]);
+      evs.push_back(cand_drop_i[c]);
+      foreach (evs[e]) begin
+        int s;
+        if (!evs[e].valid) continue;
+        s = int'(evs[e].stream);
+        if (s < NumStreams && core_of(s) == c && evs[e].gen == m_gen[s]) begin
+          rel[s]++;
+          if (evs[e].kind == EvUsed) credit[s] = 1;
+        end
+      end
+    end
+    for (int l = 0; l < TrigLanes; l++) begin
+      int s;
+      if (!head_drop_i[l].valid) continue;
+      s = int'(head_drop_i[l].stream);
+      if (s < NumStreams && head_drop_i[l].gen == m_gen[s]) rel[s]++;
+    end
+
+    // Candidate handshakes
+    for (int c = 0; c < NumCores; c++) begin
+      if (cand_o[c].valid && cand_ready_i[c]) begin
+        int s;
+        s = int'(cand_o[c].stream);
+        if (s < NumStreams) begin
+          if (cand_o[c].gen == m_gen[s]) inc[s] = 1;
+          if (m_staged[c] >= 0 && m_q[s].size() > 0 && m_q[s][0].id == m_staged[c] && late_pop[s] == 0)
+            hs_pop[s] = 1;
+        end
+      end
+    end
+
+    // Allocation lanes in order: trigger lanes, then the start lane
+    for (int l = 0; l < StreamAllocLanes; l++) begin
+      bit         valid;
+      bit         want;
+      int         c;
+      idx_entry_t e;
+      bit         is_start;
+      is_start = (l == StreamAllocLanes - 1);
+      if (is_start) begin
+        valid = start_i.valid;
+        c     = int'(start_i.core);
+        e     = start_i.entry;
+      end else begin
+        valid = trig_rsp_i[l].valid && trig_rsp_i[l].hit;
+        c     = int'(trig_rsp_i[l].core);
+        e     = trig_rsp_i[l].entry;
+      end
+      want = valid && (c < NumCores) && pf_active_i[c] && !maint_i.inv_all &&
+             !((maint_i.flush || maint_i.flush_start) && flush_hit(e.asid, e.vmid)) &&
+             !drain_start[c] && !drain_start[e.ptr.core];
+
+      if (!is_start && trig_rsp_i[l].valid) begin
+        if (!head_o[l].valid) fail($sformatf("lane %0d head not valid", l));
+        if (head_o[l].core !== trig_rsp_i[l].core || head_o[l].port !== trig_rsp_i[l].port)
+          fail($sformatf("lane %0d head core/port", l));
+      end else if (!is_start && head_o[l].valid) begin
+        fail($sformatf("lane %0d head valid without a trigger response", l));
+      end
+
+      if (!want) begin
+        if (realloc_o[l].valid) fail($sformatf("lane %0d allocated without cause", l));
+        if (!is_start && head_o[l].valid && head_o[l].issue) fail($sformatf("lane %0d head issued without allocation", l));
+        continue;
+      end
+
+      begin
+        int  free_list [$];
+        int  busy_list [$];
+        int  s;
+        bit  ok;
+        longint oldest;
+        for (int i = 0; i < Spc; i++) begin
+          int t;
+          bit used;
+          t = c * Spc + i;
+          used = 0;
+          foreach (taken[c][j]) if (taken[c][j] == t) used = 1;
+          if (used) continue;
+          if (!m_active[t]) free_list.push_back(t);
+          else busy_list.push_back(t);
+        end
+        if (free_list.size() == 0 && busy_list.size() == 0) begin
+          if (realloc_o[l].valid) fail($sformatf("lane %0d allocated with no context left", l));
+          if (!is_start && head_o[l].issue) fail($sformatf("lane %0d head issued with no context", l));
+          continue;
+        end
+        if (!realloc_o[l].valid) begin
+          fail($sformatf("lane %0d did not allocate", l));
+          continue;
+        end
+        s  = int'(realloc_o[l].stream);
+        ok = 0;
+        if (free_list.size() != 0) begin
+          foreach (free_list[j]) if (free_list[j] == s) ok = 1;
+          if (!ok) fail($sformatf("lane %0d took stream %0d while a free context existed", l, s));
+        end else begin
+          oldest = busy_list[0] >= 0 ? m_age[busy_list[0]] : 0;
+          foreach (busy_list[j]) if (m_age[busy_list[j]] < oldest) oldest = m_age[busy_list[j]];
+          foreach (busy_list[j]) if (busy_list[j] == s && m_age[s] == oldest) ok = 1;
+          if (!ok) fail($sformatf("lane %0d took stream %0d, not the oldest credit", l, s));
+        end
+        if (s >= NumStreams || core_of(s) != c) begin
+          fail($sformatf("lane %0d stream %0d outside core %0d", l, s, c));
+          continue;
+        end
+        taken[c].push_back(s);
+        alloc_now[s] = 1;
+        started_now[c]++;
+
+        // Head candidate
+        begin
+          bit   head_issue;
+          bit   dropped;
+          gen_t new_gen;
+          int   sc;
+          int   first;
+          new_gen    = m_gen[s] + 1'b1;
+          head_issue = !is_start && (e.succ_count != 0);
+          if (!is_start) begin
+            if (head_o[l].issue !== head_issue) fail($sformatf("lane %0d head issue %0b, model %0b", l, head_o[l].issue, head_issue));
+            if (head_issue && (head_o[l].addr !== e.succ0 || head_o[l].stream !== realloc_o[l].stream ||
+                               head_o[l].gen !== new_gen))
+              fail($sformatf("lane %0d head fields", l));
+          end
+          dropped = 0;
+          for (int m = 0; m < TrigLanes; m++)
+            if (head_drop_i[m].valid && int'(head_drop_i[m].stream) == s && head_drop_i[m].gen == new_gen) dropped = 1;
+
+          // Context reset
+          sc = (e.succ_count > 2) ? 2 : int'(e.succ_count);
+          m_gen[s]    = new_gen;
+          m_active[s] = 1;
+          m_asid[s]   = e.asid;
+          m_vmid[s]   = e.vmid;
+          m_ring[s]   = int'(e.ptr.core);
+          first       = int'(e.ptr.slot) + 1 + sc;
+          if (first >= SlotsPerLine) begin
+            m_seq[s]  = e.ptr.seq + 1;
+            m_slot[s] = first - SlotsPerLine;
+          end else begin
+            m_seq[s]  = e.ptr.seq;
+            m_slot[s] = first;
+          end
+          m_q[s].delete();
+          if (is_start) begin
+            if (sc >= 1) m_q[s].push_back('{e.succ0, next_id++});
+            if (sc >= 2) m_q[s].push_back('{e.succ1, next_id++});
+          end else if (sc == 2) begin
+            m_q[s].push_back('{e.succ1, next_id++});
+          end
+          m_issued[s] = (head_issue && !dropped) ? 1 : 0;
+          m_mism[s]   = 0;
+          m_pend[s]   = 1;
+          m_wait[s]   = 0;
+          m_end[s]    = 0;
+          m_age[s]    = cyc;
+          for (int cc = 0; cc < NumCores; cc++) if (m_staged[cc] >= 0 && cand_o[cc].valid && int'(cand_o[cc].stream) == s) m_staged[cc] = -1;
+        end
+      end
+    end
+
+    // History response registered in the previous cycle
+    for (int s = 0; s < NumStreams; s++) busy_start[s] = m_busy[s];
+    push_stream     = -1;
+    rsp_kill_stream = -1;
+    if (rsp_pipe.valid) begin
+      int s;
+      s = int'(rsp_pipe.stream);
+      m_busy[s] = 0;
+      if (m_active[s] && m_gen[s] == rsp_pipe.gen && !alloc_now[s]) begin
+        if (rsp_pipe.status != HistOk ||
+            (rsp_pipe.from_mem && rsp_pipe.line.tag != m_seq[s][TagWidth-1:0])) begin
+          rsp_kill_stream = s;
+        end else begin
+          int start;
+          int lim;
+          int k;
+          start         = m_slot[s];
+          push_complete = (rsp_pipe.filled >= SlotsPerLine);
+          lim           = push_complete ? SlotsPerLine : int'(rsp_pipe.filled);
+          k             = start;
+          while (k < lim && rsp_pipe.line.slot[k] != EmptySlot) begin
+            push_list.push_back('{rsp_pipe.line.slot[k], 0});
+            k++;
+          end
+          push_end       = push_complete && (k < SlotsPerLine);
+          push_next_slot = (k > start) ? k : start;
+          push_stream    = s;
+        end
+      end
+    end
+
+    // Kills
+    for (int s = 0; s < NumStreams; s++) begin
+      int  c;
+      bit  maint_k;
+      bit  mism_k;
+      c = core_of(s);
+      if (!m_active[s] || alloc_now[s]) continue;
+      maint_k = maint_i.inv_all || (maint_i.flush_start && flush_hit(m_asid[s], m_vmid[s])) ||
+                drain_start[c] || drain_start[m_ring[s]] || !pf_active_i[c];
+      mism_k  = mism_core[c] && !credit[s] && (cfg_i.kill_threshold != 0) &&
+                (m_mism[s] + 1 >= int'(cfg_i.kill_threshold));
+      if (maint_k) n_kills_maint++;
+      else if (mism_k) n_kills_mismatch++;
+      else if (s == rsp_kill_stream) n_kills_hist++;
+      else if (m_end[s] && m_q[s].size() == 0) n_kills_end++;
+      kill_now[s] = maint_k || mism_k || (s == rsp_kill_stream) || (m_end[s] && m_q[s].size() == 0);
+      if (kill_now[s]) killed_now[c]++;
+    end
+
+    // Candidate choices for the next cycle, on the state of this cycle
+    for (int c = 0; c < NumCores; c++) begin
+      bit load;
+      load              = !cand_o[c].valid || cand_ready_i[c];
+      cand_load_prev[c] = load;
+      cand_must_prev[c] = 0;
+      for (int i = 0; i < Spc; i++) begin
+        int s;
+        int pops;
+        s = c * Spc + i;
+        cand_ok_prev[c][s] = 0;
+        if (!m_active[s] || alloc_now[s]) continue;
+        pops = (late_pop[s] != 0) ? late_pop[s] : int'(hs_pop[s]);
+        if (m_q[s].size() <= pops) continue;
+        if (m_issued[s] + int'(inc[s]) - rel[s] >= la_limit(c)) continue;
+        cand_ok_prev[c][s]        = 1;
+        cand_exp_prev[c][s].valid = 1;
+        cand_exp_prev[c][s].addr  = m_q[s][pops].addr;
+        cand_exp_prev[c][s].stream = StreamIdWidth'(s);
+        cand_exp_prev[c][s].gen   = m_gen[s];
+        cand_id_prev[c][s]        = m_q[s][pops].id;
+        if (load && !addr_hit[s] && (m_issued[s] + int'(inc[s]) < la_limit(c))) cand_must_prev[c] = 1;
+      end
+    end
+
+    // History request choices for the next cycle
+    hist_load_prev = !hist_req_o.valid || hist_req_ready_i;
+    hist_must_prev = 0;
+    for (int s = 0; s < NumStreams; s++) begin
+      hist_ok_prev[s] = m_active[s] && m_pend[s] && !m_wait[s] && !busy_start[s] &&
+                        (m_q[s].size() <= 4) && !alloc_now[s];
+      hist_exp_prev[s].valid  = 1;
+      hist_exp_prev[s].core   = core_id_t'(m_ring[s]);
+      hist_exp_prev[s].seq    = m_seq[s];
+      hist_exp_prev[s].stream = StreamIdWidth'(s);
+      hist_exp_prev[s].gen    = m_gen[s];
+      if (hist_ok_prev[s] && hist_load_prev) hist_must_prev = 1;
+    end
+
+    // ------------------------------------------------------------------------
+    // State update
+    // ------------------------------------------------------------------------
+    for (int s = 0; s < NumStreams; s++) begin
+      int c;
+      c = core_of(s);
+      if (alloc_now[s]) continue;
+      if (m_issued[s] + int'(inc[s]) - rel[s] < 0)
+        fail($sformatf("stream %0d issued count below zero", s));
+      m_issued[s] = m_issued[s] + int'(inc[s]) - rel[s];
+      if (kill_now[s]) begin
+        m_active[s] = 0;
+        m_q[s].delete();
+        m_pend[s] = 0;
+        m_wait[s] = 0;
+        m_end[s]  = 0;
+        m_mism[s] = 0;
+        continue;
+      end
+      if (credit[s]) begin
+        m_mism[s] = 0;
+        m_age[s]  = cyc;
+      end else if (mism_core[c] && m_active[s] && m_mism[s] < 15) begin
+        m_mism[s]++;
+      end
+      if (late_pop[s] != 0) begin
+        n_late_pops++;
+        repeat (late_pop[s]) void'(m_q[s].pop_front());
+      end else if (hs_pop[s]) begin
+        void'(m_q[s].pop_front());
+      end
+      if (s == push_stream) begin
+        foreach (push_list[j]) m_q[s].push_back('{push_list[j].addr, next_id++});
+        n_pushes += push_list.size();
+        if (push_end) begin
+          m_pend[s] = 0;
+          m_end[s]  = 1;
+        end else if (push_complete) begin
+          m_seq[s]  = m_seq[s] + 1;
+          m_slot[s] = 0;
+        end else begin
+          m_slot[s] = push_next_slot;
+          m_wait[s] = 1;
+        end
+      end else if (credit[s]) begin
+        m_wait[s] = 0;
+      end
+      if (m_q[s].size() > 16) fail($sformatf("stream %0d queue over 16", s));
+    end
+    for (int s = 0; s < NumStreams; s++) if (credit[s] && alloc_now[s]) m_age[s] = cyc;
+
+    for (int c = 0; c < NumCores; c++) begin
+      exp_trig[c] = trig_next[c];
+      m_cnt_trig[c]    += int'(trig_next[c].valid);
+      m_cnt_started[c] += started_now[c];
+      m_cnt_killed[c]  += killed_now[c];
+      m_cnt_late[c]    += int'(late_core[c]);
+    end
+
+    rsp_pipe   = hist_rsp_i;
+    drain_prev = maint_i.drain;
+  endtask
+
+  // ==========================================================================
+  // End-of-test counter check
+  // ==========================================================================
+
+  function automatic void check_counters();
+    for (int c = 0; c < NumCores; c++) begin
+      if (d_cnt_trig[c] != m_cnt_trig[c])
+        fail($sformatf("core %0d triggers counted %0d, model %0d", c, d_cnt_trig[c], m_cnt_trig[c]));
+      if (d_cnt_started[c] != m_cnt_started[c])
+        fail($sformatf("core %0d started counted %0d, model %0d", c, d_cnt_started[c], m_cnt_started[c]));
+      if (d_cnt_killed[c] != m_cnt_killed[c])
+        fail($sformatf("core %0d killed counted %0d, model %0d", c, d_cnt_killed[c], m_cnt_killed[c]));
+      if (d_cnt_late[c] != m_cnt_late[c])
+        fail($sformatf("core %0d late counted %0d, model %0d", c, d_cnt_late[c], m_cnt_late[c]));
+    end
+  endfunction
+
+endmodule

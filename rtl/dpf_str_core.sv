@@ -1,0 +1,308 @@
+// ============================================================================
+// dpf_str_core.sv : Per-core trigger, candidate and replacement logic
+// ============================================================================
+
+module dpf_str_core
+  import dpf_pkg::*;
+#(
+    parameter  dpf_cfg_t    Cfg        = DefaultCfg,
+    parameter  int unsigned Core       = 0,
+    localparam int unsigned Spc        = Cfg.NumStreams / Cfg.NumCores,
+    localparam int unsigned QCntWidth  = $clog2(Cfg.StreamQueueDepth + 1),
+    localparam int unsigned IssueWidth = 5,
+    localparam int unsigned PopWidth   = 3,
+    localparam int unsigned RelWidth   = 4,
+    localparam int unsigned PickLanes  = StreamAllocLanes
+) (
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       pf_active_i,
+    input lookahead_t lookahead_i,
+
+    // Trigger decision
+    input  pbuf_lookup_t lookup_i,
+    output trig_req_t    trig_o,
+    output logic         mismatch_o,
+    output logic         late_o,
+
+    // Contexts of this core
+    input  logic       [Spc-1:0]                       active_i,
+    input  gen_t       [Spc-1:0]                       gen_i,
+    input  logic       [Spc-1:0][       QCntWidth-1:0] qcount_i,
+    input  line_addr_t [Spc-1:0][StreamQueueMatch-1:0] front_i,
+    input  logic       [Spc-1:0][      IssueWidth-1:0] issued_i,
+    input  logic       [Spc-1:0]                       alloc_i,
+    input  logic       [Spc-1:0]                       kill_i,
+    output logic       [Spc-1:0][        PopWidth-1:0] pop_o,
+    output logic       [Spc-1:0]                       issue_o,
+    output logic       [Spc-1:0][        RelWidth-1:0] release_o,
+    output logic       [Spc-1:0]                       credit_o,
+
+    // Replacement order for new streams
+    output logic [PickLanes-1:0]          pick_valid_o,
+    output logic [PickLanes-1:0][Spc-1:0] pick_o,
+
+    // Ordinary candidates
+    output pf_cand_t cand_o,
+    input  logic     cand_ready_i,
+
+    // Events that end an issued line
+    input pf_event_t [PbufEventLanes-1:0] pbuf_event_i,
+    input pf_event_t                      cand_drop_i,
+    input pf_event_t [     TrigLanes-1:0] head_drop_i
+);
+
+  localparam int unsigned LocalWidth = (Spc > 1) ? $clog2(Spc) : 1;
+  localparam int unsigned EvLanes = PbufEventLanes + 1 + TrigLanes;
+  localparam int unsigned StreamBase = Core * Spc;
+
+  // ==========================================================================
+  // Queue match against the lookup
+  // ==========================================================================
+
+  logic [Spc-1:0][StreamQueueMatch-1:0] addr_match;
+  logic [Spc-1:0]                       addr_match_any;
+  logic [Spc-1:0]                       late_hit;
+  logic [Spc-1:0][        PopWidth-1:0] late_pop;
+  logic                                 lookup_miss;
+  logic                                 trigger;
+
+  for (genvar s = 0; s < Spc; s++) begin : g_match
+    for (genvar k = 0; k < StreamQueueMatch; k++) begin : g_slot
+      assign addr_match[s][k] = lookup_i.valid && active_i[s] && (32'(qcount_i[s]) > k) &&
+                                (front_i[s][k] == lookup_i.addr);
+    end
+    assign addr_match_any[s] = |addr_match[s];
+
+    // The first matching position and every address ahead of it leave
+    always_comb begin
+      late_pop[s] = '0;
+      for (int k = StreamQueueMatch - 1; k >= 0; k--) begin
+        if (addr_match[s][k]) begin
+          late_pop[s] = PopWidth'(k + 1);
+        end
+      end
+    end
+  end
+
+  assign lookup_miss = lookup_i.valid && !lookup_i.hit;
+  assign late_hit    = lookup_miss ? addr_match_any : '0;
+  assign late_o      = |late_hit;
+  assign mismatch_o  = lookup_miss && !lookup_i.pending && !late_o;
+  assign trigger     = mismatch_o && pf_active_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_o <= '0;
+    end else begin
+      trig_o.valid <= trigger;
+      trig_o.addr  <= lookup_i.addr;
+      trig_o.asid  <= lookup_i.asid;
+      trig_o.vmid  <= lookup_i.vmid;
+    end
+  end
+
+  // ==========================================================================
+  // Events
+  // ==========================================================================
+
+  pf_event_t [EvLanes-1:0] events;
+
+  assign events = {head_drop_i, cand_drop_i, pbuf_event_i};
+
+  for (genvar s = 0; s < Spc; s++) begin : g_event
+    logic [EvLanes-1:0] hit;
+
+    for (genvar e = 0; e < EvLanes; e++) begin : g_lane
+      assign hit[e] = events[e].valid &&
+                      (events[e].stream == StreamIdWidth'(StreamBase + s)) &&
+                      (events[e].gen == gen_i[s]);
+    end
+
+    always_comb begin
+      release_o[s] = '0;
+      credit_o[s]  = 1'b0;
+      for (int e = 0; e < EvLanes; e++) begin
+        release_o[s] = release_o[s] + RelWidth'(hit[e]);
+        if (hit[e] && (events[e].kind == EvUsed)) begin
+          credit_o[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Credit age order
+  // ==========================================================================
+
+  // older_q[i][j] is set when context i was credited before context j
+  logic [Spc-1:0][Spc-1:0] older_q;
+  logic [Spc-1:0]          refresh;
+
+  assign refresh = credit_o | alloc_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Spc; i++) begin
+        for (int j = 0; j < Spc; j++) begin
+          older_q[i][j] <= (i < j);
+        end
+      end
+    end else begin
+      for (int i = 0; i < Spc; i++) begin
+        for (int j = 0; j < Spc; j++) begin
+          if (i != j) begin
+            if (refresh[i] && !refresh[j]) begin
+              older_q[i][j] <= 1'b0;
+            end else if (!refresh[i] && refresh[j]) begin
+              older_q[i][j] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Free context first, lowest index, else the oldest credit
+  function automatic logic [Spc-1:0] choose(logic [Spc-1:0] avail, logic [Spc-1:0] free,
+                                            logic [Spc-1:0][Spc-1:0] older);
+    logic [Spc-1:0] free_avail;
+    logic [Spc-1:0] oldest;
+    free_avail = avail & free;
+    oldest     = '0;
+    if (free_avail != '0) begin
+      return free_avail & ~(free_avail - 1'b1);
+    end
+    for (int i = 0; i < Spc; i++) begin
+      oldest[i] = avail[i];
+      for (int j = 0; j < Spc; j++) begin
+        if ((i != j) && avail[j] && !older[i][j]) begin
+          oldest[i] = 1'b0;
+        end
+      end
+    end
+    return oldest;
+  endfunction
+
+  logic [PickLanes-1:0][Spc-1:0] pick_avail;
+
+  assign pick_avail[0] = '1;
+
+  for (genvar p = 0; p < PickLanes; p++) begin : g_pick
+    assign pick_o[p]       = choose(pick_avail[p], ~active_i, older_q);
+    assign pick_valid_o[p] = (pick_o[p] != '0);
+    if (p + 1 < PickLanes) begin : g_next
+      assign pick_avail[p+1] = pick_avail[p] & ~pick_o[p];
+    end
+  end
+
+  // ==========================================================================
+  // Ordinary candidate
+  // ==========================================================================
+
+  pf_cand_t                  cand_q;
+  logic                      staged_q;
+  logic     [LocalWidth-1:0] cand_local;
+  logic                      handshake;
+  logic                      load;
+  logic     [       Spc-1:0] staged_pop;
+  logic     [       Spc-1:0] eligible;
+  logic     [       Spc-1:0] gnt;
+  logic     [LocalWidth-1:0] gnt_idx;
+  logic                      gnt_valid;
+  logic     [IssueWidth-1:0] limit;
+  logic                      staged_next;
+  logic     [       Spc-1:0] clear;
+
+  assign cand_local = LocalWidth'(cand_q.stream - StreamIdWidth'(StreamBase));
+  assign handshake = cand_q.valid && cand_ready_i;
+  assign load = !cand_q.valid || handshake;
+  assign limit      = (lookahead_i > lookahead_t'(LookaheadMax)) ? IssueWidth'(LookaheadMax) :
+                      (lookahead_i == '0)                        ? IssueWidth'(1) :
+                                                                   IssueWidth'(lookahead_i);
+
+  for (genvar s = 0; s < Spc; s++) begin : g_cand
+    logic                  is_staged;
+    logic [IssueWidth-1:0] issued_next;
+    logic [ QCntWidth-1:0] qcount_next;
+
+    assign is_staged = (cand_local == LocalWidth'(s));
+    assign staged_pop[s] = handshake && staged_q && is_staged;
+    assign issue_o[s] = handshake && is_staged && (cand_q.gen == gen_i[s]);
+    assign issued_next = issued_i[s] + IssueWidth'(issue_o[s]);
+    assign qcount_next = qcount_i[s] - QCntWidth'(staged_pop[s]);
+    assign eligible[s]   = active_i[s] && !alloc_i[s] && !addr_match_any[s] &&
+                           (qcount_next != '0) && (issued_next < limit);
+
+    // A late match removes the staged address along with the ones behind it
+    assign pop_o[s] = late_hit[s] ? late_pop[s] : PopWidth'(staged_pop[s]);
+  end
+
+  if (Spc > 1) begin : g_arb
+    dpf_rr_arb #(
+        .N(Spc)
+    ) u_cand_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (eligible),
+        .advance_i(load),
+        .gnt_o    (gnt),
+        .gnt_idx_o(gnt_idx),
+        .valid_o  (gnt_valid)
+    );
+  end else begin : g_single
+    assign gnt       = eligible;
+    assign gnt_idx   = '0;
+    assign gnt_valid = eligible[0];
+  end
+
+  assign clear = kill_i | alloc_i | late_hit;
+  always_comb begin
+    if (load && gnt_valid) begin
+      staged_next = ((clear & gnt) == '0);
+    end else begin
+      staged_next = staged_q && !handshake && !clear[cand_local];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q   <= '0;
+      staged_q <= 1'b0;
+    end else begin
+      staged_q <= staged_next;
+      if (load) begin
+        cand_q.valid <= gnt_valid;
+        if (gnt_valid) begin
+          cand_q.addr   <= front_i[gnt_idx][staged_pop[gnt_idx] ? 1 : 0];
+          cand_q.stream <= StreamIdWidth'(StreamBase) + StreamIdWidth'(gnt_idx);
+          cand_q.gen    <= gen_i[gnt_idx];
+        end
+      end
+    end
+  end
+
+  assign cand_o = cand_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  a_cand_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_q.valid && !cand_ready_i |=> cand_q.valid && $stable(cand_q))
+    else $error("dpf_str_core: candidate changed before acceptance");
+  a_cand_own: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_q.valid |-> (32'(cand_q.stream) - StreamBase) < Spc)
+    else $error("dpf_str_core: candidate of another core");
+  a_staged_front: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_q.valid && staged_q |-> front_i[cand_local][0] == cand_q.addr)
+    else $error("dpf_str_core: staged candidate is not at the queue front");
+  a_no_trigger_on_hit: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_i.valid && (lookup_i.hit || lookup_i.pending) |-> !trigger)
+    else $error("dpf_str_core: trigger on a buffer hit or pending line");
+  // verilog_format: on
+`endif
+
+endmodule
