@@ -22,4 +22,172 @@ module dpf_rec
   output logic        idle_o,
   output rec_cnt_t    cnt_o
 );
+
+  // ==========================================================================
+  // Parameters and declarations
+  // ==========================================================================
+
+  localparam int unsigned HintDepthWidth = 8;
+  localparam int unsigned RecentLines    = 4;
+  localparam int unsigned FifoCountWidth = $clog2(Cfg.RecFifoDepth + 1);
+
+  localparam logic [HintDepthWidth-1:0] HintDepthMax = '1;
+
+  logic [HintDepthWidth-1:0]   hint_depth_q;
+  logic                        hint_fire;
+  logic                        retire_fire;
+  logic                        mode_on;
+  logic                        gate_open;
+
+  logic                        stage_valid_q;
+  logic                        stage_gated_q;
+  rec_entry_t                  stage_entry_q;
+
+  line_addr_t [RecentLines-1:0] recent_addr_q;
+  logic       [RecentLines-1:0] recent_valid_q;
+  logic       [RecentLines-1:0] recent_match;
+  logic                         duplicate;
+
+  logic                        push_valid;
+  logic                        push_ready;
+  logic                        pushed;
+  logic                        dropped;
+  logic [FifoCountWidth-1:0]   fifo_count;
+  rec_cnt_t                    cnt_q;
+
+  // ==========================================================================
+  // Hint depth
+  // ==========================================================================
+
+  assign hint_fire = hint_i.valid && port_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_depth_q <= '0;
+    end else if (hint_fire) begin
+      if (hint_i.is_end) begin
+        if (hint_depth_q != '0) begin
+          hint_depth_q <= hint_depth_q - 1'b1;
+        end
+      end else if (hint_depth_q != HintDepthMax) begin
+        hint_depth_q <= hint_depth_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Retire capture
+  // ==========================================================================
+
+  // The gate uses the depth held before this cycle's hint, so a hint only
+  // reaches retires of later cycles.
+  assign mode_on     = (mode_i == RecAlways) || (mode_i == RecHinted);
+  assign gate_open   = (mode_i == RecAlways) || (hint_depth_q != '0);
+  assign retire_fire = retire_i.valid && port_ready_i && rec_active_i && mode_on;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_gated_q <= 1'b0;
+    end else begin
+      stage_valid_q <= retire_fire;
+      stage_gated_q <= !gate_open;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (retire_fire) begin
+      stage_entry_q.addr <= retire_i.addr;
+      stage_entry_q.asid <= retire_i.asid;
+      stage_entry_q.vmid <= retire_i.vmid;
+    end
+  end
+
+  // ==========================================================================
+  // Duplicate check against the last four recorded lines
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned k = 0; k < RecentLines; k++) begin
+      recent_match[k] = recent_valid_q[k] && (recent_addr_q[k] == stage_entry_q.addr);
+    end
+  end
+
+  assign duplicate  = |recent_match;
+  assign push_valid = stage_valid_q && !stage_gated_q && !duplicate;
+  assign pushed     = push_valid && push_ready;
+  assign dropped    = push_valid && !push_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_valid_q <= '0;
+    end else if (pushed) begin
+      recent_valid_q <= {recent_valid_q[RecentLines-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pushed) begin
+      recent_addr_q <= {recent_addr_q[RecentLines-2:0], stage_entry_q.addr};
+    end
+  end
+
+  // ==========================================================================
+  // Record FIFO
+  // ==========================================================================
+
+  dpf_fifo #(
+    .T    (rec_entry_t),
+    .Depth(Cfg.RecFifoDepth)
+  ) u_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (push_valid),
+    .in_ready_o (push_ready),
+    .in_data_i  (stage_entry_q),
+    .out_valid_o(rec_valid_o),
+    .out_ready_i(rec_ready_i),
+    .out_data_o (rec_o),
+    .count_o    (fifo_count)
+  );
+
+  assign idle_o = !stage_valid_q && (fifo_count == '0);
+
+  // ==========================================================================
+  // Counter pulses
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_q <= '0;
+    end else begin
+      cnt_q.records    <= pushed;
+      cnt_q.dropped    <= dropped;
+      cnt_q.duplicates <= stage_valid_q && !stage_gated_q && duplicate;
+      cnt_q.gated      <= stage_valid_q && stage_gated_q;
+    end
+  end
+
+  assign cnt_o = cnt_q;
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  a_one_outcome: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0({cnt_q.records, cnt_q.dropped, cnt_q.duplicates, cnt_q.gated}))
+    else $error("dpf_rec: more than one outcome for a record");
+  a_rec_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o))
+    else $error("dpf_rec: record changed before it was taken");
+  a_idle_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> !rec_valid_o)
+    else $error("dpf_rec: idle with a record pending");
+  a_no_capture_inactive: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !rec_active_i || !port_ready_i |=> !stage_valid_q)
+    else $error("dpf_rec: record captured while inactive");
+`endif
+
 endmodule

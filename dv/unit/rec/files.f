@@ -1,0 +1,1 @@
+dv/unit/rec/tb_rec.sv

@@ -1,0 +1,532 @@
+// ============================================================================
+// dpf_hwc_rd.sv : History read lookup, memory reads and responses
+// ============================================================================
+
+module dpf_hwc_rd
+  import dpf_pkg::*;
+#(
+  parameter dpf_cfg_t    Cfg        = DefaultCfg,
+  parameter int unsigned CloseDepth = 8,
+  localparam int unsigned QueueLines = Cfg.WriteQueueLines,
+  localparam int unsigned EntryWidth = $clog2(QueueLines)
+) (
+  input  logic                                          clk_i,
+  input  logic                                          rst_ni,
+  input  csr_cfg_t                                      cfg_i,
+  input  hist_req_t                                     hist_req_i,
+  output logic                                          hist_req_ready_o,
+  output hist_rsp_t                                     hist_rsp_o,
+  input  seq_t       [Cfg.NumCores-1:0]                 seq_i,
+  input  seq_t       [Cfg.NumCores-1:0]                 first_valid_i,
+  input  logic       [Cfg.NumCores-1:0]                 failed_i,
+  input  line_addr_t [Cfg.NumCores-1:0][SlotsPerLine-1:0] open_slot_i,
+  input  slot_t      [Cfg.NumCores-1:0]                 open_count_i,
+  input  logic       [CloseDepth-1:0]                   close_valid_i,
+  input  core_id_t   [CloseDepth-1:0]                   close_core_i,
+  input  seq_t       [CloseDepth-1:0]                   close_seq_i,
+  input  hist_line_t [CloseDepth-1:0]                   close_line_i,
+  output core_id_t                                      lookup_core_o,
+  output seq_t                                          lookup_seq_o,
+  input  logic                                          lookup_hit_i,
+  input  logic       [EntryWidth-1:0]                   lookup_entry_i,
+  output logic                                          read_valid_o,
+  output logic       [EntryWidth-1:0]                   read_entry_o,
+  input  logic                                          read_grant_i,
+  input  line_data_t                                    read_data_i,
+  output logic       [QueueLines-1:0]                   pinned_o,
+  output logic                                          rd_req_valid_o,
+  output mif_req_t                                      rd_req_o,
+  input  logic                                          rd_req_ready_i,
+  input  logic                                          rdata_valid_i,
+  input  mif_rdata_t                                    rdata_i
+);
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  localparam int unsigned NumCores       = Cfg.NumCores;
+  localparam int unsigned CoreSelWidth   = (NumCores > 1) ? $clog2(NumCores) : 1;
+  localparam int unsigned ReadTags       = 24;
+  localparam int unsigned ReadTagWidth   = $clog2(ReadTags);
+  localparam int unsigned AnswerDepth    = 4;
+  localparam int unsigned AnswerPtrWidth = $clog2(AnswerDepth);
+  localparam int unsigned AnswerCntWidth = $clog2(AnswerDepth + 1);
+  localparam int unsigned RingIndexWidth = RingLog2Max;
+
+  localparam logic [3:0] FullLine = 4'(SlotsPerLine);
+
+  typedef logic [EntryWidth-1:0]   entry_t;
+  typedef logic [ReadTagWidth-1:0] read_tag_t;
+  typedef logic [CoreSelWidth-1:0] core_sel_t;
+
+  // Answer from the open line, the close register or the queue RAM
+  typedef struct packed {
+    stream_id_t   stream;
+    gen_t         gen;
+    hist_status_e status;
+    logic [3:0]   filled;
+    entry_t       entry;
+    hist_line_t   line;
+  } answer_t;
+
+  // Response without its valid bit
+  typedef struct packed {
+    stream_id_t   stream;
+    gen_t         gen;
+    hist_status_e status;
+    logic         from_mem;
+    logic [3:0]   filled;
+    hist_line_t   line;
+  } rsp_body_t;
+
+  // Memory read in flight
+  typedef struct packed {
+    core_id_t   core;
+    seq_t       seq;
+    stream_id_t stream;
+    gen_t       gen;
+  } read_meta_t;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  // Lookup stage
+  hist_req_t                          req_q;
+  core_sel_t                          req_core;
+  logic                               req_core_ok;
+  seq_t                               cur_seq;
+  logic                               stale;
+  logic                               open_hit;
+  logic                               close_hit;
+  logic    [CloseDepth-1:0]           close_match;
+  hist_line_t                         close_line;
+  logic                               to_memory;
+  logic                               lookup_done;
+  answer_t                            answer_new;
+
+  // Answer queue
+  answer_t [AnswerDepth-1:0]          answer_q;
+  logic    [AnswerDepth-1:0]          answer_ram_q;
+  logic                               answer_new_ram;
+  logic                               head_need_ram;
+  logic    [AnswerPtrWidth-1:0]       answer_head_q;
+  logic    [AnswerPtrWidth-1:0]       answer_tail_q;
+  logic    [AnswerCntWidth-1:0]       answer_count_q;
+  logic                               answer_push;
+  logic                               answer_pop;
+  answer_t                            answer_head;
+  logic                               ram_wait_q;
+
+  // Memory reads
+  logic       [ReadTags-1:0]          tag_busy_q;
+  logic       [ReadTags-1:0]          tag_err_q;
+  read_meta_t [ReadTags-1:0]          tag_meta_q;
+  logic                               tag_free_any;
+  read_tag_t                          tag_free;
+  logic                               rd_valid_q;
+  mif_req_t                           rd_req_q;
+  logic                               rd_accept;
+  read_tag_t                          beat_tag;
+  logic                               beat_first;
+  logic                               beat_last;
+  logic                               last_valid_q;
+  read_tag_t                          last_tag_q;
+  logic                               last_err_q;
+  axi_data_t                          last_data_q;
+  read_meta_t                         last_meta_q;
+  axi_data_t                          first_beat;
+  core_sel_t                          last_core;
+  logic                               last_stale;
+  hist_rsp_t                          mem_rsp;
+
+  // Output
+  logic                               rsp_valid_q;
+  rsp_body_t                          rsp_q;
+
+  // Only the ring registers of the built cores are read here
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.enable, cfg_i.mode, cfg_i.pf_enable, cfg_i.table_base,
+                        cfg_i.table_log2, cfg_i.pin_lookahead, cfg_i.lookahead,
+                        cfg_i.pin_sample, cfg_i.sample_exp, cfg_i.kill_threshold,
+                        cfg_i.used_hi_shift, cfg_i.used_lo_shift, cfg_i.late_hi_shift,
+                        cfg_i.ring_base, cfg_i.ring_log2};
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // Window current - ring_lines < seq <= current on all 48 bits, written as
+  // current - seq < ring_lines so that a young ring needs no special case
+  function automatic logic window_fail(seq_t current, seq_t seq, ring_log2_t log2);
+    logic [SeqWidth:0] diff;
+    seq_t              high;
+    diff = {1'b0, current} - {1'b0, seq};
+    high = {SeqWidth{1'b1}} << log2;
+    return diff[SeqWidth] || ((diff[SeqWidth-1:0] & high) != '0);
+  endfunction
+
+  function automatic phys_addr_t ring_addr(page_base_t base, ring_log2_t log2,
+                                           logic [RingIndexWidth-1:0] seq);
+    logic [RingIndexWidth-1:0] index;
+    index = seq & ~({RingIndexWidth{1'b1}} << log2);
+    return {base, 12'h000} + phys_addr_t'({index, 6'b0});
+  endfunction
+
+  // ==========================================================================
+  // Request register
+  // ==========================================================================
+
+  // Lowest free read tag
+  always_comb begin
+    tag_free     = '0;
+    tag_free_any = 1'b0;
+    for (int i = ReadTags - 1; i >= 0; i--) begin
+      if (!tag_busy_q[i]) begin
+        tag_free     = read_tag_t'(i);
+        tag_free_any = 1'b1;
+      end
+    end
+  end
+
+  // Room for any outcome is required, so ready never waits on the lookup
+  assign lookup_done = req_q.valid
+                    && (32'(answer_count_q) < AnswerDepth)
+                    && (!rd_valid_q || rd_req_ready_i)
+                    && tag_free_any;
+
+  assign hist_req_ready_o = !req_q.valid || lookup_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else if (hist_req_ready_o) begin
+      req_q <= hist_req_i;
+    end
+  end
+
+  // ==========================================================================
+  // Lookup
+  // ==========================================================================
+
+  assign req_core    = core_sel_t'(req_q.core);
+  assign req_core_ok = (32'(req_q.core) < NumCores);
+  assign cur_seq     = seq_i[req_core];
+
+  assign stale = !req_core_ok
+              || window_fail(cur_seq, req_q.seq, cfg_i.ring_log2[req_core])
+              || (req_q.seq < first_valid_i[req_core])
+              || failed_i[req_core];
+
+  assign open_hit = (req_q.seq == cur_seq);
+
+  // Lines between the open line and the queue RAM
+  always_comb begin
+    close_line = '0;
+    for (int unsigned i = 0; i < CloseDepth; i++) begin
+      close_match[i] = close_valid_i[i] && (close_core_i[i] == req_q.core)
+                    && (close_seq_i[i] == req_q.seq);
+      if (close_match[i]) begin
+        close_line = close_line | close_line_i[i];
+      end
+    end
+  end
+
+  assign close_hit = (close_match != '0);
+
+  assign lookup_core_o = req_q.core;
+  assign lookup_seq_o  = req_q.seq;
+
+  assign to_memory = !stale && !open_hit && !close_hit && !lookup_hit_i;
+
+  always_comb begin
+    answer_new          = '0;
+    answer_new.stream   = req_q.stream;
+    answer_new.gen      = req_q.gen;
+    answer_new.status   = HistOk;
+    answer_new.filled   = FullLine;
+    answer_new.entry    = lookup_entry_i;
+    answer_new_ram      = 1'b0;
+    if (stale) begin
+      answer_new.status = HistStale;
+      answer_new.filled = '0;
+    end else if (open_hit) begin
+      answer_new.filled   = open_count_i[req_core];
+      answer_new.line.tag = cur_seq[TagWidth-1:0];
+      for (int unsigned k = 0; k < SlotsPerLine; k++) begin
+        answer_new.line.slot[k] = (slot_t'(k) < open_count_i[req_core]) ?
+                                  open_slot_i[req_core][k] : EmptySlot;
+      end
+    end else if (close_hit) begin
+      answer_new.line = close_line;
+    end else begin
+      answer_new_ram = 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Answer queue
+  // ==========================================================================
+
+  assign answer_push = lookup_done && !to_memory;
+  assign answer_head   = answer_q[answer_head_q];
+  assign head_need_ram = answer_ram_q[answer_head_q];
+
+  // Memory responses cannot wait, so local answers take the free cycles
+  assign answer_pop  = (answer_count_q != '0) && !head_need_ram && !last_valid_q;
+
+  assign read_valid_o = (answer_count_q != '0) && head_need_ram && !ram_wait_q;
+  assign read_entry_o = answer_head.entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_head_q  <= '0;
+      answer_tail_q  <= '0;
+      answer_count_q <= '0;
+      ram_wait_q     <= 1'b0;
+    end else begin
+      ram_wait_q <= read_valid_o && read_grant_i;
+      if (answer_push) begin
+        answer_tail_q <= answer_tail_q + 1'b1;
+      end
+      if (answer_pop) begin
+        answer_head_q <= answer_head_q + 1'b1;
+      end
+      answer_count_q <= answer_count_q + AnswerCntWidth'(answer_push)
+                                       - AnswerCntWidth'(answer_pop);
+    end
+  end
+
+  // The head is never the push target, because a pushed entry only becomes
+  // the head in a later cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_ram_q <= '0;
+    end else begin
+      if (answer_push) begin
+        answer_ram_q[answer_tail_q] <= answer_new_ram;
+      end
+      if (ram_wait_q) begin
+        answer_ram_q[answer_head_q] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (answer_push) begin
+      answer_q[answer_tail_q].stream <= answer_new.stream;
+      answer_q[answer_tail_q].gen    <= answer_new.gen;
+      answer_q[answer_tail_q].status <= answer_new.status;
+      answer_q[answer_tail_q].filled <= answer_new.filled;
+      answer_q[answer_tail_q].entry  <= answer_new.entry;
+      answer_q[answer_tail_q].line   <= answer_new.line;
+    end
+    if (ram_wait_q) begin
+      answer_q[answer_head_q].line <= read_data_i;
+    end
+  end
+
+  // Queue entries with a RAM read still to come stay allocated
+  always_comb begin
+    pinned_o = '0;
+    for (int unsigned i = 0; i < AnswerDepth; i++) begin
+      if ((AnswerCntWidth'(i) < answer_count_q) && answer_ram_q[answer_head_q + AnswerPtrWidth'(i)]) begin
+        pinned_o[answer_q[answer_head_q + AnswerPtrWidth'(i)].entry] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Memory read requests
+  // ==========================================================================
+
+  assign rd_accept = rd_valid_q && rd_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else if (lookup_done && to_memory) begin
+      rd_valid_q <= 1'b1;
+    end else if (rd_accept) begin
+      rd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_done && to_memory) begin
+      rd_req_q.addr <= ring_addr(cfg_i.ring_base[req_core], cfg_i.ring_log2[req_core],
+                                 req_q.seq[RingIndexWidth-1:0]);
+      rd_req_q.len  <= axi_len_t'(AxiBeatsPerLine - 1);
+      rd_req_q.tag  <= mif_tag_t'(tag_free);
+      rd_req_q.core <= req_q.core;
+    end
+  end
+
+  assign rd_req_valid_o = rd_valid_q;
+  assign rd_req_o       = rd_req_q;
+
+  // ==========================================================================
+  // Read tags
+  // ==========================================================================
+
+  assign beat_tag   = read_tag_t'(rdata_i.tag);
+  assign beat_first = rdata_valid_i && !rdata_i.last;
+  assign beat_last  = rdata_valid_i && rdata_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_busy_q <= '0;
+      tag_err_q  <= '0;
+    end else begin
+      for (int unsigned t = 0; t < ReadTags; t++) begin
+        if (lookup_done && to_memory && (tag_free == read_tag_t'(t))) begin
+          tag_busy_q[t] <= 1'b1;
+          tag_err_q[t]  <= 1'b0;
+        end else begin
+          if (last_valid_q && (last_tag_q == read_tag_t'(t))) begin
+            tag_busy_q[t] <= 1'b0;
+          end
+          if (beat_first && rdata_i.err && (beat_tag == read_tag_t'(t))) begin
+            tag_err_q[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_done && to_memory) begin
+      tag_meta_q[tag_free].core   <= req_q.core;
+      tag_meta_q[tag_free].seq    <= req_q.seq;
+      tag_meta_q[tag_free].stream <= req_q.stream;
+      tag_meta_q[tag_free].gen    <= req_q.gen;
+    end
+  end
+
+  // ==========================================================================
+  // Returned beats
+  // ==========================================================================
+
+  // First beats wait in a small RAM until the last beat of their tag
+  dpf_ram_1r1w #(
+    .Depth(ReadTags),
+    .Width(AxiDataWidth)
+  ) u_first_beat (
+    .clk_i  (clk_i),
+    .re_i   (beat_last),
+    .raddr_i(beat_tag),
+    .rdata_o(first_beat),
+    .we_i   (beat_first),
+    .waddr_i(beat_tag),
+    .wdata_i(rdata_i.data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+    end else begin
+      last_valid_q <= beat_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_last) begin
+      last_tag_q  <= beat_tag;
+      last_err_q  <= rdata_i.err || tag_err_q[beat_tag];
+      last_data_q <= rdata_i.data;
+      last_meta_q <= tag_meta_q[beat_tag];
+    end
+  end
+
+  // Window repeated against the current seq, so a ring that wrapped during
+  // the read never returns a torn line
+  assign last_core  = core_sel_t'(last_meta_q.core);
+  assign last_stale = window_fail(seq_i[last_core], last_meta_q.seq, cfg_i.ring_log2[last_core])
+                   || (last_meta_q.seq < first_valid_i[last_core])
+                   || failed_i[last_core];
+
+  always_comb begin
+    mem_rsp          = '0;
+    mem_rsp.valid    = last_valid_q;
+    mem_rsp.stream   = last_meta_q.stream;
+    mem_rsp.gen      = last_meta_q.gen;
+    mem_rsp.from_mem = 1'b1;
+    mem_rsp.filled   = FullLine;
+    mem_rsp.line     = {last_data_q, first_beat};
+    if (last_err_q) begin
+      mem_rsp.status = HistError;
+    end else if (last_stale) begin
+      mem_rsp.status = HistStale;
+    end else begin
+      mem_rsp.status = HistOk;
+    end
+  end
+
+  // ==========================================================================
+  // Response register
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= mem_rsp.valid || answer_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_rsp.valid) begin
+      rsp_q.stream   <= mem_rsp.stream;
+      rsp_q.gen      <= mem_rsp.gen;
+      rsp_q.status   <= mem_rsp.status;
+      rsp_q.from_mem <= mem_rsp.from_mem;
+      rsp_q.filled   <= mem_rsp.filled;
+      rsp_q.line     <= mem_rsp.line;
+    end else if (answer_pop) begin
+      rsp_q.stream   <= answer_head.stream;
+      rsp_q.gen      <= answer_head.gen;
+      rsp_q.status   <= answer_head.status;
+      rsp_q.from_mem <= 1'b0;
+      rsp_q.filled   <= answer_head.filled;
+      rsp_q.line     <= answer_head.line;
+    end
+  end
+
+  always_comb begin
+    hist_rsp_o          = '0;
+    hist_rsp_o.valid    = rsp_valid_q;
+    hist_rsp_o.stream   = rsp_q.stream;
+    hist_rsp_o.gen      = rsp_q.gen;
+    hist_rsp_o.status   = rsp_q.status;
+    hist_rsp_o.from_mem = rsp_q.from_mem;
+    hist_rsp_o.filled   = rsp_q.filled;
+    hist_rsp_o.line     = rsp_q.line;
+  end
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  a_answer_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    answer_push |-> 32'(answer_count_q) < AnswerDepth)
+    else $error("dpf_hwc_rd: answer queue overflow");
+  a_rd_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_o))
+    else $error("dpf_hwc_rd: read request changed before acceptance");
+  a_beat_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rdata_valid_i |-> 32'(rdata_i.tag) < ReadTags && tag_busy_q[beat_tag])
+    else $error("dpf_hwc_rd: read beat for an idle tag");
+  a_ram_read_granted: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_wait_q |-> answer_count_q != '0 && head_need_ram)
+    else $error("dpf_hwc_rd: queue read data without a waiting answer");
+  a_close_unique: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(close_match))
+    else $error("dpf_hwc_rd: line twice in the close buffer");
+  a_rd_single: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_done && to_memory |-> !rd_valid_q || rd_req_ready_i)
+    else $error("dpf_hwc_rd: read request overwritten");
+`endif
+
+endmodule

@@ -1,0 +1,644 @@
+// ============================================================================
+// dpf_hwc_wq.sv : History write queue, burst former and W streamer
+// ============================================================================
+
+module dpf_hwc_wq
+  import dpf_pkg::*;
+#(
+  parameter dpf_cfg_t Cfg = DefaultCfg,
+  localparam int unsigned QueueLines = Cfg.WriteQueueLines,
+  localparam int unsigned EntryWidth = $clog2(QueueLines)
+) (
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+  input  csr_cfg_t                              cfg_i,
+  output logic                                  write_ready_o,
+  input  logic                                  write_valid_i,
+  input  core_id_t                              write_core_i,
+  input  seq_t                                  write_seq_i,
+  input  hist_line_t                            write_line_i,
+  output logic           [Cfg.NumCores-1:0]     core_queued_o,
+  input  core_id_t                              lookup_core_i,
+  input  seq_t                                  lookup_seq_i,
+  output logic                                  lookup_hit_o,
+  output logic           [EntryWidth-1:0]       lookup_entry_o,
+  input  logic                                  read_valid_i,
+  input  logic           [EntryWidth-1:0]       read_entry_i,
+  output logic                                  read_grant_o,
+  output line_data_t                            read_data_o,
+  input  logic           [QueueLines-1:0]       pinned_i,
+  output logic                                  wr_req_valid_o,
+  output mif_req_t                              wr_req_o,
+  input  logic                                  wr_req_ready_i,
+  output logic                                  wdata_valid_o,
+  output mif_wdata_t                            wdata_o,
+  input  logic                                  wdata_ready_i,
+  input  logic                                  wrsp_valid_i,
+  input  mif_wrsp_t                             wrsp_i,
+  output logic                                  wr_err_valid_o,
+  output core_id_t                              wr_err_core_o
+);
+
+  // ==========================================================================
+  // Parameters and types
+  // ==========================================================================
+
+  localparam int unsigned NumCores       = Cfg.NumCores;
+  localparam int unsigned CoreSelWidth   = (NumCores > 1) ? $clog2(NumCores) : 1;
+  localparam int unsigned BurstSlots     = 14;
+  localparam int unsigned BurstWidth     = $clog2(BurstSlots);
+  localparam int unsigned GroupLines     = 4;
+  localparam int unsigned OrderDepth     = 2 * QueueLines;
+  localparam int unsigned FormedDepth    = 2;
+  localparam int unsigned BurstReserve   = 2;
+  localparam int unsigned FormedCntW     = $clog2(FormedDepth + 1);
+  localparam int unsigned OrderCntWidth  = $clog2(OrderDepth + 1);
+  localparam int unsigned PrefetchDepth  = 16;
+  localparam int unsigned LineBufDepth   = 2;
+  localparam int unsigned LineBufCntW    = $clog2(LineBufDepth + 1);
+  localparam int unsigned QueuedCntWidth = $clog2(QueueLines + 1);
+  localparam int unsigned OwedWidth      = 8;
+  localparam int unsigned RingIndexWidth = RingLog2Max;
+
+  typedef logic [EntryWidth-1:0]   entry_t;
+  typedef logic [BurstWidth-1:0]   burst_t;
+  typedef logic [CoreSelWidth-1:0] core_sel_t;
+  typedef logic [1:0]              group_pos_t;
+
+  // Line on its way to the W channel
+  typedef struct packed {
+    line_data_t data;
+    logic       last;
+  } wline_t;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  // Entry state
+  logic     [QueueLines-1:0]                    busy_q;
+  logic     [QueueLines-1:0]                    visible_q;
+  logic     [QueueLines-1:0]                    waiting_q;
+  core_id_t [QueueLines-1:0]                    entry_core_q;
+  seq_t     [QueueLines-1:0]                    entry_seq_q;
+  logic     [QueueLines-1:0]                    free_entries;
+  logic     [QueueLines-1:0]                    write_mask;
+  entry_t                                       write_entry;
+  logic     [QueueLines-1:0]                    release_mask;
+  logic     [QueueLines-1:0]                    join_mask;
+  logic     [QueueLines-1:0]                    lookup_match;
+  logic [NumCores-1:0][QueuedCntWidth-1:0]      queued_q;
+
+  // Burst table
+  logic     [BurstSlots-1:0]                    burst_busy_q;
+  core_id_t [BurstSlots-1:0]                    burst_core_q;
+  logic     [BurstSlots-1:0][2:0]               burst_lines_q;
+  entry_t   [BurstSlots-1:0][GroupLines-1:0]    burst_entry_q;
+  logic                                         burst_free_any;
+  logic     [BurstWidth:0]                      burst_free_count;
+  logic                                         group_end;
+  logic                                         form_allow;
+  burst_t                                       burst_free;
+  burst_t                                       release_burst;
+
+  // Arrival order
+  logic                                         order_push;
+  logic                                         requeue;
+  entry_t                                       order_entry;
+  logic                                         order_ready;
+  logic                                         order_valid;
+  logic                                         order_pop;
+  entry_t                                       order_head;
+  logic     [OrderCntWidth-1:0]                 order_count;
+
+  // Burst former
+  core_id_t                                     head_core;
+  seq_t                                         head_seq;
+  logic                                         form;
+  logic     [QueueLines-1:0]                    group_match;
+  logic     [GroupLines-1:0]                    pos_present;
+  entry_t   [GroupLines-1:0]                    pos_entry;
+  logic     [QueueLines-1:0][GroupLines-1:0]    pos_mask;
+  logic     [2:0]                               form_lines;
+  group_pos_t                                   start_pos;
+  entry_t   [GroupLines-1:0]                    form_entry;
+  mif_req_t                                     form_req;
+  logic                                         formed_ready;
+  logic                                         formed_valid;
+  mif_req_t                                     formed_head;
+  logic     [FormedCntW-1:0]                    formed_count;
+  logic     [FormedCntW-1:0]                    first_ready_q;
+  logic                                         wr_accept;
+
+  // Prefetch into the line buffer
+  logic                                         pf_push;
+  logic                                         pf_ready;
+  logic     [$clog2(PrefetchDepth+1)-1:0]       pf_count;
+  logic                                         wbuf_ready;
+  logic                                         pf_valid;
+  logic                                         pf_pop;
+  burst_t                                       pf_head;
+  logic     [1:0]                               pf_line_q;
+  logic                                         pf_read;
+  entry_t                                       pf_entry;
+  logic                                         pf_inflight_q;
+  logic                                         pf_first_q;
+  logic                                         pf_last_q;
+  logic     [LineBufCntW-1:0]                   wbuf_count;
+  logic                                         wbuf_valid;
+  logic                                         wbuf_pop;
+  wline_t                                       wbuf_in;
+  wline_t                                       wbuf_head;
+  logic                                         wbeat_q;
+  logic     [OwedWidth-1:0]                     owed_q;
+  logic                                         wbeat_fire;
+
+  // RAM port
+  logic                                         ram_re;
+  entry_t                                       ram_raddr;
+  line_data_t                                   ram_rdata;
+
+  // Only the ring registers of the built cores are read here
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.enable, cfg_i.mode, cfg_i.pf_enable, cfg_i.table_base,
+                        cfg_i.table_log2, cfg_i.pin_lookahead, cfg_i.lookahead,
+                        cfg_i.pin_sample, cfg_i.sample_exp, cfg_i.kill_threshold,
+                        cfg_i.used_hi_shift, cfg_i.used_lo_shift, cfg_i.late_hi_shift,
+                        cfg_i.ring_base, cfg_i.ring_log2};
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  function automatic phys_addr_t ring_addr(page_base_t base, ring_log2_t log2,
+                                           logic [RingIndexWidth-1:0] seq);
+    logic [RingIndexWidth-1:0] index;
+    index = seq & ~({RingIndexWidth{1'b1}} << log2);
+    return {base, 12'h000} + phys_addr_t'({index, 6'b0});
+  endfunction
+
+  // ==========================================================================
+  // Entry allocation
+  // ==========================================================================
+
+  // An entry read by a pending history answer is held until that read is done
+  assign free_entries = ~busy_q & ~pinned_i;
+
+  always_comb begin
+    write_entry = '0;
+    for (int i = QueueLines - 1; i >= 0; i--) begin
+      if (free_entries[i]) begin
+        write_entry = entry_t'(i);
+      end
+    end
+  end
+
+  assign write_ready_o = (free_entries != '0) && order_ready;
+
+  always_comb begin
+    write_mask = '0;
+    write_mask[write_entry] = write_valid_i;
+  end
+
+  // ==========================================================================
+  // B responses
+  // ==========================================================================
+
+  assign release_burst = burst_t'(wrsp_i.tag);
+
+  always_comb begin
+    release_mask = '0;
+    if (wrsp_valid_i) begin
+      for (int unsigned j = 0; j < GroupLines; j++) begin
+        if (3'(j) < burst_lines_q[release_burst]) begin
+          release_mask[burst_entry_q[release_burst][j]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign wr_err_valid_o = wrsp_valid_i && wrsp_i.err;
+  assign wr_err_core_o  = burst_core_q[release_burst];
+
+  // ==========================================================================
+  // Entry state
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q    <= '0;
+      visible_q <= '0;
+      waiting_q <= '0;
+    end else begin
+      busy_q    <= (busy_q & ~release_mask) | write_mask;
+      visible_q <= (visible_q & ~release_mask) | write_mask;
+      waiting_q <= (waiting_q & ~join_mask) | write_mask;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_valid_i) begin
+      entry_core_q[write_entry] <= write_core_i;
+      entry_seq_q[write_entry]  <= write_seq_i;
+    end
+  end
+
+  // Queued lines per core, for drain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        queued_q[c] <= queued_q[c]
+          + QueuedCntWidth'(write_valid_i && (write_core_i == core_id_t'(c)))
+          - ((wrsp_valid_i && (burst_core_q[release_burst] == core_id_t'(c))) ?
+             QueuedCntWidth'(burst_lines_q[release_burst]) : '0);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      core_queued_o[c] = (queued_q[c] != '0);
+    end
+  end
+
+  // ==========================================================================
+  // Queue lookup
+  // ==========================================================================
+
+  // An entry released by this cycle's B response already misses, so the read
+  // goes to memory, where the line now is.
+  always_comb begin
+    for (int unsigned e = 0; e < QueueLines; e++) begin
+      lookup_match[e] = visible_q[e] && !release_mask[e]
+                     && (entry_core_q[e] == lookup_core_i)
+                     && (entry_seq_q[e] == lookup_seq_i);
+    end
+  end
+
+  always_comb begin
+    lookup_entry_o = '0;
+    for (int unsigned e = 0; e < QueueLines; e++) begin
+      if (lookup_match[e]) begin
+        lookup_entry_o = lookup_entry_o | entry_t'(e);
+      end
+    end
+  end
+
+  assign lookup_hit_o = (lookup_match != '0);
+
+  // ==========================================================================
+  // Arrival order
+  // ==========================================================================
+
+  // An entry that joined a burst from behind keeps its place here and is
+  // skipped when it reaches the head.
+  assign order_push  = write_valid_i || requeue;
+  assign order_entry = write_valid_i ? write_entry : order_head;
+
+  dpf_fifo #(
+    .T    (entry_t),
+    .Depth(OrderDepth)
+  ) u_order (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (order_push),
+    .in_ready_o (order_ready),
+    .in_data_i  (order_entry),
+    .out_valid_o(order_valid),
+    .out_ready_i(order_pop),
+    .out_data_o (order_head),
+    .count_o    (order_count)
+  );
+
+  // ==========================================================================
+  // Burst former
+  // ==========================================================================
+
+  always_comb begin
+    burst_free       = '0;
+    burst_free_any   = 1'b0;
+    burst_free_count = '0;
+    for (int i = BurstSlots - 1; i >= 0; i--) begin
+      if (!burst_busy_q[i]) begin
+        burst_free       = burst_t'(i);
+        burst_free_any   = 1'b1;
+        burst_free_count = burst_free_count + 1'b1;
+      end
+    end
+  end
+
+  assign head_core = entry_core_q[order_head];
+  assign head_seq  = entry_seq_q[order_head];
+
+  // Waiting lines of the head's aligned group
+  always_comb begin
+    for (int unsigned e = 0; e < QueueLines; e++) begin
+      group_match[e] = waiting_q[e] && (entry_core_q[e] == head_core)
+                    && (entry_seq_q[e][SeqWidth-1:2] == head_seq[SeqWidth-1:2]);
+      for (int unsigned k = 0; k < GroupLines; k++) begin
+        pos_mask[e][k] = group_match[e] && (entry_seq_q[e][1:0] == group_pos_t'(k));
+      end
+    end
+  end
+
+  always_comb begin
+    pos_present = '0;
+    pos_entry   = '0;
+    for (int unsigned e = 0; e < QueueLines; e++) begin
+      for (int unsigned k = 0; k < GroupLines; k++) begin
+        if (pos_mask[e][k]) begin
+          pos_present[k] = 1'b1;
+          pos_entry[k]   = pos_entry[k] | entry_t'(e);
+        end
+      end
+    end
+  end
+
+  // Contiguous run from the first waiting line of the head's group. Lines of
+  // a group close in order, so its waiting lines always form one run.
+  always_comb begin
+    logic found;
+    start_pos = '0;
+    found     = 1'b0;
+    for (int unsigned k = 0; k < GroupLines; k++) begin
+      if (!found && pos_present[k]) begin
+        start_pos = group_pos_t'(k);
+        found     = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    logic       run;
+    group_pos_t pos;
+    form_lines = '0;
+    form_entry = '0;
+    run        = 1'b1;
+    for (int unsigned j = 0; j < GroupLines; j++) begin
+      pos = start_pos + group_pos_t'(j);
+      if (run && (32'(start_pos) + j < GroupLines) && pos_present[pos]) begin
+        form_entry[j] = pos_entry[pos];
+        form_lines    = form_lines + 1'b1;
+      end else begin
+        run = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    join_mask = '0;
+    for (int unsigned j = 0; j < GroupLines; j++) begin
+      if (form && (3'(j) < form_lines)) begin
+        join_mask[form_entry[j]] = 1'b1;
+      end
+    end
+  end
+
+  // While write IDs run short, a burst that does not reach the end of its
+  // group waits, so the lines that arrive meanwhile join it. Its head line
+  // goes back to the tail of the arrival order, so a later group that is
+  // complete can go first.
+  assign group_end  = (32'(start_pos) + 32'(form_lines) == GroupLines);
+  assign form_allow = group_end || (32'(burst_free_count) > BurstReserve);
+  assign form       = order_valid && waiting_q[order_head] && formed_ready && burst_free_any
+                   && form_allow;
+  assign requeue    = order_valid && waiting_q[order_head] && !form && !form_allow
+                   && !write_valid_i && order_ready;
+  assign order_pop  = order_valid && (!waiting_q[order_head] || form || requeue);
+  assign wr_accept = wr_req_valid_o && wr_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_busy_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BurstSlots; b++) begin
+        if (form && (burst_free == burst_t'(b))) begin
+          burst_busy_q[b] <= 1'b1;
+        end else if (wrsp_valid_i && (release_burst == burst_t'(b))) begin
+          burst_busy_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (form) begin
+      burst_core_q[burst_free]  <= head_core;
+      burst_lines_q[burst_free] <= form_lines;
+      burst_entry_q[burst_free] <= form_entry;
+    end
+  end
+
+  // Formed requests wait in a short FIFO, so the next burst is formed and its
+  // first line fetched while the previous request waits for acceptance
+  always_comb begin
+    form_req.addr = ring_addr(cfg_i.ring_base[head_core], cfg_i.ring_log2[head_core],
+                              {head_seq[RingIndexWidth-1:2], start_pos});
+    form_req.len  = axi_len_t'({form_lines, 1'b0}) - 1'b1;
+    form_req.tag  = mif_tag_t'(burst_free);
+    form_req.core = head_core;
+  end
+
+  dpf_fifo #(
+    .T    (mif_req_t),
+    .Depth(FormedDepth)
+  ) u_formed (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (form),
+    .in_ready_o (formed_ready),
+    .in_data_i  (form_req),
+    .out_valid_o(formed_valid),
+    .out_ready_i(wr_accept),
+    .out_data_o (formed_head),
+    .count_o    (formed_count)
+  );
+
+  // Requests whose first line is in the line buffer and not yet accepted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_ready_q <= '0;
+    end else begin
+      first_ready_q <= first_ready_q + FormedCntW'(pf_inflight_q && pf_first_q)
+                                     - FormedCntW'(wr_accept);
+    end
+  end
+
+  // A request is offered once its first line sits in the line buffer, so
+  // every W beat is ready when the manager asks for it.
+  assign wr_req_valid_o = formed_valid && (first_ready_q != '0);
+  assign wr_req_o       = formed_head;
+
+  // ==========================================================================
+  // Line prefetch in request order
+  // ==========================================================================
+
+  assign pf_push = form;
+
+  dpf_fifo #(
+    .T    (burst_t),
+    .Depth(PrefetchDepth)
+  ) u_prefetch (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (pf_push),
+    .in_ready_o (pf_ready),
+    .in_data_i  (burst_free),
+    .out_valid_o(pf_valid),
+    .out_ready_i(pf_pop),
+    .out_data_o (pf_head),
+    .count_o    (pf_count)
+  );
+
+  assign wbuf_pop = wbeat_fire && wbeat_q;
+  assign pf_read  = pf_valid
+                 && ((32'(wbuf_count) + 32'(pf_inflight_q)) < (LineBufDepth + 32'(wbuf_pop)));
+  assign pf_entry = burst_entry_q[pf_head][pf_line_q];
+  assign pf_pop   = pf_read && ({1'b0, pf_line_q} == burst_lines_q[pf_head] - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_line_q     <= '0;
+      pf_inflight_q <= 1'b0;
+    end else begin
+      pf_inflight_q <= pf_read;
+      if (pf_pop) begin
+        pf_line_q <= '0;
+      end else if (pf_read) begin
+        pf_line_q <= pf_line_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pf_read) begin
+      pf_first_q <= (pf_line_q == '0);
+      pf_last_q  <= pf_pop;
+    end
+  end
+
+  // ==========================================================================
+  // Line buffer and W beats
+  // ==========================================================================
+
+  assign wbuf_in.data  = ram_rdata;
+  assign wbuf_in.last  = pf_last_q;
+
+  dpf_fifo #(
+    .T    (wline_t),
+    .Depth(LineBufDepth)
+  ) u_wbuf (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (pf_inflight_q),
+    .in_ready_o (wbuf_ready),
+    .in_data_i  (wbuf_in),
+    .out_valid_o(wbuf_valid),
+    .out_ready_i(wbuf_pop),
+    .out_data_o (wbuf_head),
+    .count_o    (wbuf_count)
+  );
+
+  assign wdata_valid_o = (owed_q != '0) && wbuf_valid;
+  assign wdata_o.data  = wbeat_q ? wbuf_head.data[LineWidth-1:AxiDataWidth] :
+                                   wbuf_head.data[AxiDataWidth-1:0];
+  assign wdata_o.last  = wbeat_q && wbuf_head.last;
+  assign wbeat_fire    = wdata_valid_o && wdata_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wbeat_q <= 1'b0;
+      owed_q  <= '0;
+    end else begin
+      if (wbeat_fire) begin
+        wbeat_q <= !wbeat_q;
+      end
+      owed_q <= owed_q + (wr_accept ? OwedWidth'(formed_head.len) + 1'b1 : '0)
+                       - OwedWidth'(wbeat_fire);
+    end
+  end
+
+  // ==========================================================================
+  // Queue RAM
+  // ==========================================================================
+
+  // W prefetch has the read port first and needs it at most every other
+  // cycle once running, so a history read waits at most two cycles.
+  assign read_grant_o = !pf_read;
+  assign ram_re       = pf_read || read_valid_i;
+  assign ram_raddr    = pf_read ? pf_entry : read_entry_i;
+  assign read_data_o  = ram_rdata;
+
+  dpf_ram_1r1w #(
+    .Depth(QueueLines),
+    .Width(LineWidth)
+  ) u_ram (
+    .clk_i  (clk_i),
+    .re_i   (ram_re),
+    .raddr_i(ram_raddr),
+    .rdata_o(ram_rdata),
+    .we_i   (write_valid_i),
+    .waddr_i(write_entry),
+    .wdata_i(write_line_i)
+  );
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  a_prefetch_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pf_push |-> pf_ready && 32'(pf_count) < BurstSlots)
+    else $error("dpf_hwc_wq: prefetch order overflow");
+  a_wbuf_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pf_inflight_q |-> wbuf_ready)
+    else $error("dpf_hwc_wq: line buffer overflow");
+  a_order_covers_waiting: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(order_count) >= 32'($countones(waiting_q)))
+    else $error("dpf_hwc_wq: waiting line missing from the arrival order");
+  a_head_in_run: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    order_valid && waiting_q[order_head] |-> pos_present[head_seq[1:0]]
+      && head_seq[1:0] >= start_pos)
+    else $error("dpf_hwc_wq: head line outside its group run");
+  a_first_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(first_ready_q) <= 32'(formed_count))
+    else $error("dpf_hwc_wq: first line counted without a formed request");
+  a_w_never_waits: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    owed_q != '0 |-> wbuf_valid)
+    else $error("dpf_hwc_wq: W beat owed with no data buffered");
+  a_req_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))
+    else $error("dpf_hwc_wq: write request changed before acceptance");
+  a_write_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_valid_i |-> write_ready_o)
+    else $error("dpf_hwc_wq: write without a free entry");
+  a_order_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    order_push |-> order_ready)
+    else $error("dpf_hwc_wq: arrival order overflow");
+  a_write_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_valid_i |-> !busy_q[write_entry] && !visible_q[write_entry])
+    else $error("dpf_hwc_wq: write to an entry in use");
+  a_release_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wrsp_valid_i |-> 32'(wrsp_i.tag) < BurstSlots && burst_busy_q[release_burst])
+    else $error("dpf_hwc_wq: B response for an idle burst slot");
+  a_release_issued: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (release_mask & (waiting_q | ~visible_q)) == '0)
+    else $error("dpf_hwc_wq: release of a line not in a burst");
+  a_lookup_unique: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(lookup_match))
+    else $error("dpf_hwc_wq: line queued twice");
+  a_read_no_collision: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ram_re && write_valid_i |-> ram_raddr != write_entry)
+    else $error("dpf_hwc_wq: queue RAM read and write of one entry");
+  a_owed_no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wbeat_fire |-> owed_q != '0)
+    else $error("dpf_hwc_wq: W beat not owed");
+`endif
+
+endmodule
