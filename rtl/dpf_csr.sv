@@ -35,4 +35,835 @@ module dpf_csr
   input  err_cnt_t                          pfq_err_cnt_i,
   input  err_cnt_t                          mif_err_cnt_i
 );
+
+  localparam int unsigned NumCores     = Cfg.NumCores;
+  localparam int unsigned CoreSelWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+
+  typedef logic [ApbDataWidth-1:0] word_t;
+  typedef logic [3:0]              strobe_t;
+  typedef logic [11:0]             offset_t;
+
+  localparam logic [3:0] GlobalPage = 4'h0;
+  localparam logic [3:0] CorePage   = 4'h1;
+
+  localparam offset_t IdOff          = 12'h000;
+  localparam offset_t BuildOff       = 12'h004;
+  localparam offset_t CtrlOff        = 12'h008;
+  localparam offset_t TableBaseLoOff = 12'h010;
+  localparam offset_t TableBaseHiOff = 12'h014;
+  localparam offset_t TableSizeOff   = 12'h018;
+  localparam offset_t ThrottleOff    = 12'h020;
+  localparam offset_t ThrLimitsOff   = 12'h024;
+  localparam offset_t MaintCmdOff    = 12'h030;
+  localparam offset_t MaintArgOff    = 12'h034;
+  localparam offset_t MaintStatusOff = 12'h038;
+  localparam offset_t ErrStatusOff   = 12'h040;
+  localparam offset_t ErrAddrLoOff   = 12'h044;
+  localparam offset_t ErrAddrHiOff   = 12'h048;
+  localparam offset_t IrqEnableOff   = 12'h050;
+  localparam offset_t IrqStatusOff   = 12'h054;
+  localparam offset_t GlobalCntOff   = 12'h100;
+  localparam offset_t GlobalCntEnd   = 12'h11c;
+
+  localparam logic [7:0] CoreCtrlOff   = 8'h00;
+  localparam logic [7:0] RingBaseLoOff = 8'h04;
+  localparam logic [7:0] RingBaseHiOff = 8'h08;
+  localparam logic [7:0] RingSizeOff   = 8'h0c;
+  localparam logic [7:0] CoreStatusOff = 8'h10;
+  localparam logic [7:0] CoreCntOff    = 8'h40;
+  localparam logic [7:0] CoreCntEnd    = 8'h78;
+
+  localparam word_t IdValue = 32'h4450_4631;
+
+  // Reset values and limits
+  localparam int unsigned TableLog2Min   = $clog2(Cfg.IndexEntries / IndexWays);
+  localparam int unsigned TableLog2Max   = 24;
+  localparam int unsigned RingLog2Reset  = 10;
+  localparam lookahead_t  LookaheadReset = 5'd8;
+  localparam sample_exp_t SampleExpReset = 3'd2;
+  localparam logic [KillThreshWidth-1:0] KillThreshReset = 4'd4;
+  localparam logic [3:0]  UsedHiReset    = 4'd2;
+  localparam logic [3:0]  UsedLoReset    = 4'd1;
+  localparam logic [3:0]  LateHiReset    = 4'd2;
+
+  localparam word_t BuildValue = {
+    3'b0,
+    5'($clog2(Cfg.IndexEntries)),
+    8'(Cfg.PbufLines),
+    8'(Cfg.NumStreams),
+    8'(Cfg.NumCores)
+  };
+
+  // Interrupt causes
+  localparam int unsigned IrqError     = 0;
+  localparam int unsigned IrqMaintDone = 1;
+  localparam int unsigned IrqCauses    = 2;
+
+  typedef enum logic [1:0] {
+    MaintIdle,
+    MaintInvAllRun,
+    MaintFlushRun,
+    MaintDrainRun
+  } maint_state_e;
+
+  // Byte lanes with their strobe set take the new value
+  function automatic word_t merge_strobe(word_t old_value, word_t new_value, strobe_t strobe);
+    word_t merged;
+    for (int b = 0; b < 4; b++) begin
+      merged[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic word_t strobe_mask(strobe_t strobe);
+    word_t mask;
+    for (int b = 0; b < 4; b++) begin
+      mask[8*b+:8] = {8{strobe[b]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [4:0] clamp_log2(logic [4:0] value, int unsigned low, int unsigned high);
+    if (32'(value) < low) begin
+      return 5'(low);
+    end else if (32'(value) > high) begin
+      return 5'(high);
+    end
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // Register state
+  // ==========================================================================
+
+  logic                                ctrl_enable_q;
+  page_base_t                          table_base_q;
+  logic [TableLog2Width-1:0]           table_log2_q;
+  logic                                pin_lookahead_q;
+  lookahead_t                          lookahead_q;
+  logic                                pin_sample_q;
+  sample_exp_t                         sample_exp_q;
+  logic [KillThreshWidth-1:0]          kill_threshold_q;
+  logic [3:0]                          used_hi_shift_q;
+  logic [3:0]                          used_lo_shift_q;
+  logic [3:0]                          late_hi_shift_q;
+  word_t                               maint_arg_q;
+  logic [IrqCauses-1:0]                irq_enable_q;
+  logic [IrqCauses-1:0]                irq_status_q;
+  logic                                irq_q;
+
+  rec_mode_e   [NumCores-1:0]          mode_q;
+  logic        [NumCores-1:0]          pf_enable_q;
+  logic        [NumCores-1:0]          rec_enable_q;
+  logic        [NumCores-1:0]          rec_error_q;
+  page_base_t  [NumCores-1:0]          ring_base_q;
+  ring_log2_t  [NumCores-1:0]          ring_log2_q;
+
+  // Error log
+  logic                                err_valid_q;
+  logic                                err_overflow_q;
+  err_kind_e                           err_kind_q;
+  core_id_t                            err_core_q;
+  phys_addr_t                          err_addr_q;
+
+  // Maintenance
+  maint_state_e                        maint_state_q;
+  logic                                maint_done_q;
+  logic                                maint_rejected_q;
+  logic                                init_done_q;
+  logic                                idx_seen_q;
+  logic                                ifl_seen_q;
+  logic        [CoreSelWidth-1:0]      drain_core_q;
+  logic                                inv_all_q;
+  logic                                flush_start_q;
+  logic                                flush_use_asid_q;
+  logic                                flush_use_vmid_q;
+  asid_t                               flush_asid_q;
+  vmid_t                               flush_vmid_q;
+  logic        [NumCores-1:0]          drain_q;
+  logic        [NumCores-1:0]          drained_q;
+  logic        [NumCores-1:0]          ring_reset_q;
+
+  logic                                port_ready_q;
+
+  // ==========================================================================
+  // APB access
+  // ==========================================================================
+
+  // Every access takes two access cycles. The address is captured in the
+  // setup phase, the read data is selected and registered in the first access
+  // cycle, and PREADY, PRDATA and PSLVERR come from flops in the second.
+  logic [ApbAddrWidth-1:0] addr_q;
+  logic                    wait_done_q;
+  word_t                   rdata_q;
+  logic                    slverr_q;
+  logic                    access_first;
+  logic                    access_last;
+  logic                    wr_access;
+  word_t                   wdata;
+  strobe_t                 wstrobe;
+
+  assign access_first = apb_req_i.psel && apb_req_i.penable && !wait_done_q;
+  assign access_last  = apb_req_i.psel && apb_req_i.penable && wait_done_q;
+  assign wr_access    = access_last && apb_req_i.pwrite;
+  assign wdata        = apb_req_i.pwdata;
+  assign wstrobe      = apb_req_i.pstrb;
+
+  // Protection attributes are not checked
+  logic unused_pprot;
+
+  assign unused_pprot = ^apb_req_i.pprot;
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+
+  logic       global_page;
+  logic       core_page;
+  offset_t    global_offset;
+  core_id_t   core_sel;
+  logic [7:0] core_offset;
+  logic       core_exists;
+  logic       global_cnt_hit;
+  logic       core_cnt_hit;
+  logic       global_reg_hit;
+  logic       core_reg_hit;
+  logic       mapped;
+
+  // Address bits [1:0] are ignored
+  assign global_page   = addr_q[15:12] == GlobalPage;
+  assign core_page     = addr_q[15:12] == CorePage;
+  assign global_offset = {addr_q[11:2], 2'b00};
+  assign core_sel      = addr_q[11:8];
+  assign core_offset   = {addr_q[7:2], 2'b00};
+  assign core_exists   = 32'(core_sel) < NumCores;
+
+  assign global_cnt_hit = global_page && global_offset >= GlobalCntOff
+                       && global_offset <= GlobalCntEnd;
+  assign core_cnt_hit   = core_page && core_exists && core_offset >= CoreCntOff
+                       && core_offset <= CoreCntEnd;
+
+  always_comb begin
+    unique case (global_offset)
+      IdOff, BuildOff, CtrlOff, TableBaseLoOff, TableBaseHiOff, TableSizeOff, ThrottleOff,
+      ThrLimitsOff, MaintCmdOff, MaintArgOff, MaintStatusOff, ErrStatusOff, ErrAddrLoOff,
+      ErrAddrHiOff, IrqEnableOff, IrqStatusOff: global_reg_hit = global_page;
+      default: global_reg_hit = 1'b0;
+    endcase
+    unique case (core_offset)
+      CoreCtrlOff, RingBaseLoOff, RingBaseHiOff, RingSizeOff, CoreStatusOff:
+      core_reg_hit = core_page && core_exists;
+      default: core_reg_hit = 1'b0;
+    endcase
+  end
+
+  assign mapped = global_reg_hit || core_reg_hit || global_cnt_hit || core_cnt_hit;
+
+  // Write enables
+  logic                wr_global;
+  logic [NumCores-1:0] wr_core;
+
+  assign wr_global = wr_access && global_reg_hit;
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      wr_core[c] = wr_access && core_reg_hit && 32'(core_sel) == c;
+    end
+  end
+
+  // ==========================================================================
+  // Register images
+  // ==========================================================================
+
+  word_t throttle_image;
+  word_t thr_limits_image;
+  word_t maint_status_image;
+  word_t err_status_image;
+
+  assign throttle_image = {
+    4'b0,
+    kill_threshold_q,
+    5'b0,
+    sample_exp_q,
+    3'b0,
+    pin_sample_q,
+    3'b0,
+    lookahead_q,
+    3'b0,
+    pin_lookahead_q
+  };
+
+  assign thr_limits_image = {12'b0, late_hi_shift_q, 4'b0, used_lo_shift_q, 4'b0, used_hi_shift_q};
+
+  always_comb begin
+    maint_status_image        = '0;
+    maint_status_image[0]     = maint_state_q != MaintIdle;
+    maint_status_image[1]     = maint_done_q;
+    maint_status_image[2]     = maint_rejected_q;
+    maint_status_image[3]     = init_done_q;
+    maint_status_image[16+:NumCores] = drained_q;
+  end
+
+  assign err_status_image = {20'b0, err_core_q, 1'b0, err_kind_q, 2'b0, err_overflow_q, err_valid_q};
+
+  // Base bits [31:12] and [45:32] of a 4 KB aligned address
+  function automatic word_t base_lo_image(logic [19:0] base_low);
+    return {base_low, 12'b0};
+  endfunction
+
+  function automatic word_t base_hi_image(logic [13:0] base_high);
+    return {18'b0, base_high};
+  endfunction
+
+  // ==========================================================================
+  // Read multiplexer
+  // ==========================================================================
+
+  word_t global_reg_value;
+  word_t core_reg_value;
+  word_t counter_value;
+  word_t rd_value;
+
+  always_comb begin
+    global_reg_value = '0;
+    unique case (global_offset)
+      IdOff:          global_reg_value = IdValue;
+      BuildOff:       global_reg_value = BuildValue;
+      CtrlOff:        global_reg_value = word_t'(ctrl_enable_q);
+      TableBaseLoOff: global_reg_value = base_lo_image(table_base_q[19:0]);
+      TableBaseHiOff: global_reg_value = base_hi_image(table_base_q[33:20]);
+      TableSizeOff:   global_reg_value = word_t'(table_log2_q);
+      ThrottleOff:    global_reg_value = throttle_image;
+      ThrLimitsOff:   global_reg_value = thr_limits_image;
+      MaintArgOff:    global_reg_value = maint_arg_q;
+      MaintStatusOff: global_reg_value = maint_status_image;
+      ErrStatusOff:   global_reg_value = err_status_image;
+      ErrAddrLoOff:   global_reg_value = err_addr_q[31:0];
+      ErrAddrHiOff:   global_reg_value = word_t'(err_addr_q[PhysAddrWidth-1:32]);
+      IrqEnableOff:   global_reg_value = word_t'(irq_enable_q);
+      IrqStatusOff:   global_reg_value = word_t'(irq_status_q);
+      default:        global_reg_value = '0;
+    endcase
+  end
+
+  always_comb begin
+    core_reg_value = '0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (32'(core_sel) == c) begin
+        unique case (core_offset)
+          CoreCtrlOff: begin
+            core_reg_value = {23'b0, rec_enable_q[c], 3'b0, pf_enable_q[c], 2'b0, mode_q[c]};
+          end
+          RingBaseLoOff: core_reg_value = base_lo_image(ring_base_q[c][19:0]);
+          RingBaseHiOff: core_reg_value = base_hi_image(ring_base_q[c][33:20]);
+          RingSizeOff:   core_reg_value = word_t'(ring_log2_q[c]);
+          CoreStatusOff: begin
+            core_reg_value = {
+              15'b0,
+              drained_q[c],
+              1'b0,
+              sample_exp_i[c],
+              3'b0,
+              lookahead_i[c],
+              3'b0,
+              rec_error_q[c]
+            };
+          end
+          default: core_reg_value = '0;
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    rd_value = '0;
+    if (global_reg_hit) begin
+      rd_value = global_reg_value;
+    end else if (core_reg_hit) begin
+      rd_value = core_reg_value;
+    end else if (global_cnt_hit || core_cnt_hit) begin
+      rd_value = counter_value;
+    end
+  end
+
+  // Access pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_q      <= '0;
+      wait_done_q <= 1'b0;
+      rdata_q     <= '0;
+      slverr_q    <= 1'b0;
+    end else begin
+      if (apb_req_i.psel && !apb_req_i.penable) begin
+        addr_q <= apb_req_i.paddr;
+      end
+      if (access_first) begin
+        wait_done_q <= 1'b1;
+        rdata_q     <= apb_req_i.pwrite ? '0 : rd_value;
+        slverr_q    <= !mapped;
+      end else if (access_last) begin
+        wait_done_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    apb_rsp_o         = '0;
+    apb_rsp_o.pready  = access_last;
+    apb_rsp_o.prdata  = access_last ? rdata_q : '0;
+    apb_rsp_o.pslverr = access_last && slverr_q;
+  end
+
+  // ==========================================================================
+  // Global registers
+  // ==========================================================================
+
+  // The stored image of a RW register is its read value, merged with the written bytes
+  word_t wr_merged;
+  word_t w1c_value;
+
+  assign wr_merged = merge_strobe(global_reg_hit ? global_reg_value : core_reg_value, wdata, wstrobe);
+  assign w1c_value = wdata & strobe_mask(wstrobe);
+
+  lookahead_t lookahead_written;
+
+  always_comb begin
+    lookahead_written = wr_merged[8:4];
+    if (lookahead_written == '0) begin
+      lookahead_written = 5'd1;
+    end else if (32'(lookahead_written) > LookaheadMax) begin
+      lookahead_written = 5'(LookaheadMax);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_enable_q    <= 1'b0;
+      table_base_q     <= '0;
+      table_log2_q     <= 5'(TableLog2Min);
+      pin_lookahead_q  <= 1'b1;
+      lookahead_q      <= LookaheadReset;
+      pin_sample_q     <= 1'b1;
+      sample_exp_q     <= SampleExpReset;
+      kill_threshold_q <= KillThreshReset;
+      used_hi_shift_q  <= UsedHiReset;
+      used_lo_shift_q  <= UsedLoReset;
+      late_hi_shift_q  <= LateHiReset;
+      maint_arg_q      <= '0;
+      irq_enable_q     <= '0;
+    end else if (wr_global) begin
+      unique case (global_offset)
+        CtrlOff:        ctrl_enable_q <= wr_merged[0];
+        TableBaseLoOff: table_base_q[19:0] <= wr_merged[31:12];
+        TableBaseHiOff: table_base_q[33:20] <= wr_merged[13:0];
+        TableSizeOff:   table_log2_q <= clamp_log2(wr_merged[4:0], TableLog2Min, TableLog2Max);
+        ThrottleOff: begin
+          pin_lookahead_q  <= wr_merged[0];
+          lookahead_q      <= lookahead_written;
+          pin_sample_q     <= wr_merged[12];
+          sample_exp_q     <= wr_merged[18:16];
+          kill_threshold_q <= wr_merged[27:24];
+        end
+        ThrLimitsOff: begin
+          used_hi_shift_q <= wr_merged[3:0];
+          used_lo_shift_q <= wr_merged[11:8];
+          late_hi_shift_q <= wr_merged[19:16];
+        end
+        MaintArgOff:  maint_arg_q <= wr_merged;
+        IrqEnableOff: irq_enable_q <= wr_merged[IrqCauses-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Per-core registers
+  // ==========================================================================
+
+  logic [NumCores-1:0] err_core_hit;
+  logic [NumCores-1:0] rec_enable_write;
+  logic [NumCores-1:0] rec_enable_set;
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      err_core_hit[c]     = err_i.valid && 32'(err_i.core) == c;
+      rec_enable_write[c] = wr_core[c] && core_offset == CoreCtrlOff && wstrobe[1];
+      rec_enable_set[c]   = rec_enable_write[c] && wdata[8];
+    end
+  end
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_core_regs
+    logic [1:0] mode_written;
+
+    // Mode 3 is reserved and is stored as off
+    assign mode_written = (wr_merged[1:0] == 2'd3) ? 2'(RecOff) : wr_merged[1:0];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mode_q[c]       <= RecOff;
+        pf_enable_q[c]  <= 1'b0;
+        rec_enable_q[c] <= 1'b0;
+        rec_error_q[c]  <= 1'b0;
+        ring_base_q[c]  <= '0;
+        ring_log2_q[c]  <= 5'(RingLog2Reset);
+        ring_reset_q[c] <= 1'b0;
+      end else begin
+        ring_reset_q[c] <= 1'b0;
+        if (wr_core[c]) begin
+          unique case (core_offset)
+            CoreCtrlOff: begin
+              mode_q[c]      <= rec_mode_e'(mode_written);
+              pf_enable_q[c] <= wr_merged[4];
+            end
+            RingBaseLoOff: begin
+              ring_base_q[c][19:0] <= wr_merged[31:12];
+              ring_reset_q[c]      <= 1'b1;
+            end
+            RingBaseHiOff: begin
+              ring_base_q[c][33:20] <= wr_merged[13:0];
+              ring_reset_q[c]       <= 1'b1;
+            end
+            RingSizeOff: begin
+              ring_log2_q[c]  <= clamp_log2(wr_merged[4:0], RingLog2Min, RingLog2Max);
+              ring_reset_q[c] <= 1'b1;
+            end
+            default: ;
+          endcase
+        end
+
+        // An error of the core wins over a write in the same cycle
+        if (err_core_hit[c]) begin
+          rec_enable_q[c] <= 1'b0;
+          rec_error_q[c]  <= 1'b1;
+        end else if (rec_enable_write[c]) begin
+          rec_enable_q[c] <= wdata[8];
+          if (wdata[8]) begin
+            rec_error_q[c] <= 1'b0;
+            if (!rec_enable_q[c]) begin
+              ring_reset_q[c] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Maintenance commands
+  // ==========================================================================
+
+  maint_op_e cmd_op;
+  core_id_t  cmd_core;
+  logic      cmd_write;
+  logic      cmd_valid;
+  logic      cmd_start;
+  logic      cmd_reject;
+  logic      maint_busy;
+  logic      idx_seen;
+  logic      ifl_seen;
+  logic      maint_finish;
+
+  assign cmd_op     = maint_op_e'(w1c_value[2:0]);
+  assign cmd_core   = w1c_value[11:8];
+  assign cmd_write  = wr_global && global_offset == MaintCmdOff && cmd_op != MaintNone;
+  assign maint_busy = maint_state_q != MaintIdle;
+
+  always_comb begin
+    unique case (cmd_op)
+      MaintInvAll, MaintFlushAsid, MaintFlushVmid, MaintFlushBoth: cmd_valid = 1'b1;
+      MaintDrain: cmd_valid = 32'(cmd_core) < NumCores;
+      default:    cmd_valid = 1'b0;
+    endcase
+  end
+
+  assign cmd_start  = cmd_write && cmd_valid && !maint_busy;
+  assign cmd_reject = cmd_write && !cmd_start;
+
+  // Walk-done pulses count from the cycle after the start, in either order
+  assign idx_seen = idx_seen_q || idx_walk_done_i;
+  assign ifl_seen = ifl_seen_q || ifl_walk_done_i;
+
+  always_comb begin
+    unique case (maint_state_q)
+      MaintInvAllRun: maint_finish = idx_seen && ifl_seen;
+      MaintFlushRun:  maint_finish = idx_walk_done_i;
+      MaintDrainRun:  maint_finish = drain_done_i[drain_core_q];
+      default:        maint_finish = 1'b0;
+    endcase
+  end
+
+  // Drain release needs a completed drain, so a running drain never loses its level
+  logic [NumCores-1:0] drain_release;
+
+  assign drain_release = rec_enable_set & drained_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_state_q    <= MaintIdle;
+      maint_done_q     <= 1'b0;
+      maint_rejected_q <= 1'b0;
+      init_done_q      <= 1'b0;
+      idx_seen_q       <= 1'b0;
+      ifl_seen_q       <= 1'b0;
+      drain_core_q     <= '0;
+      inv_all_q        <= 1'b0;
+      flush_start_q    <= 1'b0;
+      flush_use_asid_q <= 1'b0;
+      flush_use_vmid_q <= 1'b0;
+      flush_asid_q     <= '0;
+      flush_vmid_q     <= '0;
+      drain_q          <= '0;
+      drained_q        <= '0;
+    end else begin
+      inv_all_q     <= 1'b0;
+      flush_start_q <= 1'b0;
+
+      // Command start
+      if (cmd_start) begin
+        idx_seen_q <= 1'b0;
+        ifl_seen_q <= 1'b0;
+        unique case (cmd_op)
+          MaintInvAll: begin
+            maint_state_q <= MaintInvAllRun;
+            inv_all_q     <= 1'b1;
+          end
+          MaintDrain: begin
+            maint_state_q          <= MaintDrainRun;
+            drain_core_q           <= cmd_core[CoreSelWidth-1:0];
+            drain_q[cmd_core[CoreSelWidth-1:0]] <= 1'b1;
+          end
+          default: begin
+            maint_state_q    <= MaintFlushRun;
+            flush_start_q    <= 1'b1;
+            flush_use_asid_q <= cmd_op == MaintFlushAsid || cmd_op == MaintFlushBoth;
+            flush_use_vmid_q <= cmd_op == MaintFlushVmid || cmd_op == MaintFlushBoth;
+            flush_asid_q     <= maint_arg_q[15:0];
+            flush_vmid_q     <= maint_arg_q[31:16];
+          end
+        endcase
+      end else if (maint_busy) begin
+        idx_seen_q <= idx_seen;
+        ifl_seen_q <= ifl_seen;
+        if (maint_finish) begin
+          maint_state_q <= MaintIdle;
+          if (maint_state_q == MaintInvAllRun) begin
+            init_done_q <= 1'b1;
+          end
+          if (maint_state_q == MaintDrainRun) begin
+            drained_q[drain_core_q] <= 1'b1;
+          end
+        end
+      end
+
+      // Drain release
+      for (int c = 0; c < NumCores; c++) begin
+        if (drain_release[c]) begin
+          drain_q[c]   <= 1'b0;
+          drained_q[c] <= 1'b0;
+        end
+      end
+
+      // Status, set wins over clear
+      if (maint_busy && maint_finish) begin
+        maint_done_q <= 1'b1;
+      end else if (wr_global && global_offset == MaintStatusOff && w1c_value[1]) begin
+        maint_done_q <= 1'b0;
+      end
+      if (cmd_reject) begin
+        maint_rejected_q <= 1'b1;
+      end else if (wr_global && global_offset == MaintStatusOff && w1c_value[2]) begin
+        maint_rejected_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    maint_o                = '0;
+    maint_o.inv_all        = inv_all_q;
+    maint_o.flush_start    = flush_start_q;
+    maint_o.flush          = maint_state_q == MaintFlushRun;
+    maint_o.flush_use_asid = flush_use_asid_q;
+    maint_o.flush_use_vmid = flush_use_vmid_q;
+    maint_o.flush_asid     = flush_asid_q;
+    maint_o.flush_vmid     = flush_vmid_q;
+    maint_o.drain[NumCores-1:0]      = drain_q;
+    maint_o.ring_reset[NumCores-1:0] = ring_reset_q;
+  end
+
+  // ==========================================================================
+  // Error log and interrupt
+  // ==========================================================================
+
+  logic err_status_write;
+  logic err_valid_kept;
+  logic irq_status_write;
+
+  assign err_status_write = wr_global && global_offset == ErrStatusOff;
+  assign irq_status_write = wr_global && global_offset == IrqStatusOff;
+
+  // A clear in the same cycle as a new error takes effect first, so that error is logged
+  assign err_valid_kept = err_valid_q && !(err_status_write && w1c_value[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q    <= 1'b0;
+      err_overflow_q <= 1'b0;
+      err_kind_q     <= ErrHistReadSlv;
+      err_core_q     <= '0;
+      err_addr_q     <= '0;
+      irq_status_q   <= '0;
+      irq_q          <= 1'b0;
+    end else begin
+      err_valid_q <= err_valid_kept;
+      if (err_status_write && w1c_value[1]) begin
+        err_overflow_q <= 1'b0;
+      end
+      if (err_i.valid) begin
+        if (err_valid_kept) begin
+          err_overflow_q <= 1'b1;
+        end else begin
+          err_valid_q <= 1'b1;
+          err_kind_q  <= err_i.kind;
+          err_core_q  <= err_i.core;
+          err_addr_q  <= err_i.addr;
+        end
+      end
+
+      for (int i = 0; i < IrqCauses; i++) begin
+        if (irq_status_write && w1c_value[i]) begin
+          irq_status_q[i] <= 1'b0;
+        end
+      end
+      if (err_i.valid) begin
+        irq_status_q[IrqError] <= 1'b1;
+      end
+      if (maint_busy && maint_finish) begin
+        irq_status_q[IrqMaintDone] <= 1'b1;
+      end
+
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  logic [3:0] counter_index;
+
+  assign counter_index = global_page ? addr_q[5:2] : 4'(core_offset[7:2] - CoreCntOff[7:2]);
+
+  dpf_csr_cnt #(
+    .Cfg(Cfg)
+  ) u_cnt (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .rec_cnt_i     (rec_cnt_i),
+    .str_cnt_i     (str_cnt_i),
+    .idx_core_cnt_i(idx_core_cnt_i),
+    .idx_cnt_i     (idx_cnt_i),
+    .pfq_core_cnt_i(pfq_core_cnt_i),
+    .pbuf_cnt_i    (pbuf_cnt_i),
+    .ifl_cnt_i     (ifl_cnt_i),
+    .pfq_err_cnt_i (pfq_err_cnt_i),
+    .mif_err_cnt_i (mif_err_cnt_i),
+    .err_valid_i   (err_i.valid),
+    .rd_global_i   (global_page),
+    .rd_core_i     (core_sel),
+    .rd_index_i    (counter_index),
+    .rd_data_o     (counter_value)
+  );
+
+  // ==========================================================================
+  // Configuration and activity
+  // ==========================================================================
+
+  logic inv_all_running;
+
+  assign inv_all_running = maint_state_q == MaintInvAllRun;
+
+  always_comb begin
+    cfg_o                = '0;
+    cfg_o.enable         = ctrl_enable_q;
+    cfg_o.table_base     = table_base_q;
+    cfg_o.table_log2     = table_log2_q;
+    cfg_o.pin_lookahead  = pin_lookahead_q;
+    cfg_o.lookahead      = lookahead_q;
+    cfg_o.pin_sample     = pin_sample_q;
+    cfg_o.sample_exp     = sample_exp_q;
+    cfg_o.kill_threshold = kill_threshold_q;
+    cfg_o.used_hi_shift  = used_hi_shift_q;
+    cfg_o.used_lo_shift  = used_lo_shift_q;
+    cfg_o.late_hi_shift  = late_hi_shift_q;
+    for (int c = 0; c < NumCores; c++) begin
+      cfg_o.mode[c]      = mode_q[c];
+      cfg_o.pf_enable[c] = pf_enable_q[c];
+      cfg_o.ring_base[c] = ring_base_q[c];
+      cfg_o.ring_log2[c] = ring_log2_q[c];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      rec_active_o[c] = ctrl_enable_q && mode_q[c] != RecOff && rec_enable_q[c] && !drain_q[c]
+                     && init_done_q;
+      pf_active_o[c]  = ctrl_enable_q && pf_enable_q[c] && init_done_q && !inv_all_running;
+    end
+  end
+
+  // Low in reset and in the cycle after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_ready_q <= 1'b0;
+    end else begin
+      port_ready_q <= 1'b1;
+    end
+  end
+
+  assign port_ready_o = port_ready_q;
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  a_pready_in_access: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable)
+    else $error("dpf_csr: PREADY outside an access phase");
+
+  a_apb_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    access_first |-> apb_req_i.paddr == addr_q)
+    else $error("dpf_csr: PADDR changed between setup and access");
+
+  a_inv_all_pulse: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inv_all_q |=> !inv_all_q)
+    else $error("dpf_csr: invalidate-all pulse longer than one cycle");
+
+  a_flush_start_in_flush: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_start_q |-> maint_state_q == MaintFlushRun)
+    else $error("dpf_csr: flush start outside a flush");
+
+  a_drain_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    maint_state_q == MaintDrainRun |-> drain_q[drain_core_q])
+    else $error("dpf_csr: running drain without its level");
+
+  a_drained_has_drain: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (drained_q & ~drain_q) == '0)
+    else $error("dpf_csr: drained core without drain level");
+
+  a_irq_level: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    irq_o == $past(|(irq_status_q & irq_enable_q)))
+    else $error("dpf_csr: interrupt does not follow status and enable");
+
+  a_lookahead_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookahead_q != '0 && 32'(lookahead_q) <= LookaheadMax)
+    else $error("dpf_csr: lookahead register out of range");
+`endif
+
 endmodule
