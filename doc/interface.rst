@@ -276,10 +276,15 @@ data. Its signals are listed below.
      - 1
      - Level interrupt, high while any enabled interrupt status bit is set.
 
-A transfer completes in the first access cycle in which ``pready`` is high.
-An access to an unmapped address completes with ``pslverr`` high, has no
-effect and reads zero. A write to a read-only register or field is ignored
-without an error. ``pstrb`` applies to read-write registers byte by byte. The
+Every transfer takes two access cycles. ``pready`` is low in the first and
+high in the second, and ``prdata`` and ``pslverr`` are valid with it.
+``paddr[1:0]`` and ``pprot`` are ignored. An access to an unmapped address
+completes with ``pslverr`` high, has no effect and reads zero. Unmapped are
+the registers of cores at or above NumCores, per-core offsets outside 0x00 to
+0x10 and 0x40 to 0x78, and every address from 0x2000 up. A write to a
+read-only register or field is ignored without an error. ``pstrb`` applies
+byte by byte to read-write and write-one-to-clear registers and is ignored on
+reads. ``irq_o`` is registered and follows the status one cycle later. The
 register map is in section 9.
 
 4 Data formats
@@ -568,7 +573,15 @@ meet on one address or resource.
 
 Registers are 32 bits wide. Access types are RW (read-write), RO (read-only),
 W1C (write one to clear) and WO (write-only, reads zero). Fields not listed
-read zero. Counters are 32-bit, wrap, are RO and are cleared by reset only.
+read zero. Counters are 32-bit, wrap, are RO and are cleared by reset only. An
+event is visible in its counter two cycles after it occurs. A hardware set of
+a status bit wins over a write-one-to-clear in the same cycle.
+
+Values outside a field's range are clamped on write. TABLE_SIZE is held
+between log2(IndexEntries/8) and 24, RING_SIZE between 6 and 24, and
+lookahead between 1 and 16. A mode of 3 is stored as 0. A write to
+MAINT_CMD with op 0 is ignored. Op 6 or 7, a drain of a core at or above
+NumCores, or any command while busy is rejected.
 
 9.1 Global registers
 --------------------
@@ -649,11 +662,11 @@ The global registers are listed below.
      - Flush match.
    * - 0x038
      - MAINT_STATUS
-     - [0] busy, [1] done, [2] rejected, [3] init_done
-     - RO, W1C, W1C, RO
+     - [0] busy, [1] done, [2] rejected, [3] init_done, [31:16] drained
+     - RO, W1C, W1C, RO, RO
      - 0
      - Command state. init_done is set when an invalidate-all has completed
-       since reset.
+       since reset. drained has one bit per core, as CORE_STATUS.drained.
    * - 0x040
      - ERR_STATUS
      - [0] valid, [1] overflow, [6:4] kind, [11:8] core
@@ -829,9 +842,40 @@ The per-core counters are listed below.
 =============
 
 Each core counts, over windows of 64 issued prefetches, the used, late and
-evicted lines. When ``pin_lookahead`` or ``pin_sample`` is set the pinned value
-is used. Otherwise the window result adjusts lookahead between 1 and 16 and
-the sampling exponent between 0 and 7.
+evicted lines, each saturating at 127. A window closes in the cycle its issue
+count reaches 64, and the excess carries into the next window. With
+F(k) = 64 >> k for k up to 6 and 0 above, the thresholds are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Threshold
+     - Value
+     - At reset
+   * - used_hi
+     - 64 - F(used_hi_shift)
+     - 48
+   * - used_lo
+     - F(used_lo_shift)
+     - 32
+   * - late_hi
+     - F(late_hi_shift)
+     - 16
+
+At the end of each window the first matching rule below is applied, three
+cycles after the window closes.
+
+1. used < used_lo: lookahead falls by one and the sampling exponent rises by
+   one.
+2. evicted >= late_hi: lookahead falls by one.
+3. used >= used_hi and late >= late_hi: lookahead rises by one and the
+   sampling exponent falls by one.
+4. Otherwise the sampling exponent falls by one.
+
+Lookahead stays between 1 and 16 and the exponent between 0 and 7. When
+``pin_lookahead`` or ``pin_sample`` is set the register value is used at
+once, and the adaptive value follows it, so unpinning resumes from the
+pinned value.
 
 11 Maintenance and errors
 =========================
@@ -858,9 +902,10 @@ maint_done. The commands are listed below.
        matching on-chip entries are cleared.
    * - Drain of core c
      - Stops recording of the core, writes its open line with empty slots,
-       waits for its history writes to complete and kills its streams.
-       CORE_STATUS.drained is then set until recording is re-enabled or a
-       ring register of the core is written.
+       waits for its history writes to complete and kills its streams and
+       the streams reading its ring. CORE_STATUS.drained is then set, and the
+       core stays drained while its ring registers are rewritten, until a
+       write of CORE_CTRL with rec_enable set releases it.
 
 11.2 Error cases
 ----------------
