@@ -1,0 +1,1895 @@
+// ============================================================================
+// tb_pfq_env.sv : Buffer and LLC models, reference model, pfq tests
+// ============================================================================
+
+module tb_pfq_env
+  import dpf_pkg::*;
+#(
+  parameter dpf_cfg_t Cfg     = DefaultCfg,
+  parameter string    EnvName = "default"
+) ();
+
+  localparam int NumCores    = Cfg.NumCores;
+  localparam int BankLines   = Cfg.PbufLines / 2;
+  localparam int Entries     = Cfg.InflightMax;
+  localparam int Credits     = Cfg.LlcCredits;
+  localparam int FltSets     = Cfg.FilterSets;
+  localparam int FltWays     = Cfg.FilterWays;
+  localparam int FltSetBits  = $clog2(Cfg.FilterSets);
+  localparam int FltFold     = FltSetBits + Cfg.FilterTagWidth;
+  localparam int ClockPeriod = 10;
+
+  // Resource rules of the arbiter, from the unit specification
+  localparam int InflightSpare = 4;
+  localparam int LineSpare     = 1;
+  localparam int CreditSpare   = 1;
+  localparam int MatchFold     = 16;
+
+  // Buffer line states of the model
+  localparam int LineInvalid     = 0;
+  localparam int LinePending     = 1;
+  localparam int LineValid       = 2;
+  localparam int LineBlocked     = 3;
+  localparam int LinePendingDrop = 4;
+
+  // ==========================================================================
+  // Clock, reset and DUT
+  // ==========================================================================
+
+  bit   active;
+  logic clk;
+  logic rst_ni;
+
+  maint_t                                              maint;
+  head_cand_t      [TrigLanes-1:0]                     head;
+  pf_cand_t        [NumCores-1:0]                      cand;
+  logic            [NumCores-1:0]                      cand_ready;
+  pf_event_t       [NumCores-1:0]                      cand_drop;
+  pf_event_t       [TrigLanes-1:0]                     head_drop;
+  rsv_req_t        [TrigLanes-1:0]                     rsv_req;
+  logic            [TrigLanes-1:0]                     rsv_gnt;
+  pbuf_lookup_t    [NumCores-1:0]                      lookup;
+  line_addr_t      [NumCores-1:0][PbufProbes-1:0]      probe_addr;
+  logic            [NumCores-1:0][PbufProbes-1:0]      probe_hit;
+  pbuf_idx_t       [NumCores-1:0][NumLlcPorts-1:0]     pbuf_free;
+  pbuf_alloc_t     [NumCores-1:0][NumLlcPorts-1:0]     alloc;
+  pbuf_idx_t       [NumCores-1:0][NumLlcPorts-1:0]     alloc_line;
+  pbuf_fill_t      [NumCores-1:0][NumLlcPorts-1:0]     fill;
+  stream_realloc_t [StreamAllocLanes-1:0]              realloc;
+  llc_req_t        [NumLlcPorts-1:0]                   llc_req;
+  llc_rsp_t        [NumLlcPorts-1:0]                   llc_rsp;
+  pfq_core_cnt_t   [NumCores-1:0]                      cnt;
+  err_cnt_t                                            err_cnt;
+
+  dpf_pfq #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i       (clk),
+    .rst_ni      (rst_ni),
+    .maint_i     (maint),
+    .head_i      (head),
+    .cand_i      (cand),
+    .cand_ready_o(cand_ready),
+    .cand_drop_o (cand_drop),
+    .head_drop_o (head_drop),
+    .rsv_req_i   (rsv_req),
+    .rsv_gnt_o   (rsv_gnt),
+    .lookup_i    (lookup),
+    .probe_addr_o(probe_addr),
+    .probe_hit_i (probe_hit),
+    .pbuf_free_i (pbuf_free),
+    .alloc_o     (alloc),
+    .alloc_line_i(alloc_line),
+    .fill_o      (fill),
+    .realloc_i   (realloc),
+    .llc_req_o   (llc_req),
+    .llc_rsp_i   (llc_rsp),
+    .cnt_o       (cnt),
+    .err_cnt_o   (err_cnt)
+  );
+
+  initial begin
+    string cfg_name;
+    if (!$value$plusargs("CFG=%s", cfg_name)) begin
+      cfg_name = "default";
+    end
+    active = (cfg_name == EnvName);
+    clk    = 1'b0;
+    rst_ni = 1'b0;
+    if (active) begin
+      forever #(ClockPeriod / 2) clk = ~clk;
+    end
+  end
+
+  // ==========================================================================
+  // Bookkeeping
+  // ==========================================================================
+
+  int  cyc;
+  bit  debug;
+  int  errors;
+  int  max_cycles;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR %s cycle %0d: %s", EnvName, cyc, msg);
+    if (errors >= 20) begin
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (active && cyc > max_cycles) begin
+      $fatal(1, "watchdog: %0d cycles exceeded", max_cycles);
+    end
+  end
+
+  typedef struct {
+    int         cyc;
+    int         port;
+    int         core;
+    line_addr_t addr;
+    int         id;
+    bit         head;
+  } issue_log_t;
+
+  typedef struct {
+    int  cyc;
+    bit  head;
+    int  who;
+    int  stream;
+    int  gen;
+  } drop_log_t;
+
+  issue_log_t issue_log[$];
+  drop_log_t  drop_log[$];
+  int         n_grant;
+  int         n_refuse;
+  int         n_refuse_inflight;
+  int         n_refuse_credit;
+  int         n_refuse_bank;
+  int         n_fill;
+  int         n_stray;
+  int         n_issued_core[NumCores];
+  int         n_cand_drop;
+  int         n_head_drop;
+
+  // ==========================================================================
+  // Buffer model
+  // ==========================================================================
+
+  int         pb_state[NumCores][2*BankLines];
+  line_addr_t pb_addr[NumCores][2*BankLines];
+  int         pb_id[NumCores][2*BankLines];
+  int         pb_age[NumCores][2*BankLines];
+  int         pb_free[NumCores][2];
+  int         pb_pick[NumCores][2];
+
+  function automatic bit pb_probe(int core, line_addr_t addr);
+    for (int i = 0; i < 2 * BankLines; i++) begin
+      if (pb_state[core][i] inside {LinePending, LineValid, LinePendingDrop} && pb_addr[core][i] == addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Invalid line first, else the oldest valid line, never a pending one
+  function automatic int pb_choose(int core, int bank);
+    int best;
+    best = -1;
+    for (int i = bank * BankLines; i < (bank + 1) * BankLines; i++) begin
+      if (pb_state[core][i] == LineInvalid) begin
+        return i;
+      end
+    end
+    for (int i = bank * BankLines; i < (bank + 1) * BankLines; i++) begin
+      if (pb_state[core][i] == LineValid && (best < 0 || pb_age[core][i] < pb_age[core][best])) begin
+        best = i;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic void pb_count();
+    for (int c = 0; c < NumCores; c++) begin
+      for (int b = 0; b < 2; b++) begin
+        pb_free[c][b] = 0;
+        for (int i = b * BankLines; i < (b + 1) * BankLines; i++) begin
+          if (pb_state[c][i] inside {LineInvalid, LineValid}) begin
+            pb_free[c][b]++;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void pb_reset();
+    for (int c = 0; c < NumCores; c++) begin
+      for (int i = 0; i < 2 * BankLines; i++) begin
+        pb_state[c][i] = LineInvalid;
+        pb_addr[c][i]  = '0;
+        pb_id[c][i]    = -1;
+        pb_age[c][i]   = 0;
+      end
+    end
+    pb_count();
+  endfunction
+
+  // Lines taken by the testbench to narrow a bank
+  function automatic void pb_block(int core, int bank, int keep_free);
+    int free_now;
+    free_now = 0;
+    for (int i = bank * BankLines; i < (bank + 1) * BankLines; i++) begin
+      if (pb_state[core][i] inside {LineInvalid, LineValid}) begin
+        free_now++;
+        if (free_now > keep_free) begin
+          pb_state[core][i] = LineBlocked;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void pb_unblock(int core, int bank);
+    for (int i = bank * BankLines; i < (bank + 1) * BankLines; i++) begin
+      if (pb_state[core][i] == LineBlocked) begin
+        pb_state[core][i] = LineInvalid;
+      end
+    end
+  endfunction
+
+  function automatic void pb_preload(int core, int bank, line_addr_t addr);
+    int line;
+    line = pb_choose(core, bank);
+    pb_state[core][line] = LineValid;
+    pb_addr[core][line]  = addr;
+    pb_age[core][line]   = cyc;
+  endfunction
+
+  // ==========================================================================
+  // LLC model
+  // ==========================================================================
+
+  typedef struct {
+    int         id;
+    line_addr_t addr;
+    int         due;
+  } llc_entry_t;
+
+  llc_entry_t llc_queue[2][$];
+  int         llc_lat_min;
+  int         llc_lat_max;
+  bit         llc_hold[2];
+  bit         llc_credit_apart;
+  bit         llc_credit_early;
+  bit         llc_credit_hold[2];
+  int         llc_credit_owed[2];
+  int         llc_poison_pct;
+  int         llc_outstanding[2];
+  int         stray_id[2];
+
+  function automatic line_data_t line_data(line_addr_t addr, int id);
+    line_data_t data;
+    for (int w = 0; w < LineWidth / 64; w++) begin
+      data[w*64+:64] = {addr[31:0] ^ 32'(w * 32'h9e37_79b9), 8'(id), addr[39:32], 16'(w)};
+    end
+    return data;
+  endfunction
+
+  // ==========================================================================
+  // Reference model state
+  // ==========================================================================
+
+  int         m_credit[2];
+  int         m_rsv_lane[2];
+  int         m_rsv_bank[NumCores][2];
+  bit         m_if_valid[Entries];
+  int         m_if_core[Entries];
+  int         m_if_line[Entries];
+  line_addr_t m_if_addr[Entries];
+  bit         m_flt_valid[FltSets][FltWays];
+  int         m_flt_tag[FltSets][FltWays];
+  int         m_flt_next[FltSets];
+  bit         m_main_valid[NumCores];
+  pf_cand_t   m_main[NumCores];
+  bit         m_skid_valid[NumCores];
+  pf_cand_t   m_skid[NumCores];
+  bit         m_ready[NumCores];
+  int         m_rr_next;
+  bit         m_miss_valid[NumCores];
+  line_addr_t m_miss_addr[NumCores];
+  bit         m_iss_valid[2];
+  line_addr_t m_iss_addr[2];
+  int         m_iss_core[2];
+  int         m_iss_id[2];
+  int         m_iss_stream[2];
+  int         m_iss_gen[2];
+  bit         m_iss_head[2];
+  bit         m_cdrop_valid[NumCores];
+  int         m_cdrop_stream[NumCores];
+  int         m_cdrop_gen[NumCores];
+  bit         m_hdrop_valid[2];
+  int         m_hdrop_stream[2];
+  int         m_hdrop_gen[2];
+  bit         m_fill_valid[2];
+  int         m_fill_core[2];
+  int         m_fill_line[2];
+  int         m_fill_id[2];
+  bit         m_fill_poison[2];
+  line_addr_t m_fill_addr[2];
+  int         m_stray;
+  bit         m_gnt[2];
+
+  function automatic int m_free_count();
+    int n;
+    n = 0;
+    for (int e = 0; e < Entries; e++) begin
+      n += m_if_valid[e] ? 0 : 1;
+    end
+    return n;
+  endfunction
+
+  function automatic int m_held();
+    return m_rsv_lane[0] + m_rsv_lane[1];
+  endfunction
+
+  function automatic int m_issuing(int core, int port);
+    return (m_iss_valid[port] && m_iss_core[port] == core) ? 1 : 0;
+  endfunction
+
+  // Filter index: XOR fold of the line, core in the top four bits
+  function automatic int m_flt_fold(int core, line_addr_t addr);
+    int fold;
+    fold = 0;
+    for (int i = 0; i < LineAddrWidth; i++) begin
+      if (addr[i]) begin
+        fold ^= (1 << (i % FltFold));
+      end
+    end
+    return fold ^ (core << (FltFold - CoreIdWidth));
+  endfunction
+
+  function automatic bit m_flt_hit(int core, line_addr_t addr);
+    int fold;
+    int set;
+    int tag;
+    fold = m_flt_fold(core, addr);
+    set  = fold % FltSets;
+    tag  = fold / FltSets;
+    for (int w = 0; w < FltWays; w++) begin
+      if (m_flt_valid[set][w] && m_flt_tag[set][w] == tag) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int m_match_key(line_addr_t addr);
+    int key;
+    key = 0;
+    for (int i = 0; i < LineAddrWidth; i++) begin
+      if (addr[i]) begin
+        key ^= (1 << (i % MatchFold));
+      end
+    end
+    return key;
+  endfunction
+
+  function automatic bit m_inflight_hit(line_addr_t addr);
+    for (int e = 0; e < Entries; e++) begin
+      if (m_if_valid[e] && m_match_key(m_if_addr[e]) == m_match_key(addr)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit m_demand(int core, line_addr_t addr);
+    return (lookup[core].valid && !lookup[core].hit && lookup[core].addr == addr) ||
+           (m_miss_valid[core] && m_miss_addr[core] == addr);
+  endfunction
+
+  function automatic void m_reset();
+    for (int p = 0; p < 2; p++) begin
+      m_credit[p]      = Credits;
+      m_rsv_lane[p]    = 0;
+      m_iss_valid[p]   = 0;
+      m_hdrop_valid[p] = 0;
+      m_fill_valid[p]  = 0;
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      m_rsv_bank[c][0]  = 0;
+      m_rsv_bank[c][1]  = 0;
+      m_main_valid[c]   = 0;
+      m_skid_valid[c]   = 0;
+      m_ready[c]        = 0;
+      m_miss_valid[c]   = 0;
+      m_cdrop_valid[c]  = 0;
+    end
+    for (int e = 0; e < Entries; e++) begin
+      m_if_valid[e] = 0;
+    end
+    for (int s = 0; s < FltSets; s++) begin
+      m_flt_next[s] = 0;
+      for (int w = 0; w < FltWays; w++) begin
+        m_flt_valid[s][w] = 0;
+      end
+    end
+    m_rr_next = 0;
+    m_stray   = 0;
+  endfunction
+
+  // Reservation grants of this cycle, lane 0 first
+  function automatic void m_grants();
+    int taken;
+    taken = 0;
+    for (int l = 0; l < 2; l++) begin
+      int  core;
+      bit  room_inflight;
+      bit  room_credit;
+      bit  room_bank;
+      core          = int'(rsv_req[l].core);
+      room_inflight = m_free_count() > m_held() + taken;
+      room_credit   = m_credit[l] > m_rsv_lane[l];
+      room_bank     = core < NumCores &&
+                      pb_free[core][l] > m_rsv_bank[core][l] + m_issuing(core, l);
+      m_gnt[l]      = rsv_req[l].valid && room_inflight && room_credit && room_bank;
+      taken += m_gnt[l] ? 1 : 0;
+      if (rsv_req[l].valid && !m_gnt[l]) begin
+        if (!room_inflight) n_refuse_inflight++;
+        if (!room_credit) n_refuse_credit++;
+        if (!room_bank) n_refuse_bank++;
+      end
+    end
+  endfunction
+
+  // Round robin from the core after the last winner
+  function automatic int m_rr_pick(bit req[NumCores]);
+    for (int k = 0; k < NumCores; k++) begin
+      int c;
+      c = (m_rr_next + k) % NumCores;
+      if (req[c]) begin
+        return c;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void m_step();
+    bit         head_issue[2];
+    bit         head_drop[2];
+    bit         head_select[2];
+    bit         head_core[NumCores];
+    bit         local_drop[NumCores];
+    bit         port_open[2];
+    bit         one_ok;
+    bit         two_ok;
+    bit         req[NumCores];
+    int         win[2];
+    bit         win_drop[2];
+    bit         win_select[2];
+    bit         iss_valid[2];
+    line_addr_t iss_addr[2];
+    int         iss_core[2];
+    int         iss_stream[2];
+    int         iss_gen[2];
+    bit         iss_head[2];
+    int         free_low;
+    int         free_high;
+    int         free_now;
+    int         held;
+    bit         leave[NumCores];
+    bit         drop_now[NumCores];
+    bit         rsp_hit[2];
+
+    free_now = m_free_count();
+    held     = m_held();
+
+    // Heads
+    for (int c = 0; c < NumCores; c++) begin
+      head_core[c] = 0;
+    end
+    for (int l = 0; l < 2; l++) begin
+      int core;
+      core          = int'(head[l].core);
+      head_issue[l] = head[l].valid && head[l].issue;
+      if (head_issue[l]) begin
+        head_core[core] = 1;
+      end
+      head_drop[l] = head_issue[l] &&
+                     (m_flt_hit(core, head[l].addr) || m_inflight_hit(head[l].addr) ||
+                      pb_probe(core, head[l].addr) || m_demand(core, head[l].addr) ||
+                      (l == 1 && head_select[0] && head[0].addr == head[1].addr));
+      head_select[l] = head_issue[l] && !head_drop[l];
+      if (debug && head[l].valid) begin
+        $display("[%0d] head %0d core %0d issue %0b addr %h: filter %0b inflight %0b probe %0b demand %0b drop %0b",
+                 cyc, l, core, head[l].issue, head[l].addr, m_flt_hit(core, head[l].addr),
+                 m_inflight_hit(head[l].addr), pb_probe(core, head[l].addr), m_demand(core, head[l].addr),
+                 head_drop[l]);
+      end
+    end
+
+    // Checks on every waiting candidate
+    for (int c = 0; c < NumCores; c++) begin
+      local_drop[c] = m_main_valid[c] &&
+                      (pb_probe(c, m_main[c].addr) || m_demand(c, m_main[c].addr));
+    end
+
+    // Ordinary winners, port 0 then port 1
+    for (int p = 0; p < 2; p++) begin
+      port_open[p] = !head_issue[p] && m_credit[p] >= m_rsv_lane[p] + CreditSpare + 1;
+    end
+    one_ok = free_now >= held + InflightSpare + 1;
+    two_ok = free_now >= held + InflightSpare + 2;
+    win[0] = -1;
+    win[1] = -1;
+    for (int p = 0; p < 2; p++) begin
+      bit open;
+      open = port_open[p] && (p == 0 ? one_ok : (win[0] >= 0 ? two_ok : one_ok));
+      for (int c = 0; c < NumCores; c++) begin
+        req[c] = open && m_main_valid[c] && !head_core[c] && c != win[0] &&
+                 pb_free[c][p] >= LineSpare + 1 + m_rsv_bank[c][p] + m_issuing(c, p);
+      end
+      win[p] = m_rr_pick(req);
+    end
+    for (int p = 0; p < 2; p++) begin
+      win_drop[p]   = 0;
+      win_select[p] = 0;
+      if (win[p] >= 0) begin
+        line_addr_t addr;
+        addr        = m_main[win[p]].addr;
+        win_drop[p] = m_flt_hit(win[p], addr) || m_inflight_hit(addr) || local_drop[win[p]] ||
+                      (head_select[0] && head[0].addr == addr) ||
+                      (head_select[1] && head[1].addr == addr) ||
+                      (p == 1 && win_select[0] && m_main[win[0]].addr == addr);
+        win_select[p] = !win_drop[p];
+        if (debug) begin
+          $display("[%0d] port %0d winner core %0d addr %h: filter %0b inflight %0b local %0b drop %0b",
+                   cyc, p, win[p], addr, m_flt_hit(win[p], addr), m_inflight_hit(addr),
+                   local_drop[win[p]], win_drop[p]);
+        end
+      end
+    end
+    if (debug) begin
+      for (int c = 0; c < NumCores; c++) begin
+        if (local_drop[c]) $display("[%0d] core %0d candidate %h dropped locally", cyc, c, m_main[c].addr);
+      end
+      $display("[%0d] credits %0d %0d held %0d %0d free %0d gnt %0b%0b", cyc, m_credit[0], m_credit[1],
+               m_rsv_lane[0], m_rsv_lane[1], free_now, m_gnt[1], m_gnt[0]);
+    end
+
+    // Entries for this cycle's selections
+    free_low  = -1;
+    free_high = -1;
+    for (int e = 0; e < Entries; e++) begin
+      if (!m_if_valid[e]) begin
+        if (free_low < 0) free_low = e;
+        free_high = e;
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      iss_valid[p] = head_select[p] || win_select[p];
+      iss_head[p]  = head_select[p];
+      if (head_select[p]) begin
+        iss_addr[p]   = head[p].addr;
+        iss_core[p]   = int'(head[p].core);
+        iss_stream[p] = int'(head[p].stream);
+        iss_gen[p]    = int'(head[p].gen);
+      end else if (win_select[p]) begin
+        iss_addr[p]   = m_main[win[p]].addr;
+        iss_core[p]   = win[p];
+        iss_stream[p] = int'(m_main[win[p]].stream);
+        iss_gen[p]    = int'(m_main[win[p]].gen);
+      end
+    end
+
+    // Responses against the table before this cycle's allocations
+    for (int p = 0; p < 2; p++) begin
+      int id;
+      id         = int'(llc_rsp[p].id);
+      rsp_hit[p] = llc_rsp[p].valid && id < Entries && m_if_valid[id] &&
+                   !(p == 1 && rsp_hit[0] && int'(llc_rsp[0].id) == id);
+    end
+    m_stray = 0;
+    for (int p = 0; p < 2; p++) begin
+      int id;
+      id              = int'(llc_rsp[p].id);
+      m_fill_valid[p] = rsp_hit[p];
+      if (rsp_hit[p]) begin
+        m_fill_core[p]   = m_if_core[id];
+        m_fill_line[p]   = m_if_line[id];
+        m_fill_id[p]     = id;
+        m_fill_poison[p] = llc_rsp[p].poison;
+        m_fill_addr[p]   = m_if_addr[id];
+      end else if (llc_rsp[p].valid) begin
+        m_stray++;
+      end
+    end
+
+    // Buffer lines of this cycle's requests
+    for (int p = 0; p < 2; p++) begin
+      if (m_iss_valid[p]) begin
+        m_if_line[m_iss_id[p]] = int'(alloc_line[m_iss_core[p]][p]);
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (rsp_hit[p]) begin
+        m_if_valid[int'(llc_rsp[p].id)] = 0;
+      end
+    end
+
+    // Filter: clear wins over this cycle's inserts
+    if (maint.inv_all) begin
+      for (int s = 0; s < FltSets; s++) begin
+        for (int w = 0; w < FltWays; w++) begin
+          m_flt_valid[s][w] = 0;
+        end
+      end
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (m_iss_valid[p]) begin
+          int fold;
+          int set;
+          fold = m_flt_fold(m_iss_core[p], m_iss_addr[p]);
+          set  = fold % FltSets;
+          m_flt_valid[set][m_flt_next[set]] = 1;
+          m_flt_tag[set][m_flt_next[set]]   = fold / FltSets;
+          m_flt_next[set]                   = (m_flt_next[set] + 1) % FltWays;
+        end
+      end
+    end
+
+    // Credits and reservations
+    for (int p = 0; p < 2; p++) begin
+      m_credit[p] = m_credit[p] - (iss_valid[p] ? 1 : 0) + (llc_rsp[p].credit ? 1 : 0);
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (m_gnt[l]) begin
+        m_rsv_lane[l]++;
+        m_rsv_bank[int'(rsv_req[l].core)][l]++;
+      end
+      if (head[l].valid) begin
+        m_rsv_lane[l]--;
+        m_rsv_bank[int'(head[l].core)][l]--;
+      end
+    end
+
+    // Drop events
+    for (int c = 0; c < NumCores; c++) begin
+      drop_now[c] = local_drop[c] || (win[0] == c && win_drop[0]) || (win[1] == c && win_drop[1]);
+      m_cdrop_valid[c] = m_main_valid[c] && drop_now[c];
+      if (m_main_valid[c]) begin
+        m_cdrop_stream[c] = int'(m_main[c].stream);
+        m_cdrop_gen[c]    = int'(m_main[c].gen);
+      end
+      leave[c] = drop_now[c] || (win[0] == c && win_select[0]) || (win[1] == c && win_select[1]);
+    end
+    for (int l = 0; l < 2; l++) begin
+      m_hdrop_valid[l]  = head_drop[l];
+      m_hdrop_stream[l] = int'(head[l].stream);
+      m_hdrop_gen[l]    = int'(head[l].gen);
+    end
+
+    // Requests and in-flight allocation
+    for (int p = 0; p < 2; p++) begin
+      m_iss_valid[p] = iss_valid[p];
+      if (iss_valid[p]) begin
+        int id;
+        id               = (p == 0) ? free_low : free_high;
+        m_iss_addr[p]    = iss_addr[p];
+        m_iss_core[p]    = iss_core[p];
+        m_iss_id[p]      = id;
+        m_iss_stream[p]  = iss_stream[p];
+        m_iss_gen[p]     = iss_gen[p];
+        m_iss_head[p]    = iss_head[p];
+        m_if_valid[id]   = 1;
+        m_if_core[id]    = iss_core[p];
+        m_if_addr[id]    = iss_addr[p];
+      end
+    end
+
+    // Input stage
+    for (int c = 0; c < NumCores; c++) begin
+      bit accept;
+      accept = cand[c].valid && m_ready[c];
+      if (!m_main_valid[c] || leave[c]) begin
+        if (m_skid_valid[c]) begin
+          m_main[c]       = m_skid[c];
+          m_main_valid[c] = 1;
+        end else begin
+          m_main[c]       = cand[c];
+          m_main_valid[c] = accept;
+        end
+        m_skid_valid[c] = 0;
+      end else if (accept) begin
+        m_skid[c]       = cand[c];
+        m_skid_valid[c] = 1;
+      end
+      m_ready[c] = !m_skid_valid[c];
+    end
+
+    if (win[1] >= 0) begin
+      m_rr_next = (win[1] + 1) % NumCores;
+    end else if (win[0] >= 0) begin
+      m_rr_next = (win[0] + 1) % NumCores;
+    end
+
+    for (int c = 0; c < NumCores; c++) begin
+      m_miss_valid[c] = lookup[c].valid && !lookup[c].hit;
+      m_miss_addr[c]  = lookup[c].addr;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Comparison against the model
+  // ==========================================================================
+
+  function automatic void check_registered();
+    for (int p = 0; p < 2; p++) begin
+      if (llc_req[p].valid !== m_iss_valid[p]) begin
+        fail($sformatf("llc_req[%0d].valid %0b, model %0b", p, llc_req[p].valid, m_iss_valid[p]));
+      end else if (m_iss_valid[p] && (llc_req[p].addr !== m_iss_addr[p] ||
+                   int'(llc_req[p].core) != m_iss_core[p] || int'(llc_req[p].id) != m_iss_id[p])) begin
+        fail($sformatf("llc_req[%0d] addr %h core %0d id %0d, model %h %0d %0d", p,
+                       llc_req[p].addr, llc_req[p].core, llc_req[p].id,
+                       m_iss_addr[p], m_iss_core[p], m_iss_id[p]));
+      end
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      int issued;
+      issued = m_issuing(c, 0) + m_issuing(c, 1);
+      if (int'(cnt[c].issued) != issued) begin
+        fail($sformatf("cnt[%0d].issued %0d, model %0d", c, cnt[c].issued, issued));
+      end
+      if (cand_ready[c] !== m_ready[c]) begin
+        fail($sformatf("cand_ready[%0d] %0b, model %0b", c, cand_ready[c], m_ready[c]));
+      end
+      if (cand_drop[c].valid !== m_cdrop_valid[c]) begin
+        fail($sformatf("cand_drop[%0d].valid %0b, model %0b", c, cand_drop[c].valid, m_cdrop_valid[c]));
+      end else if (m_cdrop_valid[c] && (cand_drop[c].kind != EvDropped ||
+                   int'(cand_drop[c].stream) != m_cdrop_stream[c] ||
+                   int'(cand_drop[c].gen) != m_cdrop_gen[c])) begin
+        fail($sformatf("cand_drop[%0d] fields differ from the model", c));
+      end
+      for (int p = 0; p < 2; p++) begin
+        bit exp_valid;
+        exp_valid = m_iss_valid[p] && m_iss_core[p] == c;
+        if (alloc[c][p].valid !== exp_valid) begin
+          fail($sformatf("alloc[%0d][%0d].valid %0b, model %0b", c, p, alloc[c][p].valid, exp_valid));
+        end else if (exp_valid && (alloc[c][p].addr !== m_iss_addr[p] ||
+                     int'(alloc[c][p].inflight) != m_iss_id[p] ||
+                     int'(alloc[c][p].stream) != m_iss_stream[p] ||
+                     int'(alloc[c][p].gen) != m_iss_gen[p])) begin
+          fail($sformatf("alloc[%0d][%0d] fields differ from the model", c, p));
+        end
+        if (fill[c][p].valid !== (m_fill_valid[p] && m_fill_core[p] == c)) begin
+          fail($sformatf("fill[%0d][%0d].valid %0b differs from the model", c, p, fill[c][p].valid));
+        end else if (fill[c][p].valid && (int'(fill[c][p].line) != m_fill_line[p] ||
+                     int'(fill[c][p].inflight) != m_fill_id[p] ||
+                     fill[c][p].poison !== m_fill_poison[p] ||
+                     fill[c][p].data !== line_data(m_fill_addr[p], m_fill_id[p]))) begin
+          fail($sformatf("fill[%0d][%0d] line %0d id %0d, model line %0d id %0d (or data)", c, p,
+                         fill[c][p].line, fill[c][p].inflight, m_fill_line[p], m_fill_id[p]));
+        end
+      end
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (head_drop[l].valid !== m_hdrop_valid[l]) begin
+        fail($sformatf("head_drop[%0d].valid %0b, model %0b", l, head_drop[l].valid, m_hdrop_valid[l]));
+      end else if (m_hdrop_valid[l] && (head_drop[l].kind != EvDropped ||
+                   int'(head_drop[l].stream) != m_hdrop_stream[l] ||
+                   int'(head_drop[l].gen) != m_hdrop_gen[l])) begin
+        fail($sformatf("head_drop[%0d] fields differ from the model", l));
+      end
+    end
+    if (int'(err_cnt.stray) != m_stray) begin
+      fail($sformatf("err_cnt.stray %0d, model %0d", err_cnt.stray, m_stray));
+    end
+  endfunction
+
+  function automatic void check_comb();
+    for (int l = 0; l < 2; l++) begin
+      if (rsv_gnt[l] !== m_gnt[l]) begin
+        fail($sformatf("rsv_gnt[%0d] %0b, model %0b (core %0d)", l, rsv_gnt[l], m_gnt[l], rsv_req[l].core));
+      end
+      if (head[l].valid && head[l].issue && probe_addr[head[l].core][l] !== head[l].addr) begin
+        fail($sformatf("probe lane %0d does not carry the head address", l));
+      end
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      if (m_main_valid[c] && probe_addr[c][PbufProbes-1] !== m_main[c].addr) begin
+        fail($sformatf("probe lane 2 of core %0d does not carry its candidate", c));
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Stimulus state
+  // ==========================================================================
+
+  typedef struct {
+    int         core;
+    bit         issue;
+    line_addr_t addr;
+    int         stream;
+    int         gen;
+  } trig_t;
+
+  typedef struct {
+    line_addr_t addr;
+    bit         hit;
+  } look_t;
+
+  trig_t    trig_queue[2][$];
+  trig_t    head_pipe[2][4];
+  bit       head_pipe_valid[2][4];
+  pf_cand_t cand_queue[NumCores][$];
+  look_t    look_queue[NumCores][$];
+  bit       inv_all_now;
+  bit       cand_taken[NumCores];
+  bit       iss_head_now[2];
+  int       stray_now[2];
+
+  // Random traffic knobs
+  int         rnd_trig_pct;
+  int         rnd_issue_pct;
+  int         rnd_cand_pct;
+  int         rnd_look_pct;
+  int         rnd_hit_pct;
+  int         rnd_inv_pct;
+  int         rnd_realloc_pct;
+  int         rnd_cores;
+  int         pool_size;
+  line_addr_t pool_base;
+
+  function automatic line_addr_t pool_addr();
+    return pool_base + line_addr_t'($urandom_range(pool_size - 1));
+  endfunction
+
+  function automatic void knobs_idle();
+    rnd_trig_pct    = 0;
+    rnd_issue_pct   = 90;
+    rnd_cand_pct    = 0;
+    rnd_look_pct    = 0;
+    rnd_hit_pct     = 30;
+    rnd_inv_pct     = 0;
+    rnd_realloc_pct = 0;
+    rnd_cores       = NumCores;
+    pool_size       = 64;
+    pool_base       = 40'h12_3456_0000;
+    llc_lat_min     = 4;
+    llc_lat_max     = 12;
+    llc_hold        = '{0, 0};
+    llc_credit_apart = 0;
+    llc_credit_early = 0;
+    llc_credit_hold = '{0, 0};
+    llc_poison_pct  = 0;
+  endfunction
+
+  // ==========================================================================
+  // Cycle
+  // ==========================================================================
+
+  // Drive this cycle's inputs from the queues and the random knobs
+  task automatic drive_inputs();
+    maint         = '0;
+    maint.inv_all = inv_all_now || ($urandom_range(999) < rnd_inv_pct);
+    inv_all_now   = 0;
+    realloc       = '0;
+    for (int r = 0; r < StreamAllocLanes; r++) begin
+      if ($urandom_range(99) < rnd_realloc_pct) begin
+        realloc[r] = '{valid: 1'b1, stream: stream_id_t'($urandom)};
+      end
+    end
+
+    // Triggers and heads
+    for (int l = 0; l < 2; l++) begin
+      int slot;
+      slot = cyc % 4;
+      if (trig_queue[l].size() == 0 && $urandom_range(99) < rnd_trig_pct) begin
+        trig_queue[l].push_back('{core: $urandom_range(rnd_cores - 1),
+                                  issue: $urandom_range(99) < rnd_issue_pct,
+                                  addr: pool_addr(), stream: $urandom_range(63),
+                                  gen: $urandom_range(3)});
+      end
+      rsv_req[l] = '0;
+      if (trig_queue[l].size() != 0) begin
+        rsv_req[l] = '{valid: 1'b1, core: core_id_t'(trig_queue[l][0].core), port: 1'(l)};
+      end
+      head[l] = '0;
+      if (head_pipe_valid[l][slot]) begin
+        trig_t t;
+        t       = head_pipe[l][slot];
+        head[l] = '{valid: 1'b1, issue: t.issue, core: core_id_t'(t.core), port: 1'(l),
+                    addr: t.addr, stream: stream_id_t'(t.stream), gen: gen_t'(t.gen)};
+        head_pipe_valid[l][slot] = 0;
+      end
+    end
+
+    // Ordinary candidates, held until accepted
+    for (int c = 0; c < NumCores; c++) begin
+      if (cand_taken[c]) begin
+        cand[c]       = '0;
+        cand_taken[c] = 0;
+      end
+      if (!cand[c].valid) begin
+        if (cand_queue[c].size() == 0 && c < rnd_cores && $urandom_range(99) < rnd_cand_pct) begin
+          cand_queue[c].push_back('{valid: 1'b1, addr: pool_addr(),
+                                    stream: stream_id_t'($urandom), gen: gen_t'($urandom)});
+        end
+        if (cand_queue[c].size() != 0) begin
+          cand[c] = cand_queue[c].pop_front();
+        end
+      end
+    end
+
+    // Demand lookups
+    for (int c = 0; c < NumCores; c++) begin
+      lookup[c] = '0;
+      if (look_queue[c].size() == 0 && c < rnd_cores && $urandom_range(99) < rnd_look_pct) begin
+        look_queue[c].push_back('{addr: pool_addr(), hit: $urandom_range(99) < rnd_hit_pct});
+      end
+      if (look_queue[c].size() != 0) begin
+        look_t lk;
+        bit    valid_line;
+        lk         = look_queue[c].pop_front();
+        valid_line = 0;
+        for (int i = 0; i < 2 * BankLines; i++) begin
+          if (pb_state[c][i] == LineValid && pb_addr[c][i] == lk.addr) begin
+            valid_line = 1;
+          end
+        end
+        // A wanted hit is reported only on a valid line, as the buffer does
+        lookup[c] = '{valid: 1'b1, addr: lk.addr, asid: '0, vmid: '0, hit: lk.hit && valid_line,
+                      pending: 1'b0};
+      end
+    end
+
+    // Buffer free counts as registered by the buffer
+    for (int c = 0; c < NumCores; c++) begin
+      for (int b = 0; b < 2; b++) begin
+        pbuf_free[c][b] = pbuf_idx_t'(pb_free[c][b]);
+      end
+    end
+
+    // LLC responses
+    for (int p = 0; p < 2; p++) begin
+      llc_rsp[p] = '0;
+      if (!llc_hold[p]) begin
+        for (int i = 0; i < llc_queue[p].size(); i++) begin
+          if (llc_queue[p][i].due <= cyc) begin
+            llc_entry_t e;
+            e = llc_queue[p][i];
+            llc_queue[p].delete(i);
+            llc_rsp[p].valid  = 1'b1;
+            llc_rsp[p].id     = inflight_idx_t'(e.id);
+            llc_rsp[p].poison = $urandom_range(99) < llc_poison_pct;
+            llc_rsp[p].data   = line_data(e.addr, e.id);
+            if (llc_credit_early) begin
+              // Credit already returned when the request was taken
+            end else if (llc_credit_apart) begin
+              llc_credit_owed[p]++;
+            end else begin
+              llc_rsp[p].credit = 1'b1;
+            end
+            llc_outstanding[p]--;
+            break;
+          end
+        end
+      end
+      if (!llc_rsp[p].valid && stray_now[p] >= 0) begin
+        llc_rsp[p].valid = 1'b1;
+        llc_rsp[p].id    = inflight_idx_t'(stray_now[p]);
+        llc_rsp[p].data  = line_data('0, stray_now[p]);
+        stray_now[p]     = -1;
+      end
+      if (!llc_credit_hold[p] && llc_credit_owed[p] > 0 && $urandom_range(1) == 1) begin
+        llc_rsp[p].credit = 1'b1;
+        llc_credit_owed[p]--;
+      end
+    end
+  endtask
+
+  // Buffer answers to this cycle's probes and allocations
+  function automatic void pb_answer();
+    for (int c = 0; c < NumCores; c++) begin
+      for (int l = 0; l < PbufProbes; l++) begin
+        probe_hit[c][l] = pb_probe(c, probe_addr[c][l]);
+      end
+      for (int b = 0; b < 2; b++) begin
+        pb_pick[c][b]    = -1;
+        alloc_line[c][b] = '0;
+        if (alloc[c][b].valid === 1'b1) begin
+          pb_pick[c][b] = pb_choose(c, b);
+          if (pb_pick[c][b] < 0) begin
+            fail($sformatf("allocation in core %0d bank %0d without a non-pending line", c, b));
+          end else begin
+            alloc_line[c][b] = pbuf_idx_t'(pb_pick[c][b]);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Buffer, LLC and log updates at the end of the cycle
+  function automatic void env_update();
+    // Lookups that hit use their line
+    for (int c = 0; c < NumCores; c++) begin
+      if (lookup[c].valid && lookup[c].hit) begin
+        for (int i = 0; i < 2 * BankLines; i++) begin
+          if (pb_state[c][i] == LineValid && pb_addr[c][i] == lookup[c].addr) begin
+            pb_state[c][i] = LineInvalid;
+          end
+        end
+      end
+    end
+
+    // Fills land before this cycle's allocations take lines
+    for (int c = 0; c < NumCores; c++) begin
+      for (int b = 0; b < 2; b++) begin
+        if (fill[c][b].valid === 1'b1) begin
+          int line;
+          line = int'(fill[c][b].line);
+          n_fill++;
+          if (line / BankLines != b) begin
+            fail($sformatf("fill of core %0d port %0d names line %0d of the other bank", c, b, line));
+          end else if (pb_state[c][line] == LinePendingDrop) begin
+            pb_state[c][line] = LineInvalid;
+          end else if (pb_state[c][line] != LinePending || pb_id[c][line] != int'(fill[c][b].inflight)) begin
+            fail($sformatf("fill of core %0d line %0d id %0d finds no pending line", c, line,
+                           fill[c][b].inflight));
+          end else begin
+            pb_state[c][line] = fill[c][b].poison ? LineInvalid : LineValid;
+            pb_age[c][line]   = cyc;
+          end
+        end
+      end
+    end
+
+    for (int c = 0; c < NumCores; c++) begin
+      for (int b = 0; b < 2; b++) begin
+        if (alloc[c][b].valid === 1'b1 && pb_pick[c][b] >= 0) begin
+          pb_state[c][pb_pick[c][b]] = LinePending;
+          pb_addr[c][pb_pick[c][b]]  = alloc[c][b].addr;
+          pb_id[c][pb_pick[c][b]]    = int'(alloc[c][b].inflight);
+          pb_age[c][pb_pick[c][b]]   = cyc;
+        end
+      end
+    end
+
+    if (maint.inv_all) begin
+      for (int c = 0; c < NumCores; c++) begin
+        for (int i = 0; i < 2 * BankLines; i++) begin
+          if (pb_state[c][i] == LineValid) pb_state[c][i] = LineInvalid;
+          if (pb_state[c][i] == LinePending) pb_state[c][i] = LinePendingDrop;
+        end
+      end
+    end
+    pb_count();
+
+    // LLC takes the requests
+    for (int p = 0; p < 2; p++) begin
+      if (llc_req[p].valid === 1'b1) begin
+        llc_queue[p].push_back('{id: int'(llc_req[p].id), addr: llc_req[p].addr,
+                                 due: cyc + $urandom_range(llc_lat_max, llc_lat_min)});
+        llc_outstanding[p]++;
+        if (llc_credit_early) begin
+          llc_credit_owed[p]++;
+        end else if (llc_outstanding[p] > Credits) begin
+          fail($sformatf("port %0d has %0d requests outstanding, above its credits", p, llc_outstanding[p]));
+        end
+        issue_log.push_back('{cyc: cyc, port: p, core: int'(llc_req[p].core), addr: llc_req[p].addr,
+                              id: int'(llc_req[p].id), head: iss_head_now[p]});
+        n_issued_core[int'(llc_req[p].core)]++;
+      end
+    end
+
+    // Drops
+    for (int c = 0; c < NumCores; c++) begin
+      if (cand_drop[c].valid === 1'b1) begin
+        drop_log.push_back('{cyc: cyc, head: 0, who: c, stream: int'(cand_drop[c].stream),
+                             gen: int'(cand_drop[c].gen)});
+        n_cand_drop++;
+      end
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (head_drop[l].valid === 1'b1) begin
+        drop_log.push_back('{cyc: cyc, head: 1, who: l, stream: int'(head_drop[l].stream),
+                             gen: int'(head_drop[l].gen)});
+        n_head_drop++;
+      end
+    end
+    n_stray += int'(err_cnt.stray);
+  endfunction
+
+  task automatic cycle_body();
+    check_registered();
+    drive_inputs();
+    #1;
+    pb_answer();
+    #1;
+    m_grants();
+    check_comb();
+
+    // Granted triggers come back as heads two cycles later
+    for (int l = 0; l < 2; l++) begin
+      if (rsv_req[l].valid) begin
+        if (rsv_gnt[l]) begin
+          head_pipe[l][(cyc + 2) % 4]       = trig_queue[l][0];
+          head_pipe_valid[l][(cyc + 2) % 4] = 1;
+          n_grant++;
+        end else begin
+          n_refuse++;
+        end
+        void'(trig_queue[l].pop_front());
+      end
+    end
+
+    // The model sees the buffer as the DUT did, before this cycle's updates
+    iss_head_now = m_iss_head;
+    m_step();
+    env_update();
+    for (int c = 0; c < NumCores; c++) begin
+      cand_taken[c] = cand[c].valid && cand_ready[c];
+    end
+    cyc++;
+  endtask
+
+  // One process runs every cycle, so the cycle body is built once
+  event cycle_done;
+  bit   reset_pending;
+  bit   reset_offer;
+
+  initial begin
+    reset_pending = 1;
+    #1;
+    if (active) begin
+      forever begin
+        @(negedge clk);
+        if (reset_pending) begin
+          rst_ni = 1'b0;
+          env_clear();
+          repeat (3) @(negedge clk);
+          if (reset_offer) begin
+            for (int c = 0; c < NumCores; c++) offer(c, 40'hE000 + line_addr_t'(c), c);
+          end
+          rst_ni = 1'b1;
+
+          // Cycle of the release: no candidate is taken
+          if (cand_ready !== '0) fail("candidate ready in the cycle reset is released");
+          reset_pending = 0;
+        end
+        cycle_body();
+        ->cycle_done;
+      end
+    end
+  end
+
+  task automatic run(int n);
+    repeat (n) @(cycle_done);
+  endtask
+
+  // Let every queue, head and response drain
+  task automatic settle();
+    int guard;
+    guard = 0;
+    while (guard < 2000) begin
+      bit busy;
+      busy = 0;
+      for (int l = 0; l < 2; l++) begin
+        busy |= trig_queue[l].size() != 0;
+        for (int s = 0; s < 4; s++) busy |= head_pipe_valid[l][s];
+        busy |= llc_queue[l].size() != 0 || m_iss_valid[l] || m_fill_valid[l] ||
+                (llc_credit_owed[l] != 0 && !llc_credit_hold[l]);
+      end
+      for (int c = 0; c < NumCores; c++) begin
+        busy |= cand_queue[c].size() != 0 || (cand[c].valid && !cand_taken[c]) || m_main_valid[c] ||
+                m_skid_valid[c];
+      end
+      if (!busy) break;
+      run(1);
+      guard++;
+    end
+    run(4);
+  endtask
+
+  task automatic do_reset(bit offer_at_release = 0);
+    reset_offer   = offer_at_release;
+    reset_pending = 1;
+    @(cycle_done);
+  endtask
+
+  function automatic void env_clear();
+    maint       = '0;
+    head        = '0;
+    cand        = '0;
+    rsv_req     = '0;
+    lookup      = '0;
+    probe_hit   = '0;
+    alloc_line  = '0;
+    realloc     = '0;
+    llc_rsp     = '0;
+    pb_reset();
+    m_reset();
+    for (int l = 0; l < 2; l++) begin
+      trig_queue[l].delete();
+      llc_queue[l].delete();
+      llc_outstanding[l] = 0;
+      llc_credit_owed[l] = 0;
+      stray_now[l]       = -1;
+      for (int s = 0; s < 4; s++) head_pipe_valid[l][s] = 0;
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      cand_queue[c].delete();
+      look_queue[c].delete();
+      cand_taken[c] = 0;
+      for (int b = 0; b < 2; b++) pbuf_free[c][b] = pbuf_idx_t'(pb_free[c][b]);
+    end
+    m_iss_head  = '{0, 0};
+    inv_all_now = 0;
+  endfunction
+
+  // ==========================================================================
+  // Directed helpers
+  // ==========================================================================
+
+  function automatic void trig(int lane, int core, bit issue, line_addr_t addr, int stream, int gen = 0);
+    trig_queue[lane].push_back('{core: core, issue: issue, addr: addr, stream: stream, gen: gen});
+  endfunction
+
+  function automatic void offer(int core, line_addr_t addr, int stream, int gen = 0);
+    cand_queue[core].push_back('{valid: 1'b1, addr: addr, stream: stream_id_t'(stream), gen: gen_t'(gen)});
+  endfunction
+
+  function automatic int count_issued(int core, line_addr_t addr, int from_cyc = 0);
+    int n;
+    n = 0;
+    foreach (issue_log[i]) begin
+      if (issue_log[i].core == core && issue_log[i].addr == addr && issue_log[i].cyc >= from_cyc) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int count_dropped(bit is_head, int who, int stream, int from_cyc = 0);
+    int n;
+    n = 0;
+    foreach (drop_log[i]) begin
+      if (drop_log[i].head == is_head && drop_log[i].who == who && drop_log[i].stream == stream &&
+          drop_log[i].cyc >= from_cyc) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic void expect_true(bit cond, string what);
+    if (!cond) begin
+      fail($sformatf("expected: %s", what));
+    end
+  endfunction
+
+  // Issue one line into a core's buffer and let it fill
+  task automatic prefill(int core, line_addr_t addr, int stream);
+    offer(core, addr, stream);
+    settle();
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // Grants and refusals for the buffer bank, the credits and the table
+  task automatic test_rsv_grant();
+    int start;
+    int core;
+    core = 3 % NumCores;
+
+    // Bank with one non-pending line: one grant, then refusal until released
+    pb_block(core, 0, 1);
+    pb_count();
+    run(1);
+    trig(0, core, 0, 40'h100, 1);
+    run(1);
+    expect_true(n_grant == 1 && n_refuse == 0, "grant with one free line in the bank");
+    trig(0, core, 0, 40'h101, 2);
+    run(1);
+    expect_true(n_refuse == 1 && n_refuse_bank == 1, "refusal when the only line is reserved");
+    run(2);
+    trig(0, core, 0, 40'h102, 3);
+    run(1);
+    expect_true(n_grant == 2, "grant after the reservation returned");
+    run(3);
+
+    // A reserved head of core takes the line, so the next trigger is refused
+    trig(0, core, 1, 40'h200, 4);
+    run(3);
+    trig(0, core, 1, 40'h201, 5);
+    run(1);
+    expect_true(n_refuse == 2 && n_refuse_bank == 2, "refusal while the head is being requested");
+    settle();
+    pb_unblock(core, 0);
+    pb_count();
+    run(2);
+
+    // Credits: hold returns, fill port 0 with ordinaries, then reservations
+    llc_credit_apart = 1;
+    llc_credit_hold  = '{1, 1};
+    for (int i = 0; i < 200; i++) begin
+      offer(i % NumCores, 40'h1000 + line_addr_t'(i), 8);
+    end
+    run(260);
+    expect_true(m_credit[0] == CreditSpare && m_credit[1] == CreditSpare,
+                "ordinaries leave one credit per port");
+    start = n_refuse_credit;
+    trig(0, 0, 1, 40'h3000, 9);
+    trig(1, 1, 1, 40'h3001, 10);
+    run(1);
+    expect_true(n_refuse_credit == start, "last credit granted to a reservation");
+    trig(0, 2 % NumCores, 1, 40'h3002, 11);
+    run(1);
+    expect_true(n_refuse_credit == start + 1, "refusal without a credit");
+    run(4);
+    expect_true(m_credit[0] == 0 && m_credit[1] == 0, "heads used the last credits");
+    llc_credit_hold = '{0, 0};
+    settle();
+    llc_credit_apart = 0;
+    settle();
+    expect_true(m_credit[0] == Credits && m_credit[1] == Credits, "every credit returned");
+
+    // In-flight table: hold responses and fill the table with ordinaries
+    llc_hold = '{1, 1};
+    for (int i = 0; i < 200; i++) begin
+      offer(i % NumCores, 40'h8000 + line_addr_t'(i), 12);
+    end
+    run(260);
+    expect_true(m_free_count() == InflightSpare, "ordinaries leave four free entries");
+    start = n_refuse_inflight;
+    for (int i = 0; i < 2; i++) begin
+      trig(0, 0, 1, 40'h9000 + line_addr_t'(2 * i), 13);
+      trig(1, 1, 1, 40'h9001 + line_addr_t'(2 * i), 14);
+    end
+    run(2);
+    expect_true(n_refuse_inflight == start, "four reservations fit the spare entries");
+    trig(0, 0, 1, 40'h9100, 15);
+    run(1);
+    expect_true(n_refuse_inflight == start + 1, "refusal with every entry reserved");
+    run(4);
+    expect_true(m_free_count() == 0, "heads took the last entries");
+    for (int c = 0; c < NumCores; c++) cand_queue[c].delete();
+    llc_hold = '{0, 0};
+    settle();
+    expect_true(m_free_count() == Entries, "every entry freed");
+
+    // Table limit on lane 1 counts the grant of lane 0 in the same cycle.
+    // Credits come back when the LLC takes a request, so only the table limits.
+    llc_credit_early = 1;
+    llc_hold         = '{1, 1};
+    for (int i = 0; i < 200; i++) begin
+      offer(i % NumCores, 40'hF000 + line_addr_t'(i), 16);
+    end
+    run(260);
+    expect_true(m_free_count() == InflightSpare, "ordinaries leave four free entries");
+    for (int c = 0; c < NumCores; c++) cand_queue[c].delete();
+    start = n_grant;
+    trig(0, 0, 1, 40'hF800, 17);
+    trig(1, 1, 1, 40'hF801, 18);
+    run(1);
+    trig(0, 2 % NumCores, 1, 40'hF802, 19);
+    run(1);
+    expect_true(n_grant == start + 3 && m_held() == 3, "three reservations held");
+    trig(0, 3 % NumCores, 1, 40'hF803, 20);
+    trig(1, 4 % NumCores, 1, 40'hF804, 21);
+    run(1);
+    expect_true(n_grant == start + 4 && rsv_gnt == 2'b01,
+                "lane 1 refused after lane 0 took the last entry");
+    run(4);
+    expect_true(m_free_count() == 0, "heads took the last entries");
+    llc_hold = '{0, 0};
+    settle();
+    llc_credit_early = 0;
+    settle();
+    expect_true(m_free_count() == Entries && m_credit[0] == Credits && m_credit[1] == Credits,
+                "every entry and credit back");
+  endtask
+
+  // A head in cycle 4 is requested in cycle 5 ahead of ordinary candidates
+  task automatic test_head_latency();
+    int head_cyc;
+    rnd_cand_pct = 100;
+    run(20);
+    for (int n = 0; n < 40; n++) begin
+      int lane;
+      int grants;
+      lane   = n % 2;
+      grants = n_grant;
+      trig(lane, n % NumCores, 1, 40'h7700_0000 + line_addr_t'(n), 20 + n % 8);
+      run(1);
+      expect_true(n_grant == grants + 1, "reservation granted");
+      head_cyc = cyc + 1;
+      run(3);
+      // llc_req of the head is checked one cycle after head_i
+      begin
+        bit found;
+        found = 0;
+        foreach (issue_log[i]) begin
+          if (issue_log[i].addr == 40'h7700_0000 + line_addr_t'(n) && issue_log[i].port == lane &&
+              issue_log[i].cyc == head_cyc + 1) found = 1;
+        end
+        expect_true(found, $sformatf("head %0d requested on port %0d one cycle after head_i", n, lane));
+      end
+    end
+    rnd_cand_pct = 0;
+    settle();
+  endtask
+
+  // Every core keeps a candidate present, issue shares must be equal
+  task automatic test_rr_fair();
+    int start;
+    int total;
+    int mean;
+    for (int c = 0; c < NumCores; c++) n_issued_core[c] = 0;
+    pool_size    = 1 << 20;
+    rnd_cand_pct = 100;
+    llc_lat_min  = 10;
+    llc_lat_max  = 30;
+    run(50);
+    for (int c = 0; c < NumCores; c++) n_issued_core[c] = 0;
+    start = cyc;
+    run(2000);
+    total = 0;
+    for (int c = 0; c < NumCores; c++) total += n_issued_core[c];
+    mean = total / NumCores;
+    for (int c = 0; c < NumCores; c++) begin
+      expect_true(n_issued_core[c] >= mean - 2 && n_issued_core[c] <= mean + 2,
+                  $sformatf("core %0d issued %0d, mean %0d", c, n_issued_core[c], mean));
+    end
+    $display("rr_fair: %0d issues in %0d cycles, %0d drops", total, cyc - start, n_cand_drop);
+    expect_true(total >= (cyc - start) * 19 / 10, "two issues per cycle sustained");
+    rnd_cand_pct = 0;
+    settle();
+  endtask
+
+  // One issue per port and per core, two heads of one core allowed
+  task automatic test_port_core();
+    int c1;
+    c1 = 1 % NumCores;
+    trig(0, 0, 1, 40'h5000, 30);
+    trig(1, 0, 1, 40'h5001, 31);
+    run(1);
+    expect_true(rsv_gnt == 2'b11, "two reservations of one core");
+    run(3);
+    expect_true(count_issued(0, 40'h5000) == 1 && count_issued(0, 40'h5001) == 1,
+                "two heads of one core issued in one cycle");
+    settle();
+
+    // Head of core 0 on port 0 blocks the ordinary of core 0, not that of core 1
+    trig(0, 0, 1, 40'h5100, 32);
+    run(1);
+    offer(0, 40'h5101, 33);
+    offer(c1, 40'h5102, 34);
+    run(4);
+    foreach (issue_log[i]) begin
+      if (issue_log[i].addr == 40'h5101) begin
+        expect_true(issue_log[i].cyc > cyc - 2, "ordinary of the head's core waits a cycle");
+      end
+    end
+    settle();
+    expect_true(count_issued(0, 40'h5101) == 1 && count_issued(c1, 40'h5102) == 1,
+                "ordinaries issued after the head");
+
+    // Two ordinaries of one core go out on two cycles
+    offer(2 % NumCores, 40'h5200, 35);
+    offer(2 % NumCores, 40'h5201, 36);
+    settle();
+    begin
+      int first;
+      int second;
+      first  = -1;
+      second = -1;
+      foreach (issue_log[i]) begin
+        if (issue_log[i].addr == 40'h5200) first = issue_log[i].cyc;
+        if (issue_log[i].addr == 40'h5201) second = issue_log[i].cyc;
+      end
+      expect_true(first >= 0 && second > first, "one issue per core per cycle");
+    end
+  endtask
+
+  // Each drop rule on its own
+  task automatic test_drops();
+    int c0;
+    int c1;
+    int c2;
+    int t;
+    c0 = 0;
+    c1 = 1 % NumCores;
+    c2 = 2 % NumCores;
+
+    // Filter: issued, filled, used, offered again
+    prefill(c0, 40'hA000, 40);
+    look_queue[c0].push_back('{addr: 40'hA000, hit: 1'b1});
+    rnd_hit_pct = 100;
+    run(2);
+    expect_true(!pb_probe(c0, 40'hA000), "line used");
+    t = cyc;
+    offer(c0, 40'hA000, 41);
+    settle();
+    expect_true(count_dropped(0, c0, 41, t) == 1 && count_issued(c0, 40'hA000, t) == 0,
+                "filter drops a recently issued line");
+
+    // In-flight: another core's request still outstanding
+    llc_hold = '{1, 1};
+    offer(c1, 40'hA101, 42);
+    run(4);
+    t = cyc;
+    offer(c2, 40'hA101, 43);
+    run(6);
+    expect_true(count_dropped(0, c2, 43, t) == 1, "in-flight line of another core dropped");
+    llc_hold = '{0, 0};
+    settle();
+
+    // Owner buffer holds the line
+    pb_preload(c2, 1, 40'hA202);
+    pb_count();
+    t = cyc;
+    offer(c2, 40'hA202, 44);
+    settle();
+    expect_true(count_dropped(0, c2, 44, t) == 1 && count_issued(c2, 40'hA202, t) == 0,
+                "line in the owner's buffer dropped");
+    t = cyc;
+    offer(c1, 40'hA202, 45);
+    settle();
+    expect_true(count_issued(c1, 40'hA202, t) == 1, "line in another core's buffer issued");
+
+    // Head and ordinary on one line in one cycle
+    t = cyc;
+    trig(0, c0, 1, 40'hA303, 46);
+    run(1);
+    offer(c1, 40'hA303, 47);
+    run(8);
+    expect_true(count_issued(c0, 40'hA303, t) == 1 && count_dropped(0, c1, 47, t) == 1,
+                "ordinary equal to the head dropped");
+
+    // Two ordinaries on one line in one cycle: the later winner is dropped
+    t = cyc;
+    offer(c1, 40'hA404, 48);
+    offer(c2, 40'hA404, 49);
+    settle();
+    expect_true(count_issued(c1, 40'hA404, t) + count_issued(c2, 40'hA404, t) == 1 &&
+                count_dropped(0, c1, 48, t) + count_dropped(0, c2, 49, t) == 1,
+                "second of two equal ordinaries dropped");
+
+    // Two heads on one line: lane 1 dropped
+    t = cyc;
+    trig(0, c0, 1, 40'hA505, 50);
+    trig(1, c1, 1, 40'hA505, 51);
+    settle();
+    expect_true(count_issued(c0, 40'hA505, t) == 1 && count_dropped(1, 1, 51, t) == 1,
+                "second head on one line dropped");
+
+    // Demand miss in the same cycle as the candidate is judged
+    t = cyc;
+    offer(c1, 40'hA606, 52);
+    run(1);
+    look_queue[c1].push_back('{addr: 40'hA606, hit: 1'b0});
+    settle();
+    expect_true(count_dropped(0, c1, 52, t) == 1 && count_issued(c1, 40'hA606, t) == 0,
+                "demand miss of the same cycle drops");
+
+    // Demand miss one cycle before
+    t = cyc;
+    look_queue[c1].push_back('{addr: 40'hA707, hit: 1'b0});
+    offer(c1, 40'hA707, 53);
+    settle();
+    expect_true(count_dropped(0, c1, 53, t) == 1 && count_issued(c1, 40'hA707, t) == 0,
+                "demand miss of the previous cycle drops");
+
+    // Demand miss two cycles before does not
+    t = cyc;
+    look_queue[c1].push_back('{addr: 40'hA808, hit: 1'b0});
+    run(1);
+    offer(c1, 40'hA808, 54);
+    settle();
+    expect_true(count_issued(c1, 40'hA808, t) == 1, "older demand miss does not drop");
+
+    // Demand miss of another core does not drop
+    t = cyc;
+    offer(c1, 40'hA909, 55);
+    run(1);
+    look_queue[c2].push_back('{addr: 40'hA909, hit: 1'b0});
+    settle();
+    expect_true(count_issued(c1, 40'hA909, t) == 1, "demand miss of another core does not drop");
+
+    // Head dropped by the filter returns its reservation
+    t = cyc;
+    trig(0, c0, 1, 40'hA000, 56);
+    settle();
+    expect_true(count_dropped(1, 0, 56, t) == 1 && m_rsv_lane[0] == 0, "head dropped by the filter");
+
+    // Head dropped by a demand miss of its core
+    t = cyc;
+    trig(1, c2, 1, 40'hAA0A, 57);
+    run(2);
+    look_queue[c2].push_back('{addr: 40'hAA0A, hit: 1'b0});
+    settle();
+    expect_true(count_dropped(1, 1, 57, t) == 1, "head dropped by a demand miss");
+
+    // Invalidate-all clears the filter
+    inv_all_now = 1;
+    run(1);
+    t = cyc;
+    offer(c0, 40'hA000, 58);
+    settle();
+    expect_true(count_issued(c0, 40'hA000, t) == 1, "filter cleared by invalidate-all");
+  endtask
+
+  // Review finding R10: the filter is keyed by core and line
+  task automatic test_r10();
+    int t;
+    int c1;
+    c1 = 1 % NumCores;
+    rnd_hit_pct = 100;
+
+    // Lines X and Y issued in one cycle, used, then offered again
+    t = cyc;
+    trig(0, 0, 1, 40'hB000, 60);
+    trig(1, 0, 1, 40'hB001, 61);
+    settle();
+    begin
+      int cx;
+      int cy;
+      cx = -1;
+      cy = -2;
+      foreach (issue_log[i]) begin
+        if (issue_log[i].addr == 40'hB000 && issue_log[i].cyc >= t) cx = issue_log[i].cyc;
+        if (issue_log[i].addr == 40'hB001 && issue_log[i].cyc >= t) cy = issue_log[i].cyc;
+      end
+      expect_true(cx == cy, "X and Y issued in one cycle");
+    end
+    look_queue[0].push_back('{addr: 40'hB000, hit: 1'b1});
+    look_queue[0].push_back('{addr: 40'hB001, hit: 1'b1});
+    run(3);
+    expect_true(!pb_probe(0, 40'hB000) && !pb_probe(0, 40'hB001), "X and Y used");
+    t = cyc;
+    offer(0, 40'hB000, 62);
+    offer(0, 40'hB001, 63);
+    settle();
+    expect_true(count_dropped(0, 0, 62, t) == 1 && count_dropped(0, 0, 63, t) == 1,
+                "X and Y both dropped on the second offer");
+
+    // The second core's scan of the same lines is not dropped
+    t = cyc;
+    offer(c1, 40'hB000, 62);
+    offer(c1, 40'hB001, 63);
+    settle();
+    expect_true(count_issued(c1, 40'hB000, t) == 1 && count_issued(c1, 40'hB001, t) == 1,
+                "second core issues the lines the first core used");
+
+    // Two cores scanning the same leaves 100, 200 and 400 cycles apart
+    issue_log.delete();
+    for (int gap_idx = 0; gap_idx < 3; gap_idx++) begin
+      int         gap;
+      int         first_core;
+      int         second_core;
+      line_addr_t base;
+      int         n0;
+      int         n1;
+      gap         = 100 << gap_idx;
+      first_core  = (2 * gap_idx) % NumCores;
+      second_core = (2 * gap_idx + 1) % NumCores;
+      base        = 40'hC0_0000 + line_addr_t'(gap_idx) * 40'h1_0000;
+      t           = cyc;
+      for (int k = 0; k < 40; k++) begin
+        offer(first_core, base + line_addr_t'(k * 7), k);
+      end
+      run(30);
+      for (int k = 0; k < 40; k++) begin
+        look_queue[first_core].push_back('{addr: base + line_addr_t'(k * 7), hit: 1'b1});
+        run(1);
+      end
+      run(gap - 70);
+      for (int k = 0; k < 40; k++) begin
+        offer(second_core, base + line_addr_t'(k * 7), k);
+      end
+      settle();
+      n0 = 0;
+      n1 = 0;
+      for (int k = 0; k < 40; k++) begin
+        n0 += count_issued(first_core, base + line_addr_t'(k * 7), t);
+        n1 += count_issued(second_core, base + line_addr_t'(k * 7), t);
+      end
+      $display("r10: gap %0d, first core issued %0d, second core issued %0d", gap, n0, n1);
+      expect_true(n0 == 40 && n1 == 40, $sformatf("equal coverage at gap %0d", gap));
+    end
+  endtask
+
+  // Table full with responses held, then released
+  task automatic test_inflight_full();
+    llc_hold     = '{1, 1};
+    pool_size    = 1 << 20;
+    rnd_cand_pct = 100;
+    run(200);
+    expect_true(m_free_count() == InflightSpare, "ordinary issue stops at four free entries");
+    expect_true(llc_outstanding[0] + llc_outstanding[1] == Entries - InflightSpare,
+                "outstanding requests match the table");
+    rnd_trig_pct  = 50;
+    rnd_issue_pct = 100;
+    run(40);
+    expect_true(m_free_count() == 0, "reservations use the spare entries");
+    expect_true(n_refuse_inflight > 0, "triggers refused on a full table");
+    rnd_trig_pct = 0;
+    llc_hold     = '{0, 0};
+    run(400);
+    rnd_cand_pct = 0;
+    settle();
+    expect_true(m_free_count() == Entries, "table empty after the responses");
+  endtask
+
+  // Credits returned apart from the data, and late
+  task automatic test_credit_return();
+    int issued_before;
+    llc_credit_apart = 1;
+    llc_credit_hold  = '{1, 1};
+    llc_lat_min      = 1;
+    llc_lat_max      = 3;
+    pool_size        = 1 << 20;
+    rnd_cand_pct     = 100;
+    run(200);
+    expect_true(m_credit[0] == CreditSpare && m_credit[1] == CreditSpare,
+                "ordinary issue stops at the spare credit");
+    issued_before = issue_log.size();
+    run(50);
+    expect_true(issue_log.size() == issued_before, "no issue without credits");
+    llc_credit_hold = '{0, 0};
+    run(200);
+    expect_true(issue_log.size() > issued_before + 100, "issue resumes with returned credits");
+    rnd_cand_pct = 0;
+    settle();
+    llc_credit_apart = 0;
+    settle();
+    expect_true(m_credit[0] == Credits && m_credit[1] == Credits, "all credits back");
+  endtask
+
+  // Responses naming no valid entry
+  task automatic test_stray();
+    int start;
+    start = n_stray;
+    stray_now = '{5, 77};
+    run(3);
+    expect_true(n_stray == start + 2, "two stray responses counted");
+    expect_true(n_fill == 0, "no fill from a stray response");
+    // Same id on both ports in one cycle: the second one is stray
+    llc_hold = '{1, 1};
+    offer(0, 40'hD000, 1);
+    run(5);
+    llc_hold = '{0, 1};
+    stray_now[1] = llc_queue[0][0].id;
+    llc_queue[0][0].due = 0;
+    run(3);
+    expect_true(n_stray == start + 3 && n_fill == 1, "duplicate id on the second port is stray");
+    llc_hold = '{0, 0};
+    settle();
+    expect_true(m_free_count() == Entries, "stray responses free nothing");
+  endtask
+
+  // Fills reach the owner's bank of the response port with line, id and data
+  task automatic test_fill_routing();
+    pool_size      = 4096;
+    rnd_cand_pct   = 60;
+    rnd_trig_pct   = 30;
+    rnd_look_pct   = 20;
+    rnd_hit_pct    = 50;
+    llc_poison_pct = 10;
+    llc_lat_min    = 2;
+    llc_lat_max    = 40;
+    run(3000);
+    rnd_cand_pct = 0;
+    rnd_trig_pct = 0;
+    rnd_look_pct = 0;
+    settle();
+    $display("fill_routing: %0d fills", n_fill);
+    expect_true(n_fill > 1000, "fills seen on every run");
+  endtask
+
+  // Mixed random traffic on a small pool with maintenance
+  task automatic test_random();
+    int n;
+    if (!$value$plusargs("CYCLES=%d", n)) n = 5000;
+    pool_size       = 200;
+    rnd_cand_pct    = 70;
+    rnd_trig_pct    = 40;
+    rnd_issue_pct   = 80;
+    rnd_look_pct    = 30;
+    rnd_hit_pct     = 60;
+    rnd_inv_pct     = 2;
+    rnd_realloc_pct = 5;
+    llc_poison_pct  = 5;
+    llc_lat_min     = 2;
+    llc_lat_max     = 60;
+    llc_credit_apart = $urandom_range(1);
+    for (int i = 0; i < n; i += 500) begin
+      // Phases of held responses and narrow banks
+      llc_hold = '{$urandom_range(3) == 0, $urandom_range(3) == 0};
+      run(250);
+      llc_hold = '{0, 0};
+      run(250);
+    end
+    rnd_cand_pct = 0;
+    rnd_trig_pct = 0;
+    rnd_look_pct = 0;
+    rnd_inv_pct  = 0;
+    settle();
+    llc_credit_apart = 0;
+    settle();
+    $display("random: %0d issues, %0d drops, %0d grants, %0d refusals", issue_log.size(),
+             n_cand_drop + n_head_drop, n_grant, n_refuse);
+    expect_true(m_free_count() == Entries && m_credit[0] == Credits && m_credit[1] == Credits,
+                "all resources back after the run");
+  endtask
+
+  // Reset in mid-traffic, then traffic in the first cycle after reset
+  task automatic test_reset();
+    pool_size    = 1 << 20;
+    rnd_cand_pct = 80;
+    rnd_trig_pct = 40;
+    run(300);
+    rnd_cand_pct = 0;
+    rnd_trig_pct = 0;
+    do_reset(1);
+    issue_log.delete();
+    settle();
+    for (int c = 0; c < NumCores; c++) begin
+      expect_true(count_issued(c, 40'hE000 + line_addr_t'(c)) == 1, "issue after reset");
+    end
+    expect_true(m_free_count() == Entries, "table empty after reset traffic");
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  bit passed;
+
+  // Printed after the simulator's own finish line, so it is the last line
+  final begin
+    if (passed) $display("TEST PASSED");
+  end
+
+  initial begin
+    string test;
+    int    seed;
+    #1;
+    if (active) begin
+      if (!$value$plusargs("TEST=%s", test)) test = "random";
+      if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+      debug = $test$plusargs("DEBUG");
+      void'($urandom(seed));
+      max_cycles = 200000;
+      knobs_idle();
+      do_reset();
+      case (test)
+        "rsv_grant":     test_rsv_grant();
+        "head_latency":  test_head_latency();
+        "rr_fair":       test_rr_fair();
+        "port_core":     test_port_core();
+        "drops":         test_drops();
+        "r10":           test_r10();
+        "inflight_full": test_inflight_full();
+        "credit_return": test_credit_return();
+        "stray":         test_stray();
+        "fill_routing":  test_fill_routing();
+        "random":        test_random();
+        "random_small":  test_random();
+        "reset":         test_reset();
+        default:         fail($sformatf("unknown test %s", test));
+      endcase
+      settle();
+      if (errors != 0) begin
+        $fatal(1, "%0d errors", errors);
+      end
+      $display("%s: %0d cycles, %0d issues, %0d fills, %0d drops", test, cyc, issue_log.size(), n_fill,
+               n_cand_drop + n_head_drop);
+      passed = 1;
+      $finish;
+    end
+  end
+
+endmodule

@@ -1,0 +1,151 @@
+// ============================================================================
+// dpf_pfq_filter.sv : Recent-prefetch filter with partial tags
+// ============================================================================
+
+module dpf_pfq_filter
+  import dpf_pkg::*;
+#(
+  parameter dpf_cfg_t    Cfg    = DefaultCfg,
+  parameter int unsigned Reads  = 4,
+  parameter int unsigned Writes = NumLlcPorts
+) (
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  input  logic                    clear_i,
+  input  core_id_t   [Reads-1:0]  rd_core_i,
+  input  line_addr_t [Reads-1:0]  rd_addr_i,
+  output logic       [Reads-1:0]  rd_hit_o,
+  input  logic       [Writes-1:0] wr_valid_i,
+  input  core_id_t   [Writes-1:0] wr_core_i,
+  input  line_addr_t [Writes-1:0] wr_addr_i
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned Sets      = Cfg.FilterSets;
+  localparam int unsigned Ways      = Cfg.FilterWays;
+  localparam int unsigned TagBits   = Cfg.FilterTagWidth;
+  localparam int unsigned SetWidth  = (Sets > 1) ? $clog2(Sets) : 1;
+  localparam int unsigned WayWidth  = (Ways > 1) ? $clog2(Ways) : 1;
+  localparam int unsigned FoldWidth = SetWidth + TagBits;
+  localparam int unsigned FlopBits  = Sets * Ways * (1 + TagBits) + Sets * WayWidth;
+
+  typedef logic [SetWidth-1:0]  set_t;
+  typedef logic [WayWidth-1:0]  way_t;
+  typedef logic [TagBits-1:0]   tag_t;
+  typedef logic [FoldWidth-1:0] hash_bits_t;
+
+  // XOR fold of the line, with the core in the top tag bits. Keeping the core
+  // away from the low line bits avoids aliasing {c, X + c} patterns.
+  function automatic hash_bits_t filter_hash(core_id_t core, line_addr_t addr);
+    hash_bits_t hash;
+    hash = '0;
+    for (int unsigned i = 0; i < LineAddrWidth; i++) begin
+      hash[i%FoldWidth] ^= addr[i];
+    end
+    hash[FoldWidth-1-:CoreIdWidth] ^= core;
+    return hash;
+  endfunction
+
+  // ==========================================================================
+  // Storage
+  // ==========================================================================
+
+  logic [Sets-1:0][Ways-1:0] valid_q;
+  tag_t [Sets-1:0][Ways-1:0] tag_q;
+  way_t [Sets-1:0]           next_way_q;
+
+  // ==========================================================================
+  // Reads
+  // ==========================================================================
+
+  hash_bits_t [Reads-1:0] rd_hash;
+
+  always_comb begin
+    for (int unsigned r = 0; r < Reads; r++) begin
+      logic [Ways-1:0] way_hit;
+      rd_hash[r] = filter_hash(rd_core_i[r], rd_addr_i[r]);
+      for (int unsigned w = 0; w < Ways; w++) begin
+        way_hit[w] = valid_q[rd_hash[r][SetWidth-1:0]][w] &&
+                     (tag_q[rd_hash[r][SetWidth-1:0]][w] == rd_hash[r][FoldWidth-1:SetWidth]);
+      end
+      rd_hit_o[r] = |way_hit;
+    end
+  end
+
+  // ==========================================================================
+  // Inserts
+  // ==========================================================================
+
+  // A second insert into the same set takes the way after the first one
+  hash_bits_t [Writes-1:0] wr_hash;
+  way_t       [Writes-1:0] wr_way;
+  logic       [Writes-1:0] wr_same_set;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Writes; i++) begin
+      wr_hash[i]     = filter_hash(wr_core_i[i], wr_addr_i[i]);
+      wr_same_set[i] = 1'b0;
+      for (int unsigned j = 0; j < i; j++) begin
+        if (wr_valid_i[j] && (wr_hash[j][SetWidth-1:0] == wr_hash[i][SetWidth-1:0])) begin
+          wr_same_set[i] = 1'b1;
+        end
+      end
+      wr_way[i] = next_way_q[wr_hash[i][SetWidth-1:0]] + way_t'(wr_same_set[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q    <= '0;
+      next_way_q <= '0;
+    end else if (clear_i) begin
+      valid_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < Writes; i++) begin
+        if (wr_valid_i[i]) begin
+          valid_q[wr_hash[i][SetWidth-1:0]][wr_way[i]] <= 1'b1;
+          next_way_q[wr_hash[i][SetWidth-1:0]]         <= wr_way[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < Writes; i++) begin
+      if (wr_valid_i[i] && !clear_i) begin
+        tag_q[wr_hash[i][SetWidth-1:0]][wr_way[i]] <= wr_hash[i][FoldWidth-1:SetWidth];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  for (genvar i = 0; i < Writes; i++) begin : g_write_checks
+    a_insert_lands: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_valid_i[i] && !clear_i |=>
+        valid_q[$past(wr_hash[i][SetWidth-1:0])][$past(wr_way[i])] &&
+        tag_q[$past(wr_hash[i][SetWidth-1:0])][$past(wr_way[i])] ==
+        $past(wr_hash[i][FoldWidth-1:SetWidth]))
+      else $error("dpf_pfq_filter: inserted entry not held");
+  end
+
+  a_clear: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_i |=> valid_q == '0)
+    else $error("dpf_pfq_filter: entries left after a clear");
+
+  if (FlopBits >= 4096) begin : g_size_check
+    $error("dpf_pfq_filter: filter needs %0d bits, at least the 4,096-bit flop limit", FlopBits);
+  end
+
+  if ((1 << SetWidth) != Sets || (1 << WayWidth) != Ways) begin : g_pow2_check
+    $error("dpf_pfq_filter: sets and ways must be powers of two");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,192 @@
+// ============================================================================
+// dpf_pfq_inflight.sv : In-flight table with folded-address match
+// ============================================================================
+
+module dpf_pfq_inflight
+  import dpf_pkg::*;
+#(
+  parameter dpf_cfg_t    Cfg     = DefaultCfg,
+  parameter int unsigned Queries = 4,
+  localparam int unsigned CountWidth = $clog2(Cfg.InflightMax + 1)
+) (
+  input  logic                                     clk_i,
+  input  logic                                     rst_ni,
+  output logic          [CountWidth-1:0]           free_count_o,
+  output inflight_idx_t [NumLlcPorts-1:0]          free_idx_o,
+  input  logic          [NumLlcPorts-1:0]          alloc_valid_i,
+  input  core_id_t      [NumLlcPorts-1:0]          alloc_core_i,
+  input  line_addr_t    [NumLlcPorts-1:0]          alloc_addr_i,
+  input  logic          [NumLlcPorts-1:0]          line_valid_i,
+  input  inflight_idx_t [NumLlcPorts-1:0]          line_idx_i,
+  input  pbuf_idx_t     [NumLlcPorts-1:0]          line_i,
+  input  line_addr_t    [Queries-1:0]              query_addr_i,
+  output logic          [Queries-1:0]              query_hit_o,
+  input  logic          [NumLlcPorts-1:0]          rsp_valid_i,
+  input  inflight_idx_t [NumLlcPorts-1:0]          rsp_idx_i,
+  output logic          [NumLlcPorts-1:0]          rsp_hit_o,
+  output core_id_t      [NumLlcPorts-1:0]          rsp_core_o,
+  output pbuf_idx_t     [NumLlcPorts-1:0]          rsp_line_o
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned Entries    = Cfg.InflightMax;
+  localparam int unsigned TreeLeaves = 1 << InflightIdxWidth;
+  localparam int unsigned MatchWidth = 16;
+
+  typedef logic [MatchWidth-1:0] match_key_t;
+
+  // Entries are matched on a 16-bit fold of the line address. A fold
+  // collision only drops a prefetch, and it keeps the match to 4 x 128
+  // short compares instead of 40-bit ones.
+  function automatic match_key_t match_key(line_addr_t addr);
+    match_key_t key;
+    key = '0;
+    for (int unsigned i = 0; i < LineAddrWidth; i++) begin
+      key[i%MatchWidth] ^= addr[i];
+    end
+    return key;
+  endfunction
+
+  // ==========================================================================
+  // Storage
+  // ==========================================================================
+
+  logic       [Entries-1:0] valid_q;
+  core_id_t   [Entries-1:0] core_q;
+  pbuf_idx_t  [Entries-1:0] line_q;
+  match_key_t [Entries-1:0] key_q;
+  logic       [CountWidth-1:0] free_count_q;
+
+  assign free_count_o = free_count_q;
+
+  // ==========================================================================
+  // Free entry search
+  // ==========================================================================
+
+  // Two balanced trees over the free vector, one preferring the lowest index
+  // and one the highest, so two entries can be taken in one cycle
+  logic          [2*TreeLeaves-1:1] low_valid;
+  inflight_idx_t [2*TreeLeaves-1:1] low_idx;
+  logic          [2*TreeLeaves-1:1] high_valid;
+  inflight_idx_t [2*TreeLeaves-1:1] high_idx;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TreeLeaves; i++) begin
+      low_valid[TreeLeaves+i]  = (i < Entries) ? !valid_q[i] : 1'b0;
+      low_idx[TreeLeaves+i]    = inflight_idx_t'(i);
+      high_valid[TreeLeaves+i] = low_valid[TreeLeaves+i];
+      high_idx[TreeLeaves+i]   = inflight_idx_t'(i);
+    end
+    for (int unsigned n = TreeLeaves - 1; n >= 1; n--) begin
+      low_valid[n]  = low_valid[2*n] || low_valid[2*n+1];
+      low_idx[n]    = low_valid[2*n] ? low_idx[2*n] : low_idx[2*n+1];
+      high_valid[n] = high_valid[2*n] || high_valid[2*n+1];
+      high_idx[n]   = high_valid[2*n+1] ? high_idx[2*n+1] : high_idx[2*n];
+    end
+  end
+
+  assign free_idx_o[0] = low_idx[1];
+  assign free_idx_o[1] = high_idx[1];
+
+  // ==========================================================================
+  // Match
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned q = 0; q < Queries; q++) begin
+      logic       [Entries-1:0] entry_hit;
+      match_key_t               query_key;
+      query_key = match_key(query_addr_i[q]);
+      for (int unsigned e = 0; e < Entries; e++) begin
+        entry_hit[e] = valid_q[e] && (key_q[e] == query_key);
+      end
+      query_hit_o[q] = |entry_hit;
+    end
+  end
+
+  // ==========================================================================
+  // Responses
+  // ==========================================================================
+
+  // Port 1 answering the id that port 0 frees in the same cycle is stray
+  always_comb begin
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      rsp_hit_o[p]  = rsp_valid_i[p] && (32'(rsp_idx_i[p]) < Entries) && valid_q[rsp_idx_i[p]];
+      rsp_core_o[p] = core_q[rsp_idx_i[p]];
+      rsp_line_o[p] = line_q[rsp_idx_i[p]];
+    end
+    if (rsp_hit_o[0] && (rsp_idx_i[1] == rsp_idx_i[0])) begin
+      rsp_hit_o[1] = 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Update
+  // ==========================================================================
+
+  logic [1:0] alloc_count;
+  logic [1:0] free_count;
+
+  assign alloc_count = 2'(alloc_valid_i[0]) + 2'(alloc_valid_i[1]);
+  assign free_count  = 2'(rsp_hit_o[0]) + 2'(rsp_hit_o[1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      free_count_q <= CountWidth'(Entries);
+    end else begin
+      for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+        if (rsp_hit_o[p]) begin
+          valid_q[rsp_idx_i[p]] <= 1'b0;
+        end
+        if (alloc_valid_i[p]) begin
+          valid_q[free_idx_o[p]] <= 1'b1;
+        end
+      end
+      free_count_q <= free_count_q - CountWidth'(alloc_count) + CountWidth'(free_count);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      if (alloc_valid_i[p]) begin
+        core_q[free_idx_o[p]] <= alloc_core_i[p];
+        key_q[free_idx_o[p]]  <= match_key(alloc_addr_i[p]);
+      end
+      if (line_valid_i[p]) begin
+        line_q[line_idx_i[p]] <= line_i[p];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  a_alloc_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i[0] |-> low_valid[1] && !valid_q[free_idx_o[0]])
+    else $error("dpf_pfq_inflight: allocation without a free entry");
+  a_alloc_two: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alloc_valid_i[1] |-> high_valid[1] && !valid_q[free_idx_o[1]] &&
+                         (!alloc_valid_i[0] || free_idx_o[0] != free_idx_o[1]))
+    else $error("dpf_pfq_inflight: second allocation without a distinct free entry");
+  a_count_track: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(free_count_q) == Entries - $countones(valid_q))
+    else $error("dpf_pfq_inflight: free count differs from the valid entries");
+
+  for (genvar p = 0; p < NumLlcPorts; p++) begin : g_port_checks
+    a_line_write: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_valid_i[p] |-> valid_q[line_idx_i[p]])
+      else $error("dpf_pfq_inflight: buffer line written to a free entry");
+    a_rsp_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_hit_o[p] |-> !(alloc_valid_i[0] && free_idx_o[0] == rsp_idx_i[p]) &&
+                       !(alloc_valid_i[1] && free_idx_o[1] == rsp_idx_i[p]))
+      else $error("dpf_pfq_inflight: entry freed and allocated in one cycle");
+  end
+`endif
+
+endmodule
