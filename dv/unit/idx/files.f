@@ -1,0 +1,2 @@
+dv/unit/idx/tb_idx_model_pkg.sv
+dv/unit/idx/tb_idx.sv
