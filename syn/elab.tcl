@@ -8,7 +8,8 @@ yosys -import
 set build [lindex $argv 0]
 set files [lrange $argv 1 end]
 
-yosys read_slang -D SYNTHESIS -G Build=$build --top dpf_build {*}$files
+# The update queue's age matrix unrolls past slang's default limit at 16 entries
+yosys read_slang -D SYNTHESIS --unroll-limit=100000 -G Build=$build --top dpf_build {*}$files
 yosys hierarchy -check -top dpf_build
 yosys proc
 
