@@ -1,0 +1,7 @@
+dv/top/tb_pkg.sv
+dv/top/tb_ref_pkg.sv
+dv/top/tb_axi_mem.sv
+dv/top/tb_axi_check.sv
+dv/top/tb_llc.sv
+dv/top/tb_score.sv
+dv/top/tb_top.sv

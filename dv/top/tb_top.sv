@@ -1,0 +1,1421 @@
+// ============================================================================
+// tb_top.sv : Downpour-PF top-level testbench
+// ============================================================================
+
+module tb_top
+  import dpf_pkg::*;
+  import tb_pkg::*;
+  import tb_ref_pkg::*;
+#(
+  parameter int unsigned Build = 1
+);
+
+  localparam dpf_cfg_t Cfg = (Build == 1) ? SmallCfg :
+                             (Build == 2) ? MidCfg   :
+                             (Build == 3) ? WideCfg  : DefaultCfg;
+  localparam int unsigned NumCores  = Cfg.NumCores;
+  localparam int unsigned BankLines = Cfg.PbufLines / 2;
+
+  // Metadata and data regions
+  localparam phys_addr_t TableBase  = 46'h0001_0000_0000;
+  localparam phys_addr_t RingRegion = 46'h0002_0000_0000;
+  localparam phys_addr_t RingStride = 46'h0000_1000_0000;
+  localparam line_addr_t DataRegion = 40'h00_0100_0000;
+
+  // ==========================================================================
+  // Clock, reset and ports
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+
+  lookup_req_t [NumCores-1:0]    lookup_req;
+  logic        [NumCores-1:0]    lookup_ready;
+  lookup_rsp_t [NumCores-1:0]    lookup_rsp;
+  retire_req_t [NumCores-1:0]    retire_req;
+  logic        [NumCores-1:0]    retire_ready;
+  hint_req_t   [NumCores-1:0]    hint_req;
+  logic        [NumCores-1:0]    hint_ready;
+  snoop_req_t                    snoop_req;
+  logic                          snoop_ready;
+  logic                          snoop_ack;
+  llc_req_t    [NumLlcPorts-1:0] llc_req;
+  llc_rsp_t    [NumLlcPorts-1:0] llc_rsp;
+  llc_rsp_t    [NumLlcPorts-1:0] llc_rsp_model;
+  axi_req_t                      axi_req;
+  axi_rsp_t                      axi_rsp;
+  apb_req_t                      apb_req;
+  apb_rsp_t                      apb_rsp;
+  logic                          irq;
+
+  // Stray response injection, one cycle on one port
+  llc_rsp_t                      stray_rsp;
+  int                            stray_port = -1;
+
+  // The clock stops after the verdict so the run ends with it as the last line
+  bit clock_run = 1'b1;
+
+  initial begin
+    while (clock_run) #1 clk = ~clk;
+  end
+
+  // Cycle count moves on the falling edge so every rising-edge block sees one value
+  always @(negedge clk) cycle++;
+
+  longint unsigned watchdog_limit = 200_000;
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) begin
+      $display("[%0d] ERROR: watchdog, test %s ran past %0d cycles", cycle, test_name,
+               watchdog_limit);
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
+  dpf_top #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_ni),
+    .lookup_req_i  (lookup_req),
+    .lookup_ready_o(lookup_ready),
+    .lookup_rsp_o  (lookup_rsp),
+    .retire_req_i  (retire_req),
+    .retire_ready_o(retire_ready),
+    .hint_req_i    (hint_req),
+    .hint_ready_o  (hint_ready),
+    .snoop_req_i   (snoop_req),
+    .snoop_ready_o (snoop_ready),
+    .snoop_ack_o   (snoop_ack),
+    .llc_req_o     (llc_req),
+    .llc_rsp_i     (llc_rsp),
+    .axi_req_o     (axi_req),
+    .axi_rsp_i     (axi_rsp),
+    .apb_req_i     (apb_req),
+    .apb_rsp_o     (apb_rsp),
+    .irq_o         (irq)
+  );
+
+  // ==========================================================================
+  // Peers and checkers
+  // ==========================================================================
+
+  tb_llc #(
+    .NumCores  (NumCores),
+    .LlcCredits(Cfg.LlcCredits)
+  ) u_llc (
+    .clk_i        (clk),
+    .rst_ni       (rst_ni),
+    .llc_req_i    (llc_req),
+    .llc_rsp_o    (llc_rsp_model),
+    .snoop_req_o  (snoop_req),
+    .snoop_ready_i(snoop_ready),
+    .snoop_ack_i  (snoop_ack)
+  );
+
+  always_comb begin
+    llc_rsp = llc_rsp_model;
+    if (stray_port >= 0 && !llc_rsp_model[stray_port].valid) begin
+      llc_rsp[stray_port].valid  = 1'b1;
+      llc_rsp[stray_port].id     = stray_rsp.id;
+      llc_rsp[stray_port].poison = 1'b0;
+      llc_rsp[stray_port].data   = stray_rsp.data;
+    end
+  end
+
+  tb_axi_mem u_axi_mem (
+    .clk_i    (clk),
+    .rst_ni   (rst_ni),
+    .axi_req_i(axi_req),
+    .axi_rsp_o(axi_rsp)
+  );
+
+  tb_axi_check #(
+    .MaxReads (Cfg.AxiReadIds),
+    .MaxWrites(Cfg.AxiWriteIds)
+  ) u_axi_check (
+    .clk_i    (clk),
+    .rst_ni   (rst_ni),
+    .axi_req_i(axi_req),
+    .axi_rsp_i(axi_rsp)
+  );
+
+  tb_score #(
+    .NumCores (NumCores),
+    .PbufLines(Cfg.PbufLines)
+  ) u_score (
+    .clk_i         (clk),
+    .rst_ni        (rst_ni),
+    .lookup_req_i  (lookup_req),
+    .lookup_ready_i(lookup_ready),
+    .lookup_rsp_i  (lookup_rsp),
+    .retire_req_i  (retire_req),
+    .retire_ready_i(retire_ready),
+    .hint_req_i    (hint_req),
+    .hint_ready_i  (hint_ready),
+    .snoop_req_i   (snoop_req),
+    .snoop_ready_i (snoop_ready),
+    .snoop_ack_i   (snoop_ack),
+    .llc_req_i     (llc_req),
+    .llc_rsp_i     (llc_rsp),
+    .axi_req_i     (axi_req),
+    .apb_rsp_i     (apb_rsp),
+    .irq_i         (irq)
+  );
+
+  // ==========================================================================
+  // Core drivers
+  // ==========================================================================
+
+  typedef struct {
+    bit              is_hint;
+    bit              is_end;
+    bit              retire;
+    line_addr_t      addr;
+    asid_t           asid;
+    vmid_t           vmid;
+    longint unsigned done;
+  } commit_t;
+
+  localparam longint unsigned NotDone = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  commit_t         commits[NumCores][$];
+  int unsigned     answer_slot[NumCores][$];
+  int unsigned     commit_seq[NumCores];
+  longint unsigned idle_until[NumCores];
+  longint unsigned last_data[NumCores];
+  int unsigned     gap_cycles[NumCores];
+  bit              lookup_wait[NumCores];
+
+  for (genvar gc = 0; gc < NumCores; gc++) begin : g_core
+    always @(posedge clk or negedge rst_ni) begin
+      if (!rst_ni) begin
+        commits[gc].delete();
+        answer_slot[gc].delete();
+        commit_seq[gc]    = 0;
+        idle_until[gc]    = 0;
+        last_data[gc]     = 0;
+        lookup_wait[gc]   = 1'b0;
+        core_busy[gc]     = 0;
+        lookup_req[gc]   <= '0;
+        retire_req[gc]   <= '0;
+        hint_req[gc]     <= '0;
+      end else begin
+        lookup_req_t lk;
+        retire_req_t rt;
+        hint_req_t   hn;
+        lk = lookup_req[gc];
+        rt = retire_req[gc];
+        hn = hint_req[gc];
+
+        // Answers: a hit has its data now, a miss fetches the line itself
+        if (lookup_rsp[gc].valid && answer_slot[gc].size() != 0) begin
+          int unsigned seq_no;
+          longint unsigned done;
+          seq_no = answer_slot[gc].pop_front();
+          done = lookup_rsp[gc].hit ? cycle : cycle + rand_range(demand_lat_min, demand_lat_max);
+          foreach (commits[gc][i]) begin
+            if (commits[gc][i].done == NotDone - seq_no) commits[gc][i].done = done;
+          end
+          if (done > last_data[gc] || last_data[gc] == NotDone) last_data[gc] = done;
+        end
+
+        // Lookup handshake
+        if (lk.valid && lookup_ready[gc]) begin
+          lk.valid = 1'b0;
+          lookup_wait[gc] = 1'b0;
+        end
+
+        // Commit order: retires and hints leave in program order
+        if (rt.valid && retire_ready[gc]) begin
+          rt.valid = 1'b0;
+          void'(commits[gc].pop_front());
+        end
+        if (hn.valid && hint_ready[gc]) begin
+          hn.valid = 1'b0;
+          void'(commits[gc].pop_front());
+        end
+        if (!rt.valid && !hn.valid && commits[gc].size() != 0 && commits[gc][0].done <= cycle) begin
+          if (commits[gc][0].is_hint) begin
+            hn.valid  = 1'b1;
+            hn.is_end = commits[gc][0].is_end;
+          end else if (commits[gc][0].retire) begin
+            rt.valid = 1'b1;
+            rt.addr  = commits[gc][0].addr;
+            rt.asid  = commits[gc][0].asid;
+            rt.vmid  = commits[gc][0].vmid;
+          end else begin
+            void'(commits[gc].pop_front());
+          end
+        end
+
+        // Next operation
+        // A dependent access waits for the previous data plus its compute time
+        if (!lk.valid && idle_until[gc] <= cycle && core_q[gc].size() != 0 &&
+            !(core_q[gc][0].dep && (last_data[gc] == NotDone || answer_slot[gc].size() != 0 ||
+                                    last_data[gc] + core_q[gc][0].count > cycle))) begin
+          core_op_t op;
+          commit_t  cm;
+          op = core_q[gc].pop_front();
+          cm.is_hint = 1'b0;
+          cm.is_end  = 1'b0;
+          cm.retire  = 1'b0;
+          cm.addr    = op.addr;
+          cm.asid    = op.asid;
+          cm.vmid    = op.vmid;
+          cm.done    = cycle;
+          case (op.kind)
+            OpAccess, OpLookup, OpAccessFast: begin
+              lk.valid = 1'b1;
+              lk.addr  = op.addr;
+              lk.asid  = op.asid;
+              lk.vmid  = op.vmid;
+              commit_seq[gc]++;
+              answer_slot[gc].push_back(commit_seq[gc]);
+              cm.retire = (op.kind != OpLookup);
+              cm.done   = (op.kind == OpAccessFast) ? cycle : NotDone - commit_seq[gc];
+              if (op.kind != OpAccessFast) last_data[gc] = NotDone;
+              commits[gc].push_back(cm);
+              if (!op.dep) idle_until[gc] = cycle + op.count;
+            end
+            OpRetire: begin
+              cm.retire = 1'b1;
+              commits[gc].push_back(cm);
+              idle_until[gc] = cycle + op.count;
+            end
+            OpHintBegin, OpHintEnd: begin
+              cm.is_hint = 1'b1;
+              cm.is_end  = (op.kind == OpHintEnd);
+              commits[gc].push_back(cm);
+            end
+            OpIdle: idle_until[gc] = cycle + op.count;
+            OpStore: home_write(op.addr, data_random(), core_mask_t'(1) << gc);
+            default: ;
+          endcase
+        end
+
+        core_busy[gc] = commits[gc].size() + answer_slot[gc].size() + (lk.valid ? 1 : 0) +
+                        (idle_until[gc] > cycle ? 1 : 0);
+        lookup_req[gc] <= lk;
+        retire_req[gc] <= rt;
+        hint_req[gc]   <= hn;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // APB master
+  // ==========================================================================
+
+  task automatic apb_access(input logic [15:0] addr, input bit write, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit slverr);
+    int unsigned waits = 0;
+    @(posedge clk);
+    apb_req.paddr   <= addr;
+    apb_req.pwrite  <= write;
+    apb_req.pwdata  <= wdata;
+    apb_req.pstrb   <= 4'hF;
+    apb_req.pprot   <= 3'b000;
+    apb_req.psel    <= 1'b1;
+    apb_req.penable <= 1'b0;
+    @(posedge clk);
+    apb_req.penable <= 1'b1;
+    do begin
+      @(posedge clk);
+      waits++;
+      if (waits > 1000) begin
+        tb_error($sformatf("APB access to %h never completed", addr));
+        break;
+      end
+    end while (apb_rsp.pready !== 1'b1);
+    rdata  = apb_rsp.prdata;
+    slverr = apb_rsp.pslverr;
+    apb_req.psel    <= 1'b0;
+    apb_req.penable <= 1'b0;
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    bit slverr;
+    apb_access(addr, 1'b0, '0, data, slverr);
+    if (slverr) tb_error($sformatf("APB read of %h answered PSLVERR", addr));
+  endtask
+
+  // Writes update the register shadow of the reference model
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    bit slverr;
+    apb_access(addr, 1'b1, data, unused, slverr);
+    if (slverr) tb_error($sformatf("APB write of %h answered PSLVERR", addr));
+    if (addr == RegCtrl) sh_enable = data[0];
+    if (addr == RegTableBaseLo) sh_table_base[31:12] = data[31:12];
+    if (addr == RegTableBaseHi) sh_table_base[45:32] = data[13:0];
+    if (addr == RegTableSize) sh_table_log2 = data[4:0];
+    if (addr >= CoreBase && addr < CoreBase + CoreStride * 16'(NumCores)) begin
+      int core;
+      logic [15:0] offset;
+      core   = int'((addr - CoreBase) / CoreStride);
+      offset = (addr - CoreBase) % CoreStride;
+      case (offset)
+        CoreCtrl: begin
+          if (data[8] && !sh_rec_enable[core]) model_ring_written(core);
+          sh_mode[core]       = data[1:0];
+          sh_pf_enable[core]  = data[4];
+          sh_rec_enable[core] = data[8];
+        end
+        CoreRingBaseLo: begin
+          sh_ring_base[core][31:12] = data[31:12];
+          model_ring_written(core);
+        end
+        CoreRingBaseHi: begin
+          sh_ring_base[core][45:32] = data[13:0];
+          model_ring_written(core);
+        end
+        CoreRingSize: begin
+          sh_ring_log2[core] = data[4:0];
+          model_ring_written(core);
+        end
+        default: ;
+      endcase
+    end
+    if (addr == RegMaintCmd) begin
+      if (data[2:0] == 3'(OpInvAll)) model_inv_all_start();
+      if (data[2:0] == 3'(OpDrain)) model_drain(int'(data[11:8]));
+    end
+  endtask
+
+  task automatic reg_expect(input logic [15:0] addr, input logic [31:0] expected, string name);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if (data !== expected)
+      tb_error($sformatf("register %s (%h) reads %h, expected %h", name, addr, data, expected));
+  endtask
+
+  task automatic core_counter(input int core, input logic [15:0] offset, output logic [31:0] value);
+    reg_read(core_reg(core, offset), value);
+  endtask
+
+  // ==========================================================================
+  // Test helpers
+  // ==========================================================================
+
+  task automatic do_reset(input int unsigned cycles);
+    @(posedge clk);
+    rst_ni <= 1'b0;
+    apb_req <= '0;
+    repeat (cycles) @(posedge clk);
+    rst_ni <= 1'b1;
+  endtask
+
+  // Waits for the first cycle whose ready may be high after release
+  task automatic wait_ready_after_reset();
+    int unsigned waits = 0;
+    while (lookup_ready[0] !== 1'b1) begin
+      @(posedge clk);
+      waits++;
+      if (waits > 20) begin
+        tb_error("lookup ready never rose after reset");
+        break;
+      end
+    end
+  endtask
+
+  task automatic wait_cycles(input int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_maint_done(input int unsigned limit);
+    logic [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      wait_cycles(8);
+      reg_read(RegMaintStatus, status);
+      polls++;
+    end while (!(status[StDone] && !status[StBusy]) && polls * 12 < limit);
+    if (!(status[StDone] && !status[StBusy]))
+      tb_error($sformatf("maintenance command not done after %0d cycles (status %h)", limit, status));
+    reg_write(RegMaintStatus, 32'h1 << StDone);
+  endtask
+
+  task automatic invalidate_all();
+    logic [31:0] status;
+    int unsigned saved[3];
+    saved = '{axi_aw_ready_pct, axi_w_ready_pct, axi_b_lat_max};
+    axi_aw_ready_pct = 100;
+    axi_w_ready_pct  = 100;
+    axi_b_lat_max    = axi_b_lat_min + 4;
+    reg_write(RegMaintCmd, 32'(OpInvAll));
+    wait_maint_done(200_000);
+    axi_aw_ready_pct = saved[0];
+    axi_w_ready_pct  = saved[1];
+    axi_b_lat_max    = saved[2];
+    reg_read(RegMaintStatus, status);
+    if (!status[StInitDone]) tb_error("MAINT_STATUS.init_done clear after invalidate-all");
+    model_inv_all_done();
+  endtask
+
+  // Program table, rings and modes, then invalidate-all
+  task automatic init_block(input logic [1:0] mode, input int unsigned ring_log2,
+                            input int unsigned sample_exp, input int unsigned lookahead,
+                            input int unsigned kill_threshold);
+    reg_write(RegTableBaseLo, TableBase[31:0]);
+    reg_write(RegTableBaseHi, 32'(TableBase[45:32]));
+    reg_write(RegTableSize, 32'($clog2(Cfg.IndexEntries / 8)));
+    for (int c = 0; c < NumCores; c++) begin
+      phys_addr_t base;
+      base = RingRegion + RingStride * c;
+      reg_write(core_reg(c, CoreRingBaseLo), base[31:0]);
+      reg_write(core_reg(c, CoreRingBaseHi), 32'(base[45:32]));
+      reg_write(core_reg(c, CoreRingSize), 32'(ring_log2));
+    end
+    reg_write(RegThrottle, 32'h1 | (32'(lookahead) << 4) | (32'h1 << 12) | (32'(sample_exp) << 16) |
+                           (32'(kill_threshold) << 24));
+    invalidate_all();
+    for (int c = 0; c < NumCores; c++) begin
+      reg_write(core_reg(c, CoreCtrl), 32'(mode) | (32'h1 << 4) | (32'h1 << 8));
+    end
+    reg_write(RegCtrl, 32'h1);
+  endtask
+
+  // Table image after invalidate-all: every bucket zero
+  task automatic check_table_zero();
+    int unsigned beats = (1 << sh_table_log2) * 8;
+    int unsigned bad = 0;
+    for (int unsigned i = 0; i < beats; i++) begin
+      if (axi_read_beat(beat_addr_t'((sh_table_base >> 5) + i)) !== '0) bad++;
+    end
+    if (bad != 0) tb_error($sformatf("%0d of %0d table beats not zero after invalidate-all", bad, beats));
+    else tb_info($sformatf("table of %0d beats is zero", beats));
+  endtask
+
+  task automatic wait_idle(input int unsigned limit);
+    int unsigned waited = 0;
+    while (!(cores_idle(NumCores) && flights.size() == 0 && u_axi_check.writes_outstanding() == 0 &&
+             u_axi_check.reads_outstanding() == 0 && snoop_q.size() == 0)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        tb_error($sformatf("block not idle after %0d cycles (cores %0d, flights %0d)", limit,
+                           cores_idle(NumCores), flights.size()));
+        break;
+      end
+    end
+  endtask
+
+  function automatic line_addr_t fresh_line();
+    return DataRegion + line_addr_t'($urandom % 32'h0100_0000) * 3 + 7;
+  endfunction
+
+  // ==========================================================================
+  // Trace generators
+  // ==========================================================================
+
+  // Dependent walk with compute between the accesses
+  task automatic gen_walk(input int core, input line_addr_t addrs[$], input int unsigned gap,
+                          input asid_t asid, input vmid_t vmid, input bit hinted);
+    if (hinted) push_op(core, OpHintBegin, '0, asid, vmid, 1'b0, 0);
+    foreach (addrs[i]) push_op(core, OpAccess, addrs[i], asid, vmid, 1'b1, gap);
+    if (hinted) push_op(core, OpHintEnd, '0, asid, vmid, 1'b0, 0);
+  endtask
+
+
+  // Address families, each in its own part of the data region
+  function automatic line_addr_t mix_line(int unsigned family, int unsigned major, int unsigned minor);
+    logic [31:0] h;
+    h = major * 32'h9E37_79B1 ^ (minor + 32'h7F4A_7C15) * 32'h85EB_CA77;
+    h = h ^ (h >> 15);
+    h = h * 32'h2C1B_3C6D;
+    h = h ^ (h >> 12);
+    return DataRegion + (line_addr_t'(family) << 28) + line_addr_t'(h[23:0]);
+  endfunction
+
+  function automatic line_addr_t leaf_line(int unsigned leaf);
+    return mix_line(1, 7, leaf);
+  endfunction
+
+  function automatic line_addr_t inner_line(int unsigned node);
+    return mix_line(2, 11, node);
+  endfunction
+
+  // B+-tree range scan: one inner node, then sibling-linked leaves
+  task automatic gen_scan(input int core, input int unsigned start, input int unsigned length,
+                          input int unsigned gap, input bit hinted);
+    asid_t asid = 16'h10;
+    vmid_t vmid = 16'h2;
+    if (hinted) push_op(core, OpHintBegin, '0, asid, vmid, 1'b0, 0);
+    push_op(core, OpAccess, inner_line(start / 32), asid, vmid, 1'b1, gap);
+    for (int unsigned i = 0; i < length; i++) begin
+      push_op(core, OpAccess, leaf_line(start + i), asid, vmid, 1'b1, gap);
+    end
+    if (hinted) push_op(core, OpHintEnd, '0, asid, vmid, 1'b0, 0);
+  endtask
+
+  // Linked-list walk from its head
+  task automatic gen_list(input int core, input int unsigned list, input int unsigned length,
+                          input int unsigned gap, input bit hinted);
+    asid_t asid = 16'h10;
+    vmid_t vmid = 16'h2;
+    if (hinted) push_op(core, OpHintBegin, '0, asid, vmid, 1'b0, 0);
+    for (int unsigned i = 0; i < length; i++) begin
+      push_op(core, OpAccess, mix_line(3, list, i), asid, vmid, 1'b1, gap);
+    end
+    if (hinted) push_op(core, OpHintEnd, '0, asid, vmid, 1'b0, 0);
+  endtask
+
+  // Hash-chain walk: bucket head, then the chain
+  task automatic gen_hash(input int core, input int unsigned bucket, input int unsigned gap,
+                          input bit hinted);
+    asid_t asid = 16'h10;
+    vmid_t vmid = 16'h2;
+    int unsigned length = 2 + (bucket * 7) % 9;
+    if (hinted) push_op(core, OpHintBegin, '0, asid, vmid, 1'b0, 0);
+    for (int unsigned i = 0; i < length; i++) begin
+      push_op(core, OpAccess, mix_line(4, bucket, i), asid, vmid, 1'b1, gap);
+    end
+    if (hinted) push_op(core, OpHintEnd, '0, asid, vmid, 1'b0, 0);
+  endtask
+
+  task automatic gen_stride(input int core, input int unsigned length, input int unsigned gap);
+    line_addr_t base = mix_line(5, $urandom, 0);
+    int unsigned stride = rand_range(1, 8);
+    for (int unsigned i = 0; i < length; i++) begin
+      push_op(core, OpAccess, base + line_addr_t'(i * stride), 16'h10, 16'h2, 1'b0, gap);
+    end
+  endtask
+
+  task automatic gen_noise(input int core, input int unsigned length, input int unsigned gap);
+    for (int unsigned i = 0; i < length; i++) begin
+      push_op(core, OpAccess, mix_line(6, $urandom, i), 16'h10, 16'h2, 1'b0, gap);
+    end
+  endtask
+
+  // One random piece of the mixed trace
+  task automatic gen_mixed(input int core, input int unsigned leaves, input bit hinted);
+    int unsigned pick = $urandom % 100;
+    if (pick < 35) begin
+      int unsigned length = rand_range(2, 60);
+      gen_scan(core, $urandom % (leaves - length), length, rand_range(2, 20), hinted);
+    end else if (pick < 55) begin
+      gen_list(core, $urandom % 24, rand_range(2, 100), rand_range(2, 20), hinted);
+    end else if (pick < 75) begin
+      gen_hash(core, $urandom % 64, rand_range(2, 20), hinted);
+    end else if (pick < 88) begin
+      gen_stride(core, rand_range(4, 24), rand_range(0, 6));
+    end else begin
+      gen_noise(core, rand_range(1, 12), rand_range(0, 10));
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  task automatic finish_test();
+    logic [31:0] value;
+    wait_cycles(20);
+    u_score.report_latency();
+    tb_info($sformatf("stats: lookups %0d hits %0d issued %0d retires %0d records %0d snoops %0d poisoned %0d",
+                      stat_lookups, stat_hits, stat_issued, stat_retires, stat_records,
+                      stat_snoops, stat_poisoned));
+    tb_info($sformatf("AXI: %0d reads (peak %0d), %0d writes (peak %0d)", u_axi_check.reads_seen,
+                      u_axi_check.reads_peak, u_axi_check.writes_seen, u_axi_check.writes_peak));
+    if (errors != 0) begin
+      $display("%0d errors", errors);
+      $fatal(1, "TEST FAILED");
+    end
+    $display("TEST PASSED");
+    clock_run = 1'b0;
+  endtask
+
+  // Reset values, an unmapped access, and initialization
+  task automatic test_smoke();
+    logic [31:0] data;
+    bit slverr;
+    reg_expect(RegId, IdValue, "ID");
+    reg_expect(RegBuild, {3'b0, 5'($clog2(Cfg.IndexEntries)), 8'(Cfg.PbufLines), 8'(Cfg.NumStreams),
+                          8'(NumCores)}, "BUILD");
+    reg_expect(RegCtrl, 32'h0, "CTRL");
+    reg_expect(RegTableSize, 32'($clog2(Cfg.IndexEntries / 8)), "TABLE_SIZE");
+    reg_expect(RegThrottle, 32'h1 | (32'd8 << 4) | (32'h1 << 12) | (32'd2 << 16) | (32'd4 << 24),
+               "THROTTLE");
+    reg_expect(RegThrLimits, 32'h2 | (32'h1 << 8) | (32'h2 << 16), "THR_LIMITS");
+    reg_expect(RegMaintStatus, 32'h0, "MAINT_STATUS");
+    reg_expect(RegIrqEnable, 32'h0, "IRQ_ENABLE");
+    reg_expect(core_reg(0, CoreCtrl), 32'h0, "CORE_CTRL[0]");
+    reg_expect(core_reg(NumCores - 1, CoreRingSize), 32'd10, "RING_SIZE[last]");
+    reg_expect(core_reg(1, CntRecords), 32'h0, "RECORDS[1]");
+    apb_access(16'h0ffc, 1'b0, '0, data, slverr);
+    if (!slverr || data != 0) tb_error($sformatf("unmapped read: pslverr %0d data %h", slverr, data));
+    apb_access(16'h0ffc, 1'b1, 32'hdead_beef, data, slverr);
+    if (!slverr) tb_error("unmapped write without PSLVERR");
+    reg_write(RegId, 32'h0);
+    reg_expect(RegId, IdValue, "ID after write");
+
+    // Retires before initialization are never recorded
+    for (int c = 0; c < NumCores; c++) begin
+      reg_write(core_reg(c, CoreCtrl), 32'h1 | (32'h1 << 4) | (32'h1 << 8));
+    end
+    reg_write(RegCtrl, 32'h1);
+    for (int i = 0; i < 20; i++) push_op(0, OpAccess, fresh_line(), 16'h1, 16'h1, 1'b0, 0);
+    wait_idle(2000);
+    reg_expect(core_reg(0, CntRecords), 32'h0, "RECORDS before init");
+
+    // Initialization and the table image
+    reg_write(RegIrqEnable, 32'h2);
+    init_block(2'd1, 6, 0, 8, 4);
+    check_table_zero();
+    reg_read(RegIrqStatus, data);
+    if (!data[1]) tb_error("IRQ_STATUS.maint_done not set after invalidate-all");
+    if (irq !== 1'b1) tb_error("irq_o low with maint_done enabled and set");
+    reg_write(RegIrqStatus, 32'h2);
+    wait_cycles(2);
+    if (irq !== 1'b0) tb_error("irq_o high after maint_done cleared");
+
+    // A few records: one full history line of core 0
+    for (int i = 0; i < 13; i++) push_op(0, OpAccess, fresh_line(), 16'h1, 16'h1, 1'b0, 0);
+    wait_idle(4000);
+    wait_cycles(200);
+    reg_expect(core_reg(0, CntRecords), 32'(model_records[0]), "RECORDS[0]");
+    u_score.check_rings(NumCores);
+  endtask
+
+  // Core 0 records a chain in a hot region, core 1 replays it from the buffer
+  task automatic test_e2e_chain();
+    line_addr_t  chain[$];
+    int unsigned length = 40;
+    longint unsigned hits_before;
+    logic [31:0] value;
+    logic [31:0] index_hits;
+    init_block(2'd2, 10, 0, 8, 4);
+    for (int i = 0; i < length; i++) chain.push_back(fresh_line());
+
+    gen_walk(0, chain, 4, 16'h7, 16'h3, 1'b1);
+    wait_idle(20_000);
+    wait_cycles(300);
+    reg_expect(core_reg(0, CntRecords), 32'(length), "RECORDS[0] after the chain");
+
+    hits_before = u_score.hits_per_core[1];
+    gen_walk(1, chain, 30, 16'h7, 16'h3, 1'b0);
+    wait_idle(40_000);
+    wait_cycles(200);
+    tb_info($sformatf("e2e: core 1 hits %0d of %0d lookups", u_score.hits_per_core[1] - hits_before,
+                      length));
+    core_counter(1, CntIndexHits, index_hits);
+    if (index_hits == 0) tb_error("core 1 trigger did not hit the index");
+    if (u_score.hits_per_core[1] - hits_before != length - 1)
+      tb_error($sformatf("core 1 hit %0d of the %0d chain lines after the head",
+                         u_score.hits_per_core[1] - hits_before, length - 1));
+    if (u_score.lat_samples == 0) tb_error("no first-successor request matched the head trigger");
+    if (u_score.lat_over != 0) tb_error("first successor later than cycle 6");
+    core_counter(1, CntUsed, value);
+    if (value != 32'(u_score.hits_per_core[1]))
+      tb_error($sformatf("USED[1] %0d, testbench counted %0d hits", value, u_score.hits_per_core[1]));
+    core_counter(1, CntIssued, value);
+    if (value != 32'(u_score.issued_per_core[1]))
+      tb_error($sformatf("ISSUED[1] %0d, testbench counted %0d", value, u_score.issued_per_core[1]));
+    u_score.check_rings(NumCores);
+  endtask
+
+  // Counter snapshot of every core
+  typedef logic [31:0] counters_t[MaxCores][CoreCounters];
+
+  task automatic read_counters(output counters_t snap);
+    for (int c = 0; c < NumCores; c++) begin
+      for (int i = 0; i < CoreCounters; i++) begin
+        reg_read(core_reg(c, CntRecords + 16'(4 * i)), snap[c][i]);
+      end
+    end
+  endtask
+
+  function automatic int unsigned cnt_index(logic [15:0] offset);
+    return int'((offset - CntRecords) / 4);
+  endfunction
+
+  // Counters against the testbench's own counts, where the specification fixes them
+  task automatic check_counters(input counters_t snap, input bit exact_records);
+    for (int c = 0; c < NumCores; c++) begin
+      logic [31:0] used    = snap[c][cnt_index(CntUsed)];
+      logic [31:0] issued  = snap[c][cnt_index(CntIssued)];
+      logic [31:0] records = snap[c][cnt_index(CntRecords)];
+      logic [31:0] dropped = snap[c][cnt_index(CntRecDropped)];
+      if (used != 32'(u_score.hits_per_core[c]))
+        tb_error($sformatf("USED[%0d] %0d, testbench saw %0d hits", c, used, u_score.hits_per_core[c]));
+      if (issued != 32'(u_score.issued_per_core[c]))
+        tb_error($sformatf("ISSUED[%0d] %0d, testbench saw %0d requests", c, issued,
+                           u_score.issued_per_core[c]));
+      if (dropped != 0) ring_check_off[c] = 1'b1;
+      if (exact_records && dropped == 0) begin
+        if (records != 32'(model_records[c]))
+          tb_error($sformatf("RECORDS[%0d] %0d, model %0d", c, records, model_records[c]));
+        if (snap[c][cnt_index(CntDuplicates)] != 32'(model_dups[c]))
+          tb_error($sformatf("DUPLICATES[%0d] %0d, model %0d", c, snap[c][cnt_index(CntDuplicates)],
+                             model_dups[c]));
+        if (snap[c][cnt_index(CntGated)] != 32'(model_gated[c]))
+          tb_error($sformatf("GATED[%0d] %0d, model %0d", c, snap[c][cnt_index(CntGated)],
+                             model_gated[c]));
+      end
+    end
+  endtask
+
+  task automatic print_counters(input counters_t snap);
+    for (int c = 0; c < NumCores; c++) begin
+      tb_info($sformatf("core %0d: rec %0d drop %0d dup %0d gated %0d trig %0d refused %0d ihit %0d issued %0d used %0d late %0d evict %0d snoop %0d poison %0d start %0d kill %0d",
+                        c, snap[c][0], snap[c][1], snap[c][2], snap[c][3], snap[c][4], snap[c][5],
+                        snap[c][6], snap[c][7], snap[c][8], snap[c][9], snap[c][10], snap[c][11],
+                        snap[c][12], snap[c][13], snap[c][14]));
+    end
+  endtask
+
+  function automatic logic [31:0] sum_counter(counters_t snap, logic [15:0] offset);
+    logic [31:0] total = 0;
+    for (int c = 0; c < NumCores; c++) total += snap[c][cnt_index(offset)];
+    return total;
+  endfunction
+
+  // Random snoops and stores over the trace families
+  task automatic random_coherence(input int unsigned leaves);
+    line_addr_t line;
+    int unsigned pick = $urandom % 4;
+    case (pick)
+      0: line = leaf_line($urandom % leaves);
+      1: line = mix_line(3, $urandom % 24, $urandom % 40);
+      2: line = mix_line(4, $urandom % 64, $urandom % 4);
+      default: line = mix_line(6, $urandom, 0);
+    endcase
+    if (chance(50)) begin
+      home_write(line, data_random(), core_mask_t'($urandom));
+    end else if (chance(50)) begin
+      home_snoop(line, core_mask_t'($urandom));
+    end else begin
+      push_op($urandom % NumCores, OpStore, line, 16'h10, 16'h2, 1'b0, 0);
+    end
+  endtask
+
+  // Mixed traffic on every core for a number of cycles
+  task automatic run_mixed(input longint unsigned cycles, input int unsigned leaves,
+                           input bit hinted, input int unsigned snoop_pct);
+    longint unsigned stop = cycle + cycles;
+    while (cycle < stop) begin
+      for (int c = 0; c < NumCores; c++) begin
+        if (core_q[c].size() < 8) gen_mixed(c, leaves, hinted);
+      end
+      if (chance(snoop_pct)) random_coherence(leaves);
+      @(posedge clk);
+    end
+    for (int c = 0; c < NumCores; c++) core_q[c].delete();
+  endtask
+
+  task automatic set_backpressure();
+    axi_aw_ready_pct = 40;
+    axi_w_ready_pct  = 50;
+    axi_ar_ready_pct = 40;
+    axi_b_lat_min    = 2;
+    axi_b_lat_max    = 120;
+    axi_r_lat_min    = 2;
+    axi_r_lat_max    = 80;
+    axi_r_gap_pct    = 30;
+    llc_credit_pct   = 25;
+    llc_poison_pct   = 3;
+  endtask
+
+  // Multi-core traffic with backpressure, snoops, stores and poison
+  task automatic test_random();
+    counters_t snap;
+    longint unsigned length = 20_000;
+    if ($value$plusargs("cycles=%d", length)) ;
+    set_backpressure();
+    init_block(2'd2, 8, 1, 8, 4);
+    reg_write(core_reg(NumCores - 1, CoreCtrl), 32'h1 | (32'h1 << 4) | (32'h1 << 8));
+    sh_mode[NumCores - 1] = 2'd1;
+    run_mixed(length, 512, 1'b1, 8);
+    wait_idle(40_000);
+    wait_cycles(500);
+    read_counters(snap);
+    print_counters(snap);
+    check_counters(snap, 1'b1);
+    u_score.check_rings(NumCores);
+    u_score.check_table(NumCores);
+  endtask
+
+  // Reset one cycle after a snoop handshake, then after an AW under W backpressure
+  task automatic test_reset_mid();
+    counters_t snap;
+    int unsigned waited;
+    set_backpressure();
+    llc_credit_pct = 60;
+    init_block(2'd1, 8, 1, 8, 4);
+
+    // Reset right after a snoop handshake
+    fork
+      run_mixed(3000, 256, 1'b0, 30);
+    join_none
+    wait_cycles(1500);
+    waited = 0;
+    while (!(snoop_req.valid && snoop_ready)) begin
+      if (snoop_q.size() == 0) home_write(leaf_line($urandom % 256), data_random(), '1);
+      @(posedge clk);
+      waited++;
+      if (waited > 5000) begin
+        tb_error("no snoop handshake to reset against");
+        break;
+      end
+    end
+    disable fork;
+    reset_with_access();
+    if (u_llc.ack_q.size() != 0) tb_error("snoop acknowledge state kept across reset");
+
+    // Reset after an AW whose W beats are held back
+    init_block(2'd1, 8, 1, 8, 4);
+    fork
+      run_mixed(4000, 256, 1'b0, 5);
+    join_none
+    wait_cycles(800);
+    axi_w_ready_pct = 0;
+    waited = 0;
+    while (u_axi_check.aw_lens.size() == 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 10_000) begin
+        tb_error("no AW outstanding to reset against");
+        break;
+      end
+    end
+    @(posedge clk);
+    disable fork;
+    tb_info($sformatf("reset with %0d writes outstanding", u_axi_check.writes_outstanding()));
+    reset_with_access();
+    axi_w_ready_pct = 50;
+
+    // Traffic after the second reset, every checker active
+    init_block(2'd1, 8, 1, 8, 4);
+    run_mixed(6000, 256, 1'b0, 5);
+    wait_idle(40_000);
+    wait_cycles(400);
+    read_counters(snap);
+    check_counters(snap, 1'b0);
+    u_score.check_rings(NumCores);
+  endtask
+
+  // Reset now, with a lookup and a retire waiting for the first ready cycle
+  task automatic reset_with_access();
+    longint unsigned release_cycle;
+    line_addr_t line = mix_line(7, $urandom, 0);
+    rst_ni <= 1'b0;
+    for (int c = 0; c < NumCores; c++) core_q[c].delete();
+    snoop_q.delete();
+    wait_cycles(3);
+    push_op(0, OpAccess, line, 16'h10, 16'h2, 1'b0, 0);
+    rst_ni <= 1'b1;
+    release_cycle = cycle;
+    wait_ready_after_reset();
+    tb_info($sformatf("first ready %0d cycles after reset release", cycle - release_cycle));
+    wait_cycles(4);
+    if (u_score.lookups_per_core[0] == 0 || stat_lookups == 0) tb_error("no lookup after reset");
+    wait_idle(2000);
+  endtask
+
+  // Record a chain on one core with full sampling, then let the updates settle
+  task automatic record_chain(input int core, input line_addr_t chain[$], input asid_t asid,
+                              input vmid_t vmid);
+    foreach (chain[i]) push_op(core, OpAccessFast, chain[i], asid, vmid, 1'b0, 1);
+    wait_idle(20_000);
+    wait_cycles(100);
+  endtask
+
+  function automatic void new_chain(output line_addr_t chain[$], input int unsigned length);
+    chain.delete();
+    for (int i = 0; i < length; i++) chain.push_back(mix_line(8, $urandom, i));
+  endfunction
+
+  // Review R2: the buffer's own core upgrades a line the stream prefetched
+  task automatic test_r2_upgrade();
+    line_addr_t chain[$];
+    line_addr_t line;
+    counters_t  snap;
+    init_block(2'd1, 10, 0, 8, 4);
+    new_chain(chain, 12);
+    line = chain[5];
+    record_chain(1, chain, 16'h5, 16'h5);
+
+    // Core 0 fetches the line itself, then triggers the stream
+    push_op(0, OpLookup, line, 16'h5, 16'h5, 1'b0, 0);
+    wait_idle(2000);
+    push_op(0, OpLookup, chain[0], 16'h5, 16'h5, 1'b0, 0);
+    wait_cycles(150);
+    if (!held.exists(make_key(0, line))) tb_error("the stream did not prefetch the upgraded line");
+
+    // Upgrade and write by core 0, then the load
+    push_op(0, OpStore, line, 16'h5, 16'h5, 1'b0, 0);
+    wait_idle(2000);
+    for (int i = 1; i < 12; i++) push_op(0, OpLookup, chain[i], 16'h5, 16'h5, 1'b1, 10);
+    wait_idle(5000);
+    read_counters(snap);
+    print_counters(snap);
+    if (snap[0][cnt_index(CntSnooped)] == 0) tb_error("SNOOPED[0] is zero after the upgrade");
+  endtask
+
+  // Review R5: trigger bursts with the in-flight table near full
+  task automatic test_r5_latency();
+    line_addr_t background[2*MaxCores][$];
+    line_addr_t heads[7][$];
+    counters_t  cnt_start;
+    counters_t  cnt_end;
+    longint unsigned samples_start;
+    int unsigned peak = 0;
+    int unsigned index_hits;
+    int unsigned refused;
+    int unsigned triggers = 2 * NumCores + 9;
+    llc_lat_min = 60;
+    llc_lat_max = 60;
+    init_block(2'd1, 10, 0, 16, 0);
+
+    // Two background chains per core and seven trigger chains, two of them in one bank
+    for (int i = 0; i < 2 * NumCores; i++) new_chain(background[i], 80);
+    for (int i = 0; i < 7; i++) begin
+      do new_chain(heads[i], 4);
+      while (i == 5 && line_hash(heads[5][0])[1:0] != line_hash(heads[4][0])[1:0]);
+    end
+    for (int i = 0; i < 2 * NumCores; i++) begin
+      foreach (background[i][k]) push_op(i % NumCores, OpAccessFast, background[i][k], 16'h9, 16'h9,
+                                         1'b0, 1);
+    end
+    wait_idle(40_000);
+    for (int i = 0; i < 7; i++) record_chain(0, heads[i], 16'h9, 16'h9);
+    read_counters(cnt_start);
+    samples_start = u_score.lat_samples;
+
+    // Fill the in-flight table from every core, one trigger per cycle so none is refused
+    for (int i = 0; i < 2 * NumCores; i++) begin
+      push_op(i % NumCores, OpIdle, '0, 16'h9, 16'h9, 1'b0, i);
+      push_op(i % NumCores, OpLookup, background[i][0], 16'h9, 16'h9, 1'b0, 0);
+    end
+    repeat (2 * NumCores + 50) begin
+      @(posedge clk);
+      if (flights.size() > peak) peak = flights.size();
+    end
+    tb_info($sformatf("in flight before the triggers: %0d of %0d", flights.size(), Cfg.InflightMax));
+    if (flights.size() * 8 < Cfg.InflightMax * 7)
+      tb_error("stimulus did not bring the in-flight table near full");
+
+    // Four hits in two cycles on cores 0 to 3
+    for (int c = 0; c < 4; c++) begin
+      if (c >= 2) push_op(c, OpIdle, '0, 16'h9, 16'h9, 1'b0, 1);
+      push_op(c, OpLookup, heads[c][0], 16'h9, 16'h9, 1'b0, 0);
+    end
+    wait_cycles(12);
+
+    // A same-bank pair in one cycle
+    push_op(0, OpLookup, heads[4][0], 16'h9, 16'h9, 1'b0, 0);
+    push_op(1, OpLookup, heads[5][0], 16'h9, 16'h9, 1'b0, 0);
+    wait_cycles(12);
+
+    // One core in three consecutive cycles
+    push_op(2, OpLookup, heads[6][0], 16'h9, 16'h9, 1'b0, 0);
+    push_op(2, OpLookup, background[0][40], 16'h9, 16'h9, 1'b0, 0);
+    push_op(2, OpLookup, background[1][40], 16'h9, 16'h9, 1'b0, 0);
+    repeat (20) begin
+      @(posedge clk);
+      if (flights.size() > peak) peak = flights.size();
+    end
+    wait_idle(40_000);
+    read_counters(cnt_end);
+    index_hits = sum_counter(cnt_end, CntIndexHits) - sum_counter(cnt_start, CntIndexHits);
+    refused    = sum_counter(cnt_end, CntRefused) - sum_counter(cnt_start, CntRefused);
+    tb_info($sformatf("R5: %0d triggers, %0d index hits, %0d refused, %0d first successors matched, maximum %0d cycles, in-flight peak %0d",
+                      triggers, index_hits, refused, u_score.lat_samples - samples_start, lat_max,
+                      peak));
+    if (u_score.lat_over != 0) tb_error("a first successor issued after cycle 6");
+    if (u_score.lat_samples - samples_start < index_hits)
+      tb_error($sformatf("%0d index hits but only %0d first successors by cycle %0d", index_hits,
+                         u_score.lat_samples - samples_start, 12));
+    if (index_hits + refused < triggers)
+      tb_error($sformatf("%0d index hits and %0d refusals for %0d index-resident triggers",
+                         index_hits, refused, triggers));
+  endtask
+
+  // Review R6: a dependent 40-leaf chain at 60-cycle LLC latency
+  task automatic test_r6_chain40();
+    line_addr_t chain[$];
+    counters_t cnt_start;
+    counters_t cnt_end;
+    int unsigned started;
+    int unsigned killed;
+    llc_lat_min = 60;
+    llc_lat_max = 60;
+    init_block(2'd1, 10, 0, 8, 4);
+    new_chain(chain, 40);
+    record_chain(1, chain, 16'h3, 16'h3);
+    read_counters(cnt_start);
+    foreach (chain[i]) push_op(0, OpLookup, chain[i], 16'h3, 16'h3, 1'b1, 2);
+    wait_idle(20_000);
+    wait_cycles(200);
+    read_counters(cnt_end);
+    started = cnt_end[0][cnt_index(CntStarted)] - cnt_start[0][cnt_index(CntStarted)];
+    killed  = cnt_end[0][cnt_index(CntKilled)] - cnt_start[0][cnt_index(CntKilled)];
+    print_counters(cnt_end);
+    tb_info($sformatf("R6: streams started %0d, killed %0d, hits %0d", started, killed,
+                      u_score.hits_per_core[0]));
+    if (started != 1) tb_error($sformatf("%0d streams started for one chain", started));
+    if (killed != 0) tb_error("the chain's stream was killed");
+    if (flights.size() != 0) tb_error("prefetches still in flight at the end");
+    if (u_score.hits_per_core[0] == 0) tb_error("no prefetch of the chain was used");
+  endtask
+
+  // Review R8: flush by ASID during active streams
+  task automatic test_r8_flush();
+    line_addr_t chain[$];
+    longint unsigned issued_before;
+    init_block(2'd1, 10, 0, 8, 0);
+    new_chain(chain, 60);
+    record_chain(0, chain, 16'h7, 16'h4);
+    for (int i = 0; i < 10; i++) push_op(1, OpLookup, chain[i], 16'h7, 16'h4, 1'b1, 20);
+    wait_idle(5000);
+    for (int i = 10; i < 30; i++) push_op(1, OpLookup, chain[i], 16'h7, 16'h4, 1'b1, 20);
+    wait_cycles(30);
+    reg_write(RegMaintArg, 32'h0000_0007);
+    reg_write(RegMaintCmd, 32'(OpFlushAsid));
+    wait_maint_done(100_000);
+    wait_idle(10_000);
+    wait_cycles(100);
+    issued_before = u_score.issued_per_core[1];
+    push_op(1, OpLookup, chain[40], 16'h7, 16'h4, 1'b0, 0);
+    wait_cycles(300);
+    if (u_score.issued_per_core[1] != issued_before)
+      tb_error($sformatf("%0d prefetches issued after a miss on a flushed line",
+                         u_score.issued_per_core[1] - issued_before));
+  endtask
+
+  // Review R9 (a): a pre-reset line with the tag of a line whose write failed
+  task automatic test_r9_stale_tag();
+    line_addr_t old_chain[$];
+    line_addr_t new_chain_lines[$];
+    logic [31:0] value;
+    init_block(2'd1, 6, 0, 8, 4);
+    new_chain(old_chain, 30);
+    record_chain(0, old_chain, 16'h2, 16'h2);
+    reg_write(RegMaintCmd, 32'(OpDrain) | (32'd0 << 8));
+    wait_maint_done(20_000);
+    wait_idle(5000);
+
+    do_reset(5);
+    wait_ready_after_reset();
+
+    // The first line after reset fails to write
+    begin
+      err_range_t range;
+      range.lo       = RingRegion;
+      range.hi       = RingRegion + 63;
+      range.resp     = AxiRespSlvErr;
+      range.on_read  = 1'b0;
+      range.on_write = 1'b1;
+      err_ranges.push_back(range);
+    end
+    reg_write(RegIrqEnable, 32'h1);
+    init_block(2'd1, 6, 0, 8, 4);
+    new_chain(new_chain_lines, 30);
+    record_chain(0, new_chain_lines, 16'h2, 16'h2);
+    ring_check_off[0] = 1'b1;
+    wait_cycles(300);
+    reg_read(RegErrStatus, value);
+    if (!value[0] || value[6:4] != 3'd2 || value[11:8] != 4'd0)
+      tb_error($sformatf("ERR_STATUS %h, expected a history write SLVERR of core 0", value));
+    reg_expect(RegErrAddrLo, RingRegion[31:0], "ERR_ADDR_LO");
+    reg_read(core_reg(0, CoreCtrl), value);
+    if (value[8]) tb_error("rec_enable of core 0 still set after its history write failed");
+    if (irq !== 1'b1) tb_error("irq_o low after a metadata error");
+    err_ranges.delete();
+
+    // A trigger on the new chain reads ring line 0: stale, so no old address issues
+    u_score.watch_core = 1;
+    u_score.watch_allowed.delete();
+    u_score.watch_allowed[new_chain_lines[1]] = 1'b1;
+    u_score.watch_allowed[new_chain_lines[2]] = 1'b1;
+    push_op(1, OpLookup, new_chain_lines[0], 16'h2, 16'h2, 1'b0, 0);
+    wait_cycles(400);
+    u_score.watch_core = -1;
+  endtask
+
+  // A snoop in the fill cycle and in the cycle after it
+  task automatic test_snoop_fill_race();
+    line_addr_t chain[$];
+    init_block(2'd1, 10, 0, 8, 0);
+    new_chain(chain, 30);
+    record_chain(1, chain, 16'h4, 16'h4);
+    u_llc.race_addr   = chain[6];
+    u_llc.race_offset = 0;
+    u_llc.race_armed  = 1'b1;
+    foreach (chain[i]) push_op(0, OpLookup, chain[i], 16'h4, 16'h4, 1'b1, 40);
+    wait_idle(20_000);
+    u_llc.race_addr   = chain[9];
+    u_llc.race_offset = 1;
+    u_llc.race_armed  = 1'b1;
+    foreach (chain[i]) push_op(2, OpLookup, chain[i], 16'h4, 16'h4, 1'b1, 40);
+    wait_idle(20_000);
+    if (u_llc.race_fills != 2)
+      tb_error($sformatf("%0d of 2 snoop and fill races exercised", u_llc.race_fills));
+  endtask
+
+  // A ring wrap leaves a stale index pointer: only the stored successors may issue
+  task automatic test_ring_wrap();
+    line_addr_t chain[$];
+    longint unsigned issued_before;
+    counters_t cnt_start;
+    counters_t cnt_end;
+    init_block(2'd1, 6, 0, 8, 0);
+    new_chain(chain, 20);
+    record_chain(0, chain, 16'h6, 16'h6);
+    for (int i = 0; i < 64 * 12 + 40; i++) push_op(0, OpAccessFast, mix_line(9, $urandom, i), 16'h6,
+                                                   16'h6, 1'b0, 1);
+    wait_idle(20_000);
+    wait_cycles(200);
+    read_counters(cnt_start);
+    issued_before = u_score.issued_per_core[1];
+    u_score.watch_core = 1;
+    u_score.watch_allowed.delete();
+    u_score.watch_allowed[chain[1]] = 1'b1;
+    u_score.watch_allowed[chain[2]] = 1'b1;
+    push_op(1, OpLookup, chain[0], 16'h6, 16'h6, 1'b0, 0);
+    wait_cycles(400);
+    u_score.watch_core = -1;
+    read_counters(cnt_end);
+    tb_info($sformatf("ring wrap: %0d prefetches after the stale trigger, kills %0d",
+                      u_score.issued_per_core[1] - issued_before,
+                      cnt_end[1][cnt_index(CntKilled)] - cnt_start[1][cnt_index(CntKilled)]));
+  endtask
+
+  // A stream head reads a line still in the combiner
+  task automatic test_combiner_head();
+    line_addr_t chain[$];
+    longint unsigned hits_before;
+    init_block(2'd1, 10, 0, 8, 0);
+    new_chain(chain, 8);
+    foreach (chain[i]) push_op(0, OpAccessFast, chain[i], 16'h8, 16'h8, 1'b0, 1);
+    wait_idle(2000);
+    wait_cycles(30);
+    hits_before = u_score.hits_per_core[1];
+    foreach (chain[i]) push_op(1, OpLookup, chain[i], 16'h8, 16'h8, 1'b1, 60);
+    wait_idle(10_000);
+    tb_info($sformatf("combiner head: %0d of 7 hits", u_score.hits_per_core[1] - hits_before));
+    if (u_score.hits_per_core[1] - hits_before != 7)
+      tb_error($sformatf("%0d of 7 lines after the head hit the buffer",
+                         u_score.hits_per_core[1] - hits_before));
+  endtask
+
+  // Stray LLC response and AXI errors on history and bucket traffic
+  task automatic test_errors();
+    line_addr_t chain[$];
+    logic [31:0] value;
+    logic [31:0] stray_before;
+    reg_write(RegIrqEnable, 32'h1);
+    init_block(2'd1, 8, 0, 8, 4);
+
+    // Stray response on port 1
+    reg_read(RegStrayOrError, stray_before);
+    @(posedge clk);
+    stray_rsp.id   <= 7'h55;
+    stray_rsp.data <= data_random();
+    stray_port     <= 1;
+    @(posedge clk);
+    stray_port     <= -1;
+    wait_cycles(4);
+    reg_read(RegStrayOrError, value);
+    if (value != stray_before + 1) tb_error($sformatf("STRAY_OR_ERROR %0d after a stray response", value));
+
+    // History write error on core 1, core 0 keeps recording
+    begin
+      err_range_t range;
+      range.lo       = RingRegion + RingStride;
+      range.hi       = RingRegion + RingStride + 4095;
+      range.resp     = AxiRespDecErr;
+      range.on_read  = 1'b0;
+      range.on_write = 1'b1;
+      err_ranges.push_back(range);
+    end
+    new_chain(chain, 30);
+    foreach (chain[i]) begin
+      push_op(0, OpAccessFast, chain[i], 16'h1, 16'h1, 1'b0, 1);
+      push_op(1, OpAccessFast, mix_line(10, $urandom, i), 16'h1, 16'h1, 1'b0, 1);
+    end
+    wait_idle(20_000);
+    wait_cycles(300);
+    ring_check_off[1] = 1'b1;
+    reg_read(RegErrStatus, value);
+    if (!value[0] || value[6:4] != 3'd3 || value[11:8] != 4'd1)
+      tb_error($sformatf("ERR_STATUS %h, expected a history write DECERR of core 1", value));
+    reg_read(core_reg(1, CoreStatus), value);
+    if (!value[0]) tb_error("CORE_STATUS.rec_error of core 1 clear after its write error");
+    reg_read(core_reg(0, CoreCtrl), value);
+    if (!value[8]) tb_error("core 0 lost rec_enable on core 1's error");
+    if (irq !== 1'b1) tb_error("irq_o low after a metadata error");
+    reg_write(RegErrStatus, 32'h3);
+    reg_write(RegIrqStatus, 32'h1);
+    wait_cycles(2);
+    if (irq !== 1'b0) tb_error("irq_o high after the error status was cleared");
+    err_ranges.delete();
+
+    // History read error: the reading stream is killed and the ring's core logged
+    begin
+      err_range_t range;
+      counters_t cnt_start;
+      counters_t cnt_end;
+      range.lo       = RingRegion;
+      range.hi       = RingRegion + (phys_addr_t'(1) << 20);
+      range.resp     = AxiRespSlvErr;
+      range.on_read  = 1'b1;
+      range.on_write = 1'b0;
+      err_ranges.push_back(range);
+      read_counters(cnt_start);
+      push_op(2, OpLookup, chain[0], 16'h1, 16'h1, 1'b0, 0);
+      wait_cycles(400);
+      read_counters(cnt_end);
+      reg_read(RegErrStatus, value);
+      if (!value[0] || value[6:4] != 3'd0 || value[11:8] != 4'd0)
+        tb_error($sformatf("ERR_STATUS %h, expected a history read SLVERR of core 0", value));
+      if (cnt_end[2][cnt_index(CntKilled)] == cnt_start[2][cnt_index(CntKilled)])
+        tb_error("the stream whose history read failed was not killed");
+      err_ranges.delete();
+    end
+    u_score.check_rings(NumCores);
+  endtask
+
+  // Acceptance: 16-core range scans, hinted, 1/4 sampling
+  task automatic test_accept_scan();
+    counters_t snap;
+    int unsigned scans = 12;
+    int unsigned leaves = 1024;
+    real coverage;
+    real accuracy_tb;
+    real accuracy_cnt;
+    if ($value$plusargs("scans=%d", scans)) ;
+    init_block(2'd2, 10, 2, 8, 4);
+    for (int s = 0; s < scans; s++) begin
+      for (int c = 0; c < NumCores; c++) begin
+        int unsigned length = rand_range(10, 100);
+        gen_scan(c, $urandom % (leaves - length), length, 8, 1'b1);
+      end
+    end
+    wait_idle(2_000_000);
+    wait_cycles(300);
+    read_counters(snap);
+    check_counters(snap, 1'b1);
+    coverage     = stat_recurring == 0 ? 0.0 : real'(stat_recurring_hits) / real'(stat_recurring);
+    accuracy_tb  = stat_issued == 0 ? 0.0 : real'(stat_hits) / real'(stat_issued);
+    accuracy_cnt = sum_counter(snap, CntIssued) == 0 ? 0.0 :
+                   real'(sum_counter(snap, CntUsed)) / real'(sum_counter(snap, CntIssued));
+    tb_info($sformatf("acceptance: recurring misses %0d, covered %0d, coverage %0.3f (target 0.70)",
+                      stat_recurring, stat_recurring_hits, coverage));
+    tb_info($sformatf("acceptance: issued %0d, used %0d, accuracy %0.3f testbench, %0.3f counters (target 0.75)",
+                      stat_issued, stat_hits, accuracy_tb, accuracy_cnt));
+    u_score.check_rings(NumCores);
+    u_score.check_table(NumCores);
+    if (coverage < 0.70) tb_error("coverage of recurring misses below 70%");
+    if (accuracy_tb < 0.75 || accuracy_cnt < 0.75) tb_error("accuracy below 75%");
+  endtask
+
+  // Saturation: four records and two prefetch issues per cycle
+  task automatic test_saturation();
+    line_addr_t chains[MaxCores][$];
+    counters_t cnt_start;
+    counters_t cnt_end;
+    longint unsigned issued_start;
+    longint unsigned window = 2000;
+    int unsigned short_cycles = 0;
+    int unsigned length = 450;
+    int unsigned spacing = NumCores / 4;
+    int unsigned records;
+    int unsigned dropped;
+    logic [31:0] global_start[4];
+    logic [31:0] global_end[4];
+    logic [15:0] drop_regs[4] = '{RegUpdDropped, RegFillsDropped, RegVictimsDrop, RegUpdSampled};
+    axi_aw_ready_pct = 80;
+    axi_w_ready_pct  = 90;
+    axi_b_lat_min    = 60;
+    axi_b_lat_max    = 120;
+    init_block(2'd1, 12, 2, 16, 0);
+    for (int c = 0; c < NumCores; c++) new_chain(chains[c], length);
+
+    // Training: every core records its chain, four records per cycle in all
+    for (int c = 0; c < NumCores; c++) begin
+      foreach (chains[c][i]) push_op(c, OpAccessFast, chains[c][i], 16'h1, 16'h1, 1'b0, spacing);
+    end
+    wait_idle(40_000);
+    wait_cycles(200);
+    read_counters(cnt_start);
+    for (int i = 0; i < 4; i++) reg_read(drop_regs[i], global_start[i]);
+
+    // Replay of the next core's chain, one line per 7 of spacing, noise retires between
+    for (int c = 0; c < NumCores; c++) begin
+      for (int i = 0; i < length; i++) begin
+        push_op(c, OpAccessFast, chains[(c + 1) % NumCores][i], 16'h1, 16'h1, 1'b0, spacing);
+        if (i % 4 != 3) push_op(c, OpRetire, mix_line(11, $urandom, i), 16'h1, 16'h1, 1'b0, spacing);
+      end
+    end
+    wait_cycles(500);
+    issued_start = stat_issued;
+    repeat (window) begin
+      @(posedge clk);
+      if (!(llc_req[0].valid && llc_req[1].valid)) short_cycles++;
+    end
+    tb_info($sformatf("saturation: %0d issues in %0d cycles (%0.2f per cycle), %0d cycles with fewer than two",
+                      stat_issued - issued_start, window,
+                      real'(stat_issued - issued_start) / real'(window), short_cycles));
+    wait_idle(40_000);
+    wait_cycles(200);
+    read_counters(cnt_end);
+    for (int i = 0; i < 4; i++) reg_read(drop_regs[i], global_end[i]);
+    records = sum_counter(cnt_end, CntRecords) - sum_counter(cnt_start, CntRecords);
+    dropped = sum_counter(cnt_end, CntRecDropped) - sum_counter(cnt_start, CntRecDropped);
+    tb_info($sformatf("saturation: %0d records, %0d dropped; updates sampled %0d, dropped %0d; fills dropped %0d; victims dropped %0d",
+                      records, dropped, global_end[3] - global_start[3], global_end[0] - global_start[0],
+                      global_end[1] - global_start[1], global_end[2] - global_start[2]));
+    if (dropped != 0) tb_error("records dropped at four per cycle");
+    for (int i = 0; i < 3; i++) begin
+      if (global_end[i] != global_start[i])
+        tb_error($sformatf("drop counter %h moved under saturation", drop_regs[i]));
+    end
+    if (short_cycles * 100 > window) tb_error("two prefetch issues per cycle not sustained");
+    check_counters(cnt_end, 1'b1);
+    u_score.check_rings(NumCores);
+    u_score.check_table(NumCores);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    int unsigned seed;
+    lookup_req = '0;
+    retire_req = '0;
+    hint_req   = '0;
+    apb_req    = '0;
+    stray_rsp  = '0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if ($value$plusargs("max_cycles=%d", watchdog_limit)) ;
+    if ($value$plusargs("max_errors=%d", max_errors)) ;
+    tb_info($sformatf("test %s, build %0d, seed %0d", test_name, Build, seed));
+
+    do_reset(10);
+    wait_ready_after_reset();
+    case (test_name)
+      "smoke":     test_smoke();
+      "e2e_chain": test_e2e_chain();
+      "random":        test_random();
+      "reset_mid":     test_reset_mid();
+      "r2_upgrade":    test_r2_upgrade();
+      "r5_latency":    test_r5_latency();
+      "r6_chain40":    test_r6_chain40();
+      "r8_flush":      test_r8_flush();
+      "r9_stale_tag":  test_r9_stale_tag();
+      "snoop_race":    test_snoop_fill_race();
+      "ring_wrap":     test_ring_wrap();
+      "combiner_head": test_combiner_head();
+      "errors":        test_errors();
+      "accept_scan":   test_accept_scan();
+      "saturation":    test_saturation();
+      default:     tb_error($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule
