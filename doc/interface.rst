@@ -140,8 +140,8 @@ Each core c has three request ports and one response port, listed below. The
      - Hint accepted when high.
 
 The lookup, retire and hint ports never stall. Their ``ready`` outputs are low
-while the block is in reset and in the first cycle after, and high in every
-other cycle. Every lookup handshaked in cycle t is answered in cycle t+2 with
+while the block is in reset and for the three cycles after (section 7), and
+high in every other cycle. Every lookup handshaked in cycle t is answered in cycle t+2 with
 ``lookup_rsp_o.valid`` high, whether it hits or misses. ``valid`` is high in no
 other cycle. On a miss ``data`` is don't-care.
 
@@ -417,8 +417,10 @@ address and VMID equal the lookup's.
 On an index hit a stream context of the core is allocated, and the first
 successor is requested from the LLC. The LLC request for it is valid no later
 than cycle 6, counting the lookup handshake as cycle 0, unless the successor is
-filtered (already in flight, in the core's buffer, recently prefetched for the
-core, or missed by the core in the same or previous cycle). The second
+filtered: already in flight for any core, held by the core's buffer,
+recently prefetched for the core, or looked up by the core just before. No
+LLC request of core c for line L is valid in cycle r when a lookup of L by
+core c was handshaked in cycle r-2 or r-1. The second
 successor is queued, and the stream reads the history line holding the
 pointer and continues with the records after the two successors. A stream
 keeps at most ``lookahead`` prefetches issued and unresolved (1 to 16). A
@@ -449,8 +451,8 @@ A fill is installed as valid only if its line is still pending, it carries no
 poison, and no snoop of the line for that core was handshaked between the
 cycle the request was sent and the cycle after the response arrived. In
 every other case the fill is discarded and the line is freed. A new prefetch
-takes an invalid line of the bank of its port, otherwise the oldest valid line
-of that bank, which is evicted unused. A pending line is never evicted. A line
+takes an invalid line of the bank of its port, otherwise the valid line of
+that bank that was allocated longest ago, which is evicted unused. A pending line is never evicted. A line
 address is never held twice in one buffer, and never has two prefetches of one
 core in flight.
 
@@ -549,8 +551,9 @@ meet on one address or resource.
    * - Head and ordinary candidates in one cycle
      - The first successor of an index hit is served first.
    * - Demand miss and queued prefetch of one line
-     - A prefetch is not issued for a line that the core missed in the same
-       or previous cycle.
+     - No LLC request is sent in cycle r for a line that the core looked up
+       in cycle r-2 or r-1. A request sent earlier stays, and the lookup
+       finds its line pending.
    * - Flush and stream start
      - A stream whose ASID or VMID matches a running flush is not started.
        Nothing installed or updated during the flush matches it.
@@ -895,7 +898,9 @@ maint_done. The commands are listed below.
    * - Invalidate-all
      - Kills every stream, frees every buffer line (fills in flight are
        discarded), discards open history lines, clears the on-chip index and
-       writes zero to every in-memory bucket. Sequence counters are kept.
+       writes zero to every in-memory bucket. Sequence counters and each
+       core's last four recorded addresses (the duplicate filter) are kept,
+       so the next record of a core starts a new line.
    * - Flush by ASID, VMID or both
      - Kills matching streams when it starts. Until it ends, no matching
        entry is installed, updated, hit or used to start a stream, and
