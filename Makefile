@@ -21,7 +21,7 @@ RUN_FLAGS   := +verilator+rand+reset+2 +verilator+quiet
 UNIT_DIRS   := $(sort $(dir $(wildcard dv/unit/*/tests.txt)))
 UNITS       := $(patsubst dv/unit/%/,%,$(UNIT_DIRS))
 
-.PHONY: all lint test elab model unit-tests top-tests clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model accept unit-tests top-tests clean $(addprefix unit-,$(UNITS))
 
 all: lint test elab
 
@@ -63,6 +63,13 @@ $(addprefix unit-,$(UNITS)): unit-%:
 top-tests:
 	@if [ -f dv/top/tests.txt ]; then dv/run_top.sh $(BUILD)/top "$(VERILATOR) $(VSIM_FLAGS)" "$(RUN_FLAGS)"; \
 	 else echo "top-tests: dv/top/tests.txt missing"; exit 1; fi
+
+# ----------------------------------------------------------------------------
+# Acceptance measurements at default size, outside CI for their run time
+# ----------------------------------------------------------------------------
+
+accept:
+	@TEST_TIMEOUT=3600 dv/run_top.sh $(BUILD)/accept "$(VERILATOR) $(VSIM_FLAGS)" "$(RUN_FLAGS)" dv/top/accept.txt
 
 # ----------------------------------------------------------------------------
 # Murphi models of the buffer coherence, outside CI

@@ -15,7 +15,7 @@ while read -r first rest; do
   log="$out/$name.log"
   ran=$((ran + 1))
   # shellcheck disable=SC2086
-  timeout 900 "$bin" $rflags +TEST=$name $rest > "$log" 2>&1
+  timeout "${TEST_TIMEOUT:-900}" "$bin" $rflags +TEST=$name $rest > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && [ "$(tail -n 1 "$log")" = "TEST PASSED" ]; then ok=1; else ok=0; fi
   if [ $ok -eq 1 ] && [ $expect = pass ]; then

@@ -2,10 +2,11 @@
 # ============================================================================
 # run_top.sh : Build the top-level testbench per build and run its tests
 # ============================================================================
-# tests.txt lines: BUILD NAME [+plusargs]  or  known-fail BUILD NAME [+plusargs]
+# usage: run_top.sh BUILD_DIR "VERILATOR FLAGS" "RUN FLAGS" [LIST]
+# list lines: BUILD NAME [+plusargs]  or  known-fail BUILD NAME [+plusargs]
 set -u
 out=$1; vcmd=$2; rflags=$3
-list=dv/top/tests.txt
+list=${4:-dv/top/tests.txt}
 status=0
 for b in $(grep -v '^#' "$list" | sed 's/^known-fail //' | awk 'NF {print $1}' | sort -u); do
   mkdir -p "$out/b$b"
