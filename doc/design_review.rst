@@ -1,0 +1,241 @@
+.. ============================================================================
+.. design_review.rst : Design review findings and their coverage
+.. ============================================================================
+
+=========================
+Downpour-PF Design Review
+=========================
+
+1 Findings
+==========
+
+The plan was reviewed against the requirements by reviewers who worked
+concrete cases through it. Every finding below was fixed in the plan before
+the RTL was written. The table gives, for each finding, the failing case, its
+severity, the fix and the test or run that covers it. A test named here is a
+unit test (``unit/<unit>/<test>``) or a top-level test (``top/<build>/<test>``)
+of ``make test``. Where the covering test does not exist yet, or fails, the
+table says so and the case is in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A lookup hit frees buffer line 5 one cycle late, while an allocation
+       takes line 5 for prefetch Y in the same cycle. The old fill then lands
+       as valid under Y's tag. A snoop at the same moment does the same.
+     - Critical
+     - A hit frees its line in the tag-match cycle. Lines matched by a lookup
+       or snoop in the current cycle are not chosen as victims while another
+       line is free. Each pending line keeps its in-flight index, and a fill
+       carrying another index is discarded.
+     - unit/pbuf/r1_lookup_m1, r1_lookup_0, r1_lookup_p1, r1_snoop_m1,
+       r1_snoop_0, r1_snoop_p1, and the buffer assertion that a fill writes
+       only a line holding its own in-flight index. Pipeline Murphi model
+       (``make model``).
+   * - R2
+     - Core 0 fetched L itself, a stream prefetches L into the buffer, core 0
+       upgrades L without a snoop to its own buffer, writes and evicts it,
+       then loads L and hits the stale buffer copy.
+     - Critical
+     - Home node contract: every ownership request, the buffer's own core
+       included, is preceded by an invalidating snoop covering every buffer
+       that may hold the line. Checked in the Murphi message model.
+     - unit/pbuf/own_upgrade, top/1/r2_upgrade, Murphi message model (``make
+       model``).
+   * - R3
+     - Reset one cycle after a snoop handshake loses the acknowledge. Reset
+       after an AW accepted under W backpressure misaligns the W stream. A B
+       from before the reset arrives on a reused ID.
+     - Critical
+     - Reset contract: the peers reset their channel state with the block,
+       memory contents kept. Prefetching stays off after reset until an
+       invalidate-all completes.
+     - top/1/reset_mid with the AXI protocol and snoop-acknowledge checkers,
+       and the reset tests of every unit (unit/mif/reset, unit/pfq/reset,
+       unit/idx/reset_mid, unit/csr/reset_midway,
+       unit/pbuf/reset_mid_traffic).
+   * - R4
+     - At 1/4 sampling, one update (two array accesses) and two hitting
+       triggers (read and LRU write each) need six accesses of four per cycle.
+       Update queues overflow on the saturation trace.
+     - Critical
+     - LRU ages in flops, so a lookup is one read. Each bank is two 1RW
+       arrays, eight accesses per cycle. Saturation held at 1/4 sampling, and
+       1/2 fits.
+     - unit/idx/saturation_quarter passes with no drop.
+       unit/idx/saturation_half fails with 2 drops in 200,102 and is a known
+       issue.
+   * - R5
+     - Three index-hit triggers in one cycle, two triggers in one bank, or a
+       core triggering in consecutive cycles with its bank all pending. The
+       first successor issues after cycle 6, or the refused trigger silently
+       leaves the latency figure.
+     - Major
+     - Five-cycle trigger path with one retry cycle for an array conflict.
+       Admission reserves a port slot, an in-flight entry and a buffer line.
+       Ordinary issue leaves one non-pending line per bank and four in-flight
+       entries. Refused triggers are counted and reported beside the latency
+       maximum.
+     - unit/idx/conflict, unit/pfq/rsv_grant, unit/pfq/head_latency,
+       top/0/r5_latency.
+   * - R6
+     - A dependent 40-leaf chain at 60-cycle LLC latency. Late, evicted,
+       snooped or dropped prefetches never return to the stream, so its count
+       sticks at the lookahead and duplicate streams start.
+     - Major
+     - Every issued line ends in exactly one hit or release event with stream
+       and generation. A miss on a pending line is late for that stream, and
+       neither a mismatch nor a trigger.
+     - unit/str/r6chain, r6late, r6fast, top/1/r6_chain40.
+   * - R7
+     - At 60-cycle B latency, 14 single-line write IDs carry 0.23 lines per
+       cycle against 0.33 needed. The write queue fills and records drop.
+     - Major
+     - A burst carries every complete queued line of an aligned four-line
+       group. 64-line write queue.
+     - unit/hwc/saturation_b60, saturation_b60_c16, saturation_b120,
+       saturation_b120_c16.
+   * - R8
+     - A flush of ASID 7 clears the on-chip set, then a fill requested
+       before or during the flush installs an ASID-7 entry and starts a
+       stream.
+     - Major
+     - The flush match is applied for its whole length at update writes,
+       fill installs, lookup hits and stream allocation.
+     - unit/idx/flush, unit/str/maint, unit/str/head, unit/ifl/flush,
+       top/1/r8_flush.
+   * - R9
+     - After reset the sequence restarts, a new line's write fails, and a
+       pointer reads the pre-reset line with the same tag. A 32-bit sequence
+       wraps in minutes and an idle in-memory entry passes the tag check.
+     - Major
+     - 48-bit sequence in counters and pointers, window check on 48 bits, tag
+       on the low 32. A history write error makes the ring stale until the
+       core is re-enabled.
+     - unit/hwc/r9a_reset_failed_write, unit/hwc/r9b_seq_wrap,
+       top/1/r9_stale_tag.
+   * - R10
+     - A recent-prefetch filter of 256 entries with 32-bit tags exceeds 4,096
+       bits and becomes a macro with too few ports. A line-only match drops a
+       second core's prefetches of lines the first core used.
+     - Major
+     - Flops under 4,096 bits with partial tags keyed by {core, line}, two
+       inserts and four reads per cycle.
+     - unit/pfq/r10. The filter is 3,968 flop bits, checked at elaboration.
+       ``make synth`` does not exist yet, so the absence of a macro is not yet
+       shown.
+
+2 Second review
+===============
+
+A second review of the plan worked five more cases through it. Each is
+listed below with the same columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - Core 0's L1 holds X modified when a stream of core 0 prefetches X.
+       The home node serves the current value without taking ownership from
+       core 0, which stores again with no request and no snoop. After the L1
+       evicts X, the next load hits the old value in the buffer.
+     - Critical
+     - Home node contract: a prefetch read first downgrades any owner to
+       shared, the requesting core's own L1 included, so the next store needs
+       an ownership request and its snoop.
+     - Murphi message model with the L1 (``make model``). Removing the rule
+       gives a stale hit in 14 steps. The top-level home node follows the
+       rule in every test.
+   * - S2
+     - The home node snoops core 0's L1 before its buffer. A lookup hits the
+       buffer between the two snoops, the L1 installs the line after its own
+       snoop, and the buffer snoop finds nothing. The L1 keeps a stale copy.
+     - Critical
+     - Home node contract: the buffer is snooped first, the L1 only after
+       the buffer's acknowledge, and the L1 applies that snoop to a hit line
+       it is still installing.
+     - Murphi message model (``make model``). An L1 that ignores the snoop
+       during a hit install gives a stale copy.
+   * - S3
+     - With one context per core, five short streams reuse the 2-bit
+       generation. Releases of the first stream's old lines match the fifth
+       stream, whose count drops below zero and wraps, so it stops issuing.
+     - Major
+     - When a context is reallocated, every buffer line linked to it drops
+       its link and sends no later event. The generation guards only events
+       already in the pipeline.
+     - unit/pbuf/realloc, unit/str/gen.
+   * - S4
+     - After reset and an invalidate-all, a core records into a small ring,
+       is drained and is given a large ring at the same base. An index entry
+       from before the resize points inside the new window at a line left
+       from before the reset with a matching tag.
+     - Major
+     - Each core keeps a first valid sequence number, set when its ring
+       registers are written or its recording is re-enabled. Reads below it
+       are stale.
+     - unit/hwc/window_tag, unit/csr/ring_reset.
+   * - S5
+     - A history read of a line is torn by a ring wrap. Beat 0 comes from
+       the newer line and beat 1, with the tag, from the old one, so the tag
+       check passes on mixed data.
+     - Major
+     - The window check is repeated against the current sequence number when
+       the last beat returns.
+     - unit/hwc/torn_read.
+
+3 Findings during implementation
+================================
+
+The following faults in the plan were found while the units were built and
+tested.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - D1
+     - The home node serves a read of a line after the snoop of an ownership
+       request and before the store. The buffer allocated the line in the
+       cycle after the snoop, so the snoop does not cover it, and the fill
+       brings the old value, which a later lookup hits.
+     - Critical
+     - Home node contract: no read of a line is served between an ownership
+       snoop and the store that follows it.
+     - Pipeline Murphi model (``make model``). Removing the rule gives a
+       stale hit.
+   * - D2
+     - A buffer bank has one line that is not pending, and a lookup hits it
+       in the cycle an allocation needs a victim. Excluding lines matched in
+       the current cycle leaves no victim for a reserved first successor.
+     - Major
+     - The matched line, freed by the hit in the same cycle, is taken when no
+       other line is free or valid. The freeing and the allocation are one
+       state update.
+     - unit/pbuf/r1_lookup_0, r1_snoop_0, pipeline Murphi model.
+   * - D3
+     - One update and two hitting triggers per cycle at 1/2 sampling fit the
+       array slots on average, but 8-entry update queues overflow in bursts
+       and drop about 0.4% of sampled updates.
+     - Major
+     - Update queues of 16 entries. 2 drops in 200,102 remain, listed as a
+       known issue.
+     - unit/idx/saturation_half.
