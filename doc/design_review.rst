@@ -239,3 +239,14 @@ tested.
      - Update queues of 16 entries. 2 drops in 200,102 remain, listed as a
        known issue.
      - unit/idx/saturation_half.
+   * - D4
+     - Four records per cycle at a mean B latency of 120 cycles. With 16 cores
+       recording evenly a four-line group of one ring fills in 192 cycles, so
+       lines wait for their group and for their B response, and about 104
+       lines are resident against the planned 64. The queue fills and
+       records drop (25,948 of 120,000 at 16 cores, 264 at 4 cores).
+     - Major
+     - Write queue of 112 lines. While a line that completes its group is
+       queued and five or fewer write IDs are free, partial bursts wait, so
+       complete groups get the IDs first.
+     - unit/hwc/saturation_b120, saturation_b120_c16.

@@ -51,6 +51,7 @@ module dpf_hwc_wq
   localparam int unsigned OrderDepth     = 2 * QueueLines;
   localparam int unsigned FormedDepth    = 2;
   localparam int unsigned BurstReserve   = 2;
+  localparam int unsigned EndsFirstFree  = 5;
   localparam int unsigned FormedCntW     = $clog2(FormedDepth + 1);
   localparam int unsigned OrderCntWidth  = $clog2(OrderDepth + 1);
   localparam int unsigned PrefetchDepth  = 16;
@@ -97,6 +98,7 @@ module dpf_hwc_wq
   logic                                         burst_free_any;
   logic     [BurstWidth:0]                      burst_free_count;
   logic                                         group_end;
+  logic     [QueuedCntWidth-1:0]                ends_waiting_q;
   logic                                         form_allow;
   burst_t                                       burst_free;
   burst_t                                       release_burst;
@@ -402,13 +404,30 @@ module dpf_hwc_wq
   // goes back to the tail of the arrival order, so a later group that is
   // complete can go first.
   assign group_end  = (32'(start_pos) + 32'(form_lines) == GroupLines);
-  assign form_allow = group_end || (32'(burst_free_count) > BurstReserve);
+  assign form_allow = group_end
+                   || ((32'(burst_free_count) > BurstReserve)
+                       && ((ends_waiting_q == '0) || !order_ready
+                           || (32'(burst_free_count) > EndsFirstFree)));
   assign form       = order_valid && waiting_q[order_head] && formed_ready && burst_free_any
                    && form_allow;
   assign requeue    = order_valid && waiting_q[order_head] && !form && !form_allow
                    && !write_valid_i && order_ready;
   assign order_pop  = order_valid && (!waiting_q[order_head] || form || requeue);
   assign wr_accept = wr_req_valid_o && wr_req_ready_i;
+
+  // Waiting lines that end their group. While one is queued and few write
+  // IDs are free, partial bursts are held back, so the free IDs go to
+  // complete groups first. A full arrival order cannot take the head back,
+  // so the head then forms as it is.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ends_waiting_q <= '0;
+    end else begin
+      ends_waiting_q <= ends_waiting_q
+        + QueuedCntWidth'(write_valid_i && (write_seq_i[1:0] == group_pos_t'(GroupLines - 1)))
+        - QueuedCntWidth'(form && group_end);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -593,6 +612,14 @@ module dpf_hwc_wq
   // Assertions
   // ==========================================================================
 
+  logic [QueueLines-1:0] group_last;
+
+  always_comb begin
+    for (int unsigned e = 0; e < QueueLines; e++) begin
+      group_last[e] = (entry_seq_q[e][1:0] == group_pos_t'(GroupLines - 1));
+    end
+  end
+
   a_prefetch_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
     pf_push |-> pf_ready && 32'(pf_count) < BurstSlots)
     else $error("dpf_hwc_wq: prefetch order overflow");
@@ -636,6 +663,9 @@ module dpf_hwc_wq
   a_read_no_collision: assert property (@(posedge clk_i) disable iff (!rst_ni)
     ram_re && write_valid_i |-> ram_raddr != write_entry)
     else $error("dpf_hwc_wq: queue RAM read and write of one entry");
+  a_ends_waiting: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(ends_waiting_q) == 32'($countones(waiting_q & group_last)))
+    else $error("dpf_hwc_wq: count of waiting group ends wrong");
   a_owed_no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
     wbeat_fire |-> owed_q != '0)
     else $error("dpf_hwc_wq: W beat not owed");

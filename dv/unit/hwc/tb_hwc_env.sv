@@ -1452,10 +1452,17 @@ module tb_hwc_env
 
   task automatic run_test(input string full_name);
     string name;
-    // A suffix names the sixteen-core variant of a test, for separate logs
+    string suffix;
+    // Suffixes name the sixteen-core and deep-queue variants of a test, for
+    // separate logs
     name = full_name;
     if ((name.len() > 4) && (name.substr(name.len() - 4, name.len() - 1) == "_c16")) begin
       name = name.substr(0, name.len() - 5);
+    end
+    suffix = $sformatf("_q%0d", Cfg.WriteQueueLines);
+    if ((name.len() > suffix.len())
+        && (name.substr(name.len() - suffix.len(), name.len() - 1) == suffix)) begin
+      name = name.substr(0, name.len() - suffix.len() - 1);
     end
     script.delete();
     case (name)
