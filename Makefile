@@ -15,7 +15,12 @@ YOSYS       ?= yosys
 
 VLINT_FLAGS := --lint-only -Wall -Isyn syn/lint.vlt
 VSIM_FLAGS  := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-               --x-initial unique --x-assign unique -CFLAGS -O1 -Irtl
+               --x-initial unique --x-assign unique -Irtl
+
+# C++ optimization per testbench: most builds take longer to compile than to run
+OPT         ?= -O0
+OPT_idx     := -O1
+OPT_hwc     := -O1
 RUN_FLAGS   := +verilator+rand+reset+2 +verilator+quiet
 
 UNIT_DIRS   := $(sort $(dir $(wildcard dv/unit/*/tests.txt)))
@@ -58,10 +63,10 @@ test: unit-tests top-tests
 unit-tests: $(addprefix unit-,$(UNITS))
 
 $(addprefix unit-,$(UNITS)): unit-%:
-	@dv/run_unit.sh $* $(BUILD)/unit/$* "$(VERILATOR) $(VSIM_FLAGS)" "$(RUN_FLAGS)"
+	@dv/run_unit.sh $* $(BUILD)/unit/$* "$(VERILATOR) $(VSIM_FLAGS) -CFLAGS $(or $(OPT_$*),$(OPT))" "$(RUN_FLAGS)"
 
 top-tests:
-	@if [ -f dv/top/tests.txt ]; then dv/run_top.sh $(BUILD)/top "$(VERILATOR) $(VSIM_FLAGS)" "$(RUN_FLAGS)"; \
+	@if [ -f dv/top/tests.txt ]; then dv/run_top.sh $(BUILD)/top "$(VERILATOR) $(VSIM_FLAGS) -CFLAGS $(OPT)" "$(RUN_FLAGS)"; \
 	 else echo "top-tests: dv/top/tests.txt missing"; exit 1; fi
 
 # ----------------------------------------------------------------------------
@@ -69,7 +74,7 @@ top-tests:
 # ----------------------------------------------------------------------------
 
 accept:
-	@TEST_TIMEOUT=3600 dv/run_top.sh $(BUILD)/accept "$(VERILATOR) $(VSIM_FLAGS)" "$(RUN_FLAGS)" dv/top/accept.txt
+	@TEST_TIMEOUT=3600 dv/run_top.sh $(BUILD)/accept "$(VERILATOR) $(VSIM_FLAGS) -CFLAGS -O1" "$(RUN_FLAGS)" dv/top/accept.txt
 
 # ----------------------------------------------------------------------------
 # Murphi models of the buffer coherence, outside CI
