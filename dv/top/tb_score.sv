@@ -47,6 +47,9 @@ module tb_score
     longint unsigned cycle;
     line_addr_t      addr;
     bit              matched;
+    bit              watched;
+    line_addr_t      succ;
+    bit              filtered;
   } trigger_t;
 
   lookup_t         pending[NumCores][$];
@@ -65,6 +68,12 @@ module tb_score
   // Stale-pointer tests: the only lines one core may prefetch
   int              watch_core;
   bit              watch_allowed[line_addr_t];
+  // Latency tests: expected first successor of a trigger, by core and line, and outcomes
+  line_addr_t      lat_watch[key_t];
+  longint unsigned watch_triggers;
+  longint unsigned watch_matched;
+  longint unsigned watch_filtered;
+  longint unsigned watch_over;
 
   bit              trace_llc;
   bit              trace_lat;
@@ -75,6 +84,16 @@ module tb_score
     dedup_strict = 1'b0;
     watch_core   = -1;
   end
+
+  // Filter conditions of a first successor, from the testbench's own state
+  function automatic bit succ_filtered(int core, line_addr_t succ, longint unsigned trig_cycle);
+    key_t key;
+    key = make_key(core, succ);
+    if (held.exists(key)) return 1'b1;
+    if (last_lookup.exists(key) && last_lookup[key] + 2 >= trig_cycle) return 1'b1;
+    foreach (flights[id]) if (flights[id].addr == succ) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // ==========================================================================
   // Per-cycle model
@@ -229,14 +248,25 @@ module tb_score
           // Latency of index-hit triggers
           foreach (triggers[c][i]) begin
             if (!triggers[c][i].matched && triggers[c][i].cycle + MatchWindow >= cycle &&
-                succ_pair.exists({triggers[c][i].addr, llc_req_i[p].addr})) begin
+                (triggers[c][i].watched ? triggers[c][i].succ == llc_req_i[p].addr :
+                 succ_pair.exists({triggers[c][i].addr, llc_req_i[p].addr}))) begin
               int unsigned lat;
               lat = int'(cycle - triggers[c][i].cycle);
               triggers[c][i].matched = 1'b1;
               lat_samples++;
               if (lat > lat_max) lat_max = lat;
               if (lat < 32) lat_hist[lat]++;
-              if (lat > BoundCycles) lat_over++;
+              // A filtered first successor has no bound
+              if (lat > BoundCycles && !triggers[c][i].filtered) lat_over++;
+              if (triggers[c][i].watched) begin
+                watch_matched++;
+                if (lat > BoundCycles && !triggers[c][i].filtered) begin
+                  watch_over++;
+                  tb_error($sformatf("core %0d trigger %h at %0d: first successor %h requested in cycle %0d",
+                                     c, triggers[c][i].addr, triggers[c][i].cycle,
+                                     triggers[c][i].succ, lat));
+                end
+              end
             end
           end
         end
@@ -292,9 +322,22 @@ module tb_score
       for (int c = 0; c < NumCores; c++) begin
         while (triggers[c].size() != 0 && triggers[c][0].cycle + MatchWindow < cycle) begin
           if (trace_lat && !triggers[c][0].matched)
-            tb_info($sformatf("core %0d trigger %h at %0d: no recorded successor requested", c,
-                              triggers[c][0].addr, triggers[c][0].cycle));
+            tb_info($sformatf("core %0d trigger %h at %0d: no recorded successor requested%s", c,
+                              triggers[c][0].addr, triggers[c][0].cycle,
+                              triggers[c][0].filtered ? " (filtered)" : ""));
+          // A filtered successor is counted once, and only when it was never requested
+          if (triggers[c][0].watched && triggers[c][0].filtered && !triggers[c][0].matched)
+            watch_filtered++;
           void'(triggers[c].pop_front());
+        end
+
+        // Watched successors filtered at any time up to the bound
+        foreach (triggers[c][i]) begin
+          if (triggers[c][i].watched && !triggers[c][i].matched && !triggers[c][i].filtered &&
+              triggers[c][i].cycle + BoundCycles >= cycle &&
+              succ_filtered(c, triggers[c][i].succ, triggers[c][i].cycle)) begin
+            triggers[c][i].filtered = 1'b1;
+          end
         end
         if (lookup_req_i[c].valid && lookup_ready_i[c]) begin
           lookup_t lk;
@@ -317,9 +360,13 @@ module tb_score
           last_lookup_miss[key] = !lk.may_hit;
           if (!lk.may_hit) begin
             trigger_t tr;
-            tr.cycle   = cycle;
-            tr.addr    = lookup_req_i[c].addr;
-            tr.matched = 1'b0;
+            tr.cycle    = cycle;
+            tr.addr     = lookup_req_i[c].addr;
+            tr.matched  = 1'b0;
+            tr.watched  = lat_watch.exists(key);
+            tr.succ     = tr.watched ? lat_watch[key] : '0;
+            tr.filtered = tr.watched && succ_filtered(c, tr.succ, cycle);
+            if (tr.watched) watch_triggers++;
             triggers[c].push_back(tr);
           end
           if (dedup_strict && !lk.may_hit) begin

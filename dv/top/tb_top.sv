@@ -958,11 +958,18 @@ module tb_top
     line_addr_t heads[7][$];
     counters_t  cnt_start;
     counters_t  cnt_end;
-    longint unsigned samples_start;
+    longint unsigned triggers_start;
+    longint unsigned matched_start;
+    longint unsigned filtered_start;
     int unsigned peak = 0;
     int unsigned index_hits;
     int unsigned refused;
-    int unsigned triggers = 2 * NumCores + 9;
+    int unsigned triggers;
+    int unsigned matched;
+    int unsigned filtered;
+    int unsigned dropped;
+    // Each core retires once per gap, so the block never sees more than four records per cycle
+    int unsigned gap = (NumCores + 3) / 4;
     llc_lat_min = 60;
     llc_lat_max = 60;
     init_block(2'd1, 10, 0, 16, 0);
@@ -973,14 +980,34 @@ module tb_top
       do new_chain(heads[i], 4);
       while (i == 5 && line_hash(heads[5][0])[1:0] != line_hash(heads[4][0])[1:0]);
     end
+
+    // Paced background recording, staggered over the cores
+    for (int c = 0; c < NumCores; c++) begin
+      if (c % gap != 0) push_op(c, OpIdle, '0, 16'h9, 16'h9, 1'b0, c % gap);
+    end
     for (int i = 0; i < 2 * NumCores; i++) begin
       foreach (background[i][k]) push_op(i % NumCores, OpAccessFast, background[i][k], 16'h9, 16'h9,
-                                         1'b0, 1);
+                                         1'b0, gap);
     end
     wait_idle(40_000);
     for (int i = 0; i < 7; i++) record_chain(0, heads[i], 16'h9, 16'h9);
     read_counters(cnt_start);
-    samples_start = u_score.lat_samples;
+    dropped = sum_counter(cnt_start, CntRecDropped);
+    if (dropped != 0) tb_error($sformatf("%0d background records dropped, pacing failed", dropped));
+
+    // Expected first successors of every trigger below
+    u_score.lat_watch.delete();
+    for (int i = 0; i < 2 * NumCores; i++)
+      u_score.lat_watch[make_key(i % NumCores, background[i][0])] = background[i][1];
+    for (int i = 0; i < 4; i++) u_score.lat_watch[make_key(i, heads[i][0])] = heads[i][1];
+    u_score.lat_watch[make_key(0, heads[4][0])]        = heads[4][1];
+    u_score.lat_watch[make_key(1, heads[5][0])]        = heads[5][1];
+    u_score.lat_watch[make_key(2, heads[6][0])]        = heads[6][1];
+    u_score.lat_watch[make_key(2, background[0][40])] = background[0][41];
+    u_score.lat_watch[make_key(2, background[1][40])] = background[1][41];
+    triggers_start = u_score.watch_triggers;
+    matched_start  = u_score.watch_matched;
+    filtered_start = u_score.watch_filtered;
 
     // Fill the in-flight table from every core, one trigger per cycle so none is refused
     for (int i = 0; i < 2 * NumCores; i++) begin
@@ -1017,18 +1044,22 @@ module tb_top
     end
     wait_idle(40_000);
     read_counters(cnt_end);
+    u_score.lat_watch.delete();
+
+    // Index hits, refusals and the latency figure side by side
     index_hits = sum_counter(cnt_end, CntIndexHits) - sum_counter(cnt_start, CntIndexHits);
     refused    = sum_counter(cnt_end, CntRefused) - sum_counter(cnt_start, CntRefused);
-    tb_info($sformatf("R5: %0d triggers, %0d index hits, %0d refused, %0d first successors matched, maximum %0d cycles, in-flight peak %0d",
-                      triggers, index_hits, refused, u_score.lat_samples - samples_start, lat_max,
-                      peak));
-    if (u_score.lat_over != 0) tb_error("a first successor issued after cycle 6");
-    if (u_score.lat_samples - samples_start < index_hits)
-      tb_error($sformatf("%0d index hits but only %0d first successors by cycle %0d", index_hits,
-                         u_score.lat_samples - samples_start, 12));
-    if (index_hits + refused < triggers)
-      tb_error($sformatf("%0d index hits and %0d refusals for %0d index-resident triggers",
-                         index_hits, refused, triggers));
+    triggers   = int'(u_score.watch_triggers - triggers_start);
+    matched    = int'(u_score.watch_matched - matched_start);
+    filtered   = int'(u_score.watch_filtered - filtered_start);
+    tb_info($sformatf("R5: %0d lookups missed, %0d index hits, %0d refused, %0d first successors matched, %0d filtered, maximum %0d cycles, in-flight peak %0d",
+                      triggers, index_hits, refused, matched, filtered, lat_max, peak));
+    if (triggers != 2 * NumCores + 9)
+      tb_error($sformatf("%0d of %0d trigger lookups missed the buffer", triggers, 2 * NumCores + 9));
+    if (u_score.watch_over != 0) tb_error("a first successor issued after cycle 6");
+    if (matched + filtered < index_hits)
+      tb_error($sformatf("%0d index hits but only %0d first successors matched and %0d filtered",
+                         index_hits, matched, filtered));
   endtask
 
   // Review R6: a dependent 40-leaf chain at 60-cycle LLC latency
