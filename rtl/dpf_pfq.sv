@@ -5,9 +5,10 @@
 module dpf_pfq
   import dpf_pkg::*;
 #(
-  parameter dpf_cfg_t Cfg       = DefaultCfg,
-  parameter type      llc_req_t = dpf_pkg::llc_req_t,
-  parameter type      llc_rsp_t = dpf_pkg::llc_rsp_t
+  parameter dpf_cfg_t Cfg          = DefaultCfg,
+  parameter type      lookup_req_t = dpf_pkg::lookup_req_t,
+  parameter type      llc_req_t    = dpf_pkg::llc_req_t,
+  parameter type      llc_rsp_t    = dpf_pkg::llc_rsp_t
 ) (
   input  logic                                                   clk_i,
   input  logic                                                   rst_ni,
@@ -19,6 +20,8 @@ module dpf_pfq
   output pf_event_t       [TrigLanes-1:0]                        head_drop_o,
   input  rsv_req_t        [TrigLanes-1:0]                        rsv_req_i,
   output logic            [TrigLanes-1:0]                        rsv_gnt_o,
+  input  lookup_req_t     [Cfg.NumCores-1:0]                     lookup_req_i,
+  input  logic                                                   port_ready_i,
   input  pbuf_lookup_t    [Cfg.NumCores-1:0]                     lookup_i,
   output line_addr_t      [Cfg.NumCores-1:0][PbufProbes-1:0]     probe_addr_o,
   input  logic            [Cfg.NumCores-1:0][PbufProbes-1:0]     probe_hit_i,
@@ -116,6 +119,39 @@ module dpf_pfq
   logic       [1:0]                         stray_q;
 
   // ==========================================================================
+  // Lookup handshakes and reallocation
+  // ==========================================================================
+
+  core_vec_t raw_lookup;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      raw_lookup[c] = lookup_req_i[c].valid && port_ready_i;
+    end
+  end
+
+  // Ordinary candidates of a reallocated stream belong to its old context
+  // and leave without an event, in the input registers and at the handshake
+  core_vec_t main_kill;
+  core_vec_t skid_kill;
+  core_vec_t take_kill;
+
+  always_comb begin
+    main_kill = '0;
+    skid_kill = '0;
+    take_kill = '0;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      for (int unsigned k = 0; k < StreamAllocLanes; k++) begin
+        if (realloc_i[k].valid) begin
+          main_kill[c] = main_kill[c] || (realloc_i[k].stream == main_q[c].stream);
+          skid_kill[c] = skid_kill[c] || (realloc_i[k].stream == skid_q[c].stream);
+          take_kill[c] = take_kill[c] || (realloc_i[k].stream == cand_i[c].stream);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Shared checks
   // ==========================================================================
 
@@ -211,27 +247,34 @@ module dpf_pfq
   always_comb begin
     head_core = '0;
     for (int unsigned l = 0; l < TrigLanes; l++) begin
-      logic       lookup_miss;
+      logic       raw_valid;
+      line_addr_t raw_addr;
+      logic       lookup_valid;
       line_addr_t lookup_addr;
       logic       miss_valid;
       line_addr_t miss_addr;
       head_issue[l] = head_i[l].valid && head_i[l].issue;
       head_probe[l] = 1'b0;
-      lookup_miss   = 1'b0;
+      raw_valid     = 1'b0;
+      raw_addr      = '0;
+      lookup_valid  = 1'b0;
       lookup_addr   = '0;
       miss_valid    = 1'b0;
       miss_addr     = '0;
       for (int unsigned c = 0; c < NumCores; c++) begin
         if (head_i[l].core == core_id_t'(c)) begin
           head_probe[l] = probe_hit_i[c][l];
-          lookup_miss   = lookup_i[c].valid && !lookup_i[c].hit;
+          raw_valid     = raw_lookup[c];
+          raw_addr      = lookup_req_i[c].addr;
+          lookup_valid  = lookup_i[c].valid;
           lookup_addr   = lookup_i[c].addr;
           miss_valid    = miss_valid_q[c];
           miss_addr     = miss_addr_q[c];
           head_core[c]  = head_core[c] || head_issue[l];
         end
       end
-      head_demand[l] = (lookup_miss && (lookup_addr == head_i[l].addr)) ||
+      head_demand[l] = (raw_valid && (raw_addr == head_i[l].addr)) ||
+                       (lookup_valid && (lookup_addr == head_i[l].addr)) ||
                        (miss_valid && (miss_addr == head_i[l].addr));
     end
   end
@@ -251,17 +294,23 @@ module dpf_pfq
   // Ordinary candidates
   // ==========================================================================
 
-  // Checks local to one core run on every waiting candidate
+  // Checks local to one core run on every waiting candidate. A lookup
+  // handshaked in this cycle or the one before stops a request of the next
+  // cycle, and the older demand miss check is kept as well.
   core_vec_t local_drop;
+  core_vec_t local_kill;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
+      logic demand_raw;
       logic demand_now;
       logic demand_prev;
-      demand_now    = lookup_i[c].valid && !lookup_i[c].hit && (lookup_i[c].addr == main_q[c].addr);
+      demand_raw    = raw_lookup[c] && (lookup_req_i[c].addr == main_q[c].addr);
+      demand_now    = lookup_i[c].valid && (lookup_i[c].addr == main_q[c].addr);
       demand_prev   = miss_valid_q[c] && (miss_addr_q[c] == main_q[c].addr);
-      local_drop[c] = main_valid_q[c] &&
-                      (probe_hit_i[c][PbufProbes-1] || demand_now || demand_prev);
+      local_kill[c] = main_valid_q[c] && main_kill[c];
+      local_drop[c] = main_valid_q[c] && !local_kill[c] &&
+                      (probe_hit_i[c][PbufProbes-1] || demand_raw || demand_now || demand_prev);
     end
   end
 
@@ -276,6 +325,7 @@ module dpf_pfq
   pf_cand_t               [NumLlcPorts-1:0] win_cand;
   core_id_t               [NumLlcPorts-1:0] win_core;
   logic                   [NumLlcPorts-1:0] win_local_drop;
+  logic                   [NumLlcPorts-1:0] win_kill;
   logic                   [NumLlcPorts-1:0] win_drop;
   logic                   [NumLlcPorts-1:0] win_select;
 
@@ -307,11 +357,13 @@ module dpf_pfq
       win_cand[p]       = '0;
       win_core[p]       = '0;
       win_local_drop[p] = 1'b0;
+      win_kill[p]       = 1'b0;
       for (int unsigned c = 0; c < NumCores; c++) begin
         if (win[p][c]) begin
           win_cand[p]       = main_q[c];
           win_core[p]       = core_id_t'(c);
           win_local_drop[p] = local_drop[c];
+          win_kill[p]       = local_kill[c];
         end
       end
     end
@@ -325,14 +377,14 @@ module dpf_pfq
       win_eq_head[p] = (head_select[0] && (head_i[0].addr == win_cand[p].addr)) ||
                        (head_select[1] && (head_i[1].addr == win_cand[p].addr));
     end
-    win_drop[0]   = win_valid[0] &&
+    win_drop[0]   = win_valid[0] && !win_kill[0] &&
                     (filter_hit[TrigLanes] || inflight_hit[TrigLanes] || win_local_drop[0] ||
                      win_eq_head[0]);
-    win_select[0] = win_valid[0] && !win_drop[0];
-    win_drop[1]   = win_valid[1] &&
+    win_select[0] = win_valid[0] && !win_kill[0] && !win_drop[0];
+    win_drop[1]   = win_valid[1] && !win_kill[1] &&
                     (filter_hit[TrigLanes+1] || inflight_hit[TrigLanes+1] || win_local_drop[1] ||
                      win_eq_head[1] || (win_select[0] && (win_cand[0].addr == win_cand[1].addr)));
-    win_select[1] = win_valid[1] && !win_drop[1];
+    win_select[1] = win_valid[1] && !win_kill[1] && !win_drop[1];
   end
 
   // ==========================================================================
@@ -470,6 +522,7 @@ module dpf_pfq
 
   core_vec_t leave;
   core_vec_t accept;
+  core_vec_t keep;
   core_vec_t issued_ord;
   core_vec_t win_drop_core;
   core_vec_t rr_last;
@@ -481,10 +534,11 @@ module dpf_pfq
       issued_ord    = issued_ord | (win_select[p] ? win[p] : '0);
       win_drop_core = win_drop_core | (win_drop[p] ? win[p] : '0);
     end
-    leave   = issued_ord | win_drop_core | local_drop;
+    leave   = issued_ord | win_drop_core | local_drop | local_kill;
     accept  = '0;
     for (int unsigned c = 0; c < NumCores; c++) begin
-      accept[c] = cand_i[c].valid && ready_q[c];
+      accept[c] = cand_i[c].valid && ready_q[c] && !take_kill[c];
+      keep[c]   = skid_valid_q[c] && !skid_kill[c];
     end
     rr_last = win_valid[1] ? win[1] : win[0];
   end
@@ -499,12 +553,12 @@ module dpf_pfq
     end else begin
       for (int unsigned c = 0; c < NumCores; c++) begin
         if (!main_valid_q[c] || leave[c]) begin
-          main_valid_q[c] <= skid_valid_q[c] || accept[c];
+          main_valid_q[c] <= keep[c] || accept[c];
           skid_valid_q[c] <= 1'b0;
           ready_q[c]      <= 1'b1;
         end else begin
-          skid_valid_q[c] <= skid_valid_q[c] || accept[c];
-          ready_q[c]      <= !(skid_valid_q[c] || accept[c]);
+          skid_valid_q[c] <= keep[c] || accept[c];
+          ready_q[c]      <= !(keep[c] || accept[c]);
         end
       end
     end
@@ -513,7 +567,7 @@ module dpf_pfq
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < NumCores; c++) begin
       if (!main_valid_q[c] || leave[c]) begin
-        main_q[c] <= skid_valid_q[c] ? skid_q[c] : cand_i[c];
+        main_q[c] <= keep[c] ? skid_q[c] : cand_i[c];
       end else if (accept[c]) begin
         skid_q[c] <= cand_i[c];
       end
@@ -654,10 +708,8 @@ module dpf_pfq
     end
   end
 
-  // Stream links live in the buffer lines from the allocation cycle on, and
-  // no in-flight entry sends an event, so reallocation needs no action here
   logic unused_inputs;
-  assign unused_inputs = ^{realloc_i, maint_i};
+  assign unused_inputs = ^{maint_i, lookup_req_i};
 
 `ifndef SYNTHESIS
   // ==========================================================================
@@ -702,6 +754,17 @@ module dpf_pfq
       32'(pbuf_free_i[c][0]) >= 32'(rsv_bank_q[c][0]) + 32'(issuing[c][0]) &&
       32'(pbuf_free_i[c][1]) >= 32'(rsv_bank_q[c][1]) + 32'(issuing[c][1]))
       else $error("dpf_pfq: buffer lines promised beyond the free count");
+  end
+
+  // No request for a line its core looked up one or two cycles before
+  for (genvar c = 0; c < NumCores; c++) begin : g_demand_checks
+    for (genvar p = 0; p < NumLlcPorts; p++) begin : g_port
+      a_no_request_after_lookup: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issuing[c][p] |->
+          !($past(raw_lookup[c]) && ($past(lookup_req_i[c].addr) == issue_q[p].addr)) &&
+          !($past(lookup_i[c].valid) && ($past(lookup_i[c].addr) == issue_q[p].addr)))
+        else $error("dpf_pfq: request for a line of a recent lookup");
+    end
   end
 
   a_inflight_covers: assert property (@(posedge clk_i) disable iff (!rst_ni)

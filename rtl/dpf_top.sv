@@ -381,9 +381,10 @@ module dpf_top
   );
 
   dpf_pfq #(
-    .Cfg      (Cfg),
-    .llc_req_t(llc_req_t),
-    .llc_rsp_t(llc_rsp_t)
+    .Cfg         (Cfg),
+    .lookup_req_t(lookup_req_t),
+    .llc_req_t   (llc_req_t),
+    .llc_rsp_t   (llc_rsp_t)
   ) u_pfq (
     .clk_i         (clk_i),
     .rst_ni        (rst_sync_n),
@@ -395,6 +396,8 @@ module dpf_top
     .head_drop_o   (head_drop),
     .rsv_req_i     (rsv_req),
     .rsv_gnt_o     (rsv_gnt),
+    .lookup_req_i  (lookup_req_i),
+    .port_ready_i  (port_ready),
     .lookup_i      (pbuf_lookup),
     .probe_addr_o  (probe_addr),
     .probe_hit_i   (probe_hit),

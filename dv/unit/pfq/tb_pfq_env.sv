@@ -48,6 +48,8 @@ module tb_pfq_env
   pf_event_t       [TrigLanes-1:0]                     head_drop;
   rsv_req_t        [TrigLanes-1:0]                     rsv_req;
   logic            [TrigLanes-1:0]                     rsv_gnt;
+  lookup_req_t     [NumCores-1:0]                      lookup_req;
+  logic                                                port_ready;
   pbuf_lookup_t    [NumCores-1:0]                      lookup;
   line_addr_t      [NumCores-1:0][PbufProbes-1:0]      probe_addr;
   logic            [NumCores-1:0][PbufProbes-1:0]      probe_hit;
@@ -74,6 +76,8 @@ module tb_pfq_env
     .head_drop_o (head_drop),
     .rsv_req_i   (rsv_req),
     .rsv_gnt_o   (rsv_gnt),
+    .lookup_req_i(lookup_req),
+    .port_ready_i(port_ready),
     .lookup_i    (lookup),
     .probe_addr_o(probe_addr),
     .probe_hit_i (probe_hit),
@@ -385,9 +389,20 @@ module tb_pfq_env
     return 1'b0;
   endfunction
 
+  // Lookups handshaked in this cycle and the one before, any result, and
+  // demand misses of two cycles before
   function automatic bit m_demand(int core, line_addr_t addr);
-    return (lookup[core].valid && !lookup[core].hit && lookup[core].addr == addr) ||
+    return (lookup_req[core].valid && port_ready && lookup_req[core].addr == addr) ||
+           (lookup[core].valid && lookup[core].addr == addr) ||
            (m_miss_valid[core] && m_miss_addr[core] == addr);
+  endfunction
+
+  // A reallocation names the stream of an ordinary candidate
+  function automatic bit m_realloc(stream_id_t stream);
+    for (int k = 0; k < StreamAllocLanes; k++) begin
+      if (realloc[k].valid && realloc[k].stream == stream) return 1;
+    end
+    return 0;
   endfunction
 
   function automatic void m_reset();
@@ -462,6 +477,7 @@ module tb_pfq_env
     bit         head_select[2];
     bit         head_core[NumCores];
     bit         local_drop[NumCores];
+    bit         local_kill[NumCores];
     bit         port_open[2];
     bit         one_ok;
     bit         two_ok;
@@ -512,7 +528,8 @@ module tb_pfq_env
 
     // Checks on every waiting candidate
     for (int c = 0; c < NumCores; c++) begin
-      local_drop[c] = m_main_valid[c] &&
+      local_kill[c] = m_main_valid[c] && m_realloc(m_main[c].stream);
+      local_drop[c] = m_main_valid[c] && !local_kill[c] &&
                       (pb_probe(c, m_main[c].addr) || m_demand(c, m_main[c].addr));
     end
 
@@ -536,7 +553,7 @@ module tb_pfq_env
     for (int p = 0; p < 2; p++) begin
       win_drop[p]   = 0;
       win_select[p] = 0;
-      if (win[p] >= 0) begin
+      if (win[p] >= 0 && !local_kill[win[p]]) begin
         line_addr_t addr;
         addr        = m_main[win[p]].addr;
         win_drop[p] = m_flt_hit(win[p], addr) || m_inflight_hit(addr) || local_drop[win[p]] ||
@@ -663,7 +680,7 @@ module tb_pfq_env
         m_cdrop_stream[c] = int'(m_main[c].stream);
         m_cdrop_gen[c]    = int'(m_main[c].gen);
       end
-      leave[c] = drop_now[c] || (win[0] == c && win_select[0]) || (win[1] == c && win_select[1]);
+      leave[c] = drop_now[c] || local_kill[c] || (win[0] == c && win_select[0]) || (win[1] == c && win_select[1]);
     end
     for (int l = 0; l < 2; l++) begin
       m_hdrop_valid[l]  = head_drop[l];
@@ -692,9 +709,11 @@ module tb_pfq_env
     // Input stage
     for (int c = 0; c < NumCores; c++) begin
       bit accept;
-      accept = cand[c].valid && m_ready[c];
+      bit keep;
+      accept = cand[c].valid && m_ready[c] && !m_realloc(cand[c].stream);
+      keep   = m_skid_valid[c] && !m_realloc(m_skid[c].stream);
       if (!m_main_valid[c] || leave[c]) begin
-        if (m_skid_valid[c]) begin
+        if (keep) begin
           m_main[c]       = m_skid[c];
           m_main_valid[c] = 1;
         end else begin
@@ -702,9 +721,9 @@ module tb_pfq_env
           m_main_valid[c] = accept;
         end
         m_skid_valid[c] = 0;
-      end else if (accept) begin
-        m_skid[c]       = cand[c];
-        m_skid_valid[c] = 1;
+      end else begin
+        if (accept) m_skid[c] = cand[c];
+        m_skid_valid[c] = keep || accept;
       end
       m_ready[c] = !m_skid_valid[c];
     end
@@ -738,6 +757,15 @@ module tb_pfq_env
     end
     for (int c = 0; c < NumCores; c++) begin
       int issued;
+      int on_port;
+      on_port = 0;
+      for (int p = 0; p < 2; p++) begin
+        if (llc_req[p].valid === 1'b1 && int'(llc_req[p].core) == c) on_port++;
+      end
+      if (int'(cnt[c].issued) != on_port) begin
+        fail($sformatf("cnt[%0d].issued %0d, %0d requests of the core on llc_req", c, cnt[c].issued,
+                       on_port));
+      end
       issued = m_issuing(c, 0) + m_issuing(c, 1);
       if (int'(cnt[c].issued) != issued) begin
         fail($sformatf("cnt[%0d].issued %0d, model %0d", c, cnt[c].issued, issued));
@@ -827,6 +855,9 @@ module tb_pfq_env
   pf_cand_t cand_queue[NumCores][$];
   look_t    look_queue[NumCores][$];
   bit       inv_all_now;
+  int       realloc_now;
+  bit       look_reg_valid[NumCores];
+  look_t    look_reg[NumCores];
   bit       cand_taken[NumCores];
   bit       iss_head_now[2];
   int       stray_now[2];
@@ -839,6 +870,7 @@ module tb_pfq_env
   int         rnd_hit_pct;
   int         rnd_inv_pct;
   int         rnd_realloc_pct;
+  int         rnd_stall_pct;
   int         rnd_cores;
   int         pool_size;
   line_addr_t pool_base;
@@ -855,6 +887,7 @@ module tb_pfq_env
     rnd_hit_pct     = 30;
     rnd_inv_pct     = 0;
     rnd_realloc_pct = 0;
+    rnd_stall_pct   = 0;
     rnd_cores       = NumCores;
     pool_size       = 64;
     pool_base       = 40'h12_3456_0000;
@@ -881,6 +914,10 @@ module tb_pfq_env
       if ($urandom_range(99) < rnd_realloc_pct) begin
         realloc[r] = '{valid: 1'b1, stream: stream_id_t'($urandom)};
       end
+    end
+    if (realloc_now >= 0) begin
+      realloc[StreamAllocLanes-1] = '{valid: 1'b1, stream: stream_id_t'(realloc_now)};
+      realloc_now                 = -1;
     end
 
     // Triggers and heads
@@ -924,25 +961,33 @@ module tb_pfq_env
       end
     end
 
-    // Demand lookups
+    // Demand lookups: the handshake now, the buffer's registered lookup next cycle
+    port_ready = $urandom_range(99) >= rnd_stall_pct;
     for (int c = 0; c < NumCores; c++) begin
       lookup[c] = '0;
-      if (look_queue[c].size() == 0 && c < rnd_cores && $urandom_range(99) < rnd_look_pct) begin
-        look_queue[c].push_back('{addr: pool_addr(), hit: $urandom_range(99) < rnd_hit_pct});
-      end
-      if (look_queue[c].size() != 0) begin
-        look_t lk;
-        bit    valid_line;
-        lk         = look_queue[c].pop_front();
+      if (look_reg_valid[c]) begin
+        bit valid_line;
         valid_line = 0;
         for (int i = 0; i < 2 * BankLines; i++) begin
-          if (pb_state[c][i] == LineValid && pb_addr[c][i] == lk.addr) begin
+          if (pb_state[c][i] == LineValid && pb_addr[c][i] == look_reg[c].addr) begin
             valid_line = 1;
           end
         end
         // A wanted hit is reported only on a valid line, as the buffer does
-        lookup[c] = '{valid: 1'b1, addr: lk.addr, asid: '0, vmid: '0, hit: lk.hit && valid_line,
-                      pending: 1'b0};
+        lookup[c] = '{valid: 1'b1, addr: look_reg[c].addr, asid: '0, vmid: '0,
+                      hit: look_reg[c].hit && valid_line, pending: 1'b0};
+        look_reg_valid[c] = 0;
+      end
+      lookup_req[c] = '0;
+      if (look_queue[c].size() == 0 && c < rnd_cores && $urandom_range(99) < rnd_look_pct) begin
+        look_queue[c].push_back('{addr: pool_addr(), hit: $urandom_range(99) < rnd_hit_pct});
+      end
+      if (look_queue[c].size() != 0) begin
+        lookup_req[c] = '{valid: 1'b1, addr: look_queue[c][0].addr, asid: '0, vmid: '0};
+        if (port_ready) begin
+          look_reg[c]       = look_queue[c].pop_front();
+          look_reg_valid[c] = 1;
+        end
       end
     end
 
@@ -1206,6 +1251,8 @@ module tb_pfq_env
     cand        = '0;
     rsv_req     = '0;
     lookup      = '0;
+    lookup_req  = '0;
+    port_ready  = 1'b0;
     probe_hit   = '0;
     alloc_line  = '0;
     realloc     = '0;
@@ -1223,11 +1270,13 @@ module tb_pfq_env
     for (int c = 0; c < NumCores; c++) begin
       cand_queue[c].delete();
       look_queue[c].delete();
+      look_reg_valid[c] = 0;
       cand_taken[c] = 0;
       for (int b = 0; b < 2; b++) pbuf_free[c][b] = pbuf_idx_t'(pb_free[c][b]);
     end
     m_iss_head  = '{0, 0};
     inv_all_now = 0;
+    realloc_now = -1;
   endfunction
 
   // ==========================================================================
@@ -1259,6 +1308,15 @@ module tb_pfq_env
           drop_log[i].cyc >= from_cyc) n++;
     end
     return n;
+  endfunction
+
+  function automatic int issue_cycle(int core, line_addr_t addr, int from_cyc);
+    foreach (issue_log[i]) begin
+      if (issue_log[i].core == core && issue_log[i].addr == addr && issue_log[i].cyc >= from_cyc) begin
+        return issue_log[i].cyc;
+      end
+    end
+    return -1;
   endfunction
 
   function automatic void expect_true(bit cond, string what);
@@ -1582,10 +1640,10 @@ module tb_pfq_env
     expect_true(count_dropped(0, c1, 53, t) == 1 && count_issued(c1, 40'hA707, t) == 0,
                 "demand miss of the previous cycle drops");
 
-    // Demand miss two cycles before does not
+    // Demand miss four cycles before the request does not
     t = cyc;
     look_queue[c1].push_back('{addr: 40'hA808, hit: 1'b0});
-    run(1);
+    run(2);
     offer(c1, 40'hA808, 54);
     settle();
     expect_true(count_issued(c1, 40'hA808, t) == 1, "older demand miss does not drop");
@@ -1619,6 +1677,172 @@ module tb_pfq_env
     offer(c0, 40'hA000, 58);
     settle();
     expect_true(count_issued(c0, 40'hA000, t) == 1, "filter cleared by invalidate-all");
+  endtask
+
+  // Lookup handshakes at fixed offsets before the request cycle r: r-1 and
+  // r-2 drop, r-3 follows the kept miss check, r-4 issues
+  task automatic test_demand_offsets();
+    int         c1;
+    int         t;
+    int         r;
+    int         stream;
+    line_addr_t addr;
+    c1 = 1 % NumCores;
+
+    // Ordinary candidates: offered in t, selected in t+1, requested in t+2
+    for (int k = 1; k <= 4; k++) begin
+      settle();
+      addr   = 40'hC000 + line_addr_t'(k);
+      stream = 10 + k;
+      if (k >= 3) begin
+        look_queue[c1].push_back('{addr: addr, hit: 1'b0});
+        run(k - 2);
+        t = cyc;
+        r = t + 2;
+        offer(c1, addr, stream);
+      end else begin
+        t = cyc;
+        r = t + 2;
+        offer(c1, addr, stream);
+        run(2 - k);
+        look_queue[c1].push_back('{addr: addr, hit: 1'b0});
+      end
+      settle();
+      $display("ordinary, lookup at r-%0d: issued %0d in %0d, dropped %0d", k, count_issued(c1, addr, t),
+               issue_cycle(c1, addr, t), count_dropped(0, c1, stream, t));
+      if (k <= 2) begin
+        expect_true(count_issued(c1, addr, t) == 0 && count_dropped(0, c1, stream, t) == 1,
+                    $sformatf("ordinary dropped by a lookup at r-%0d", k));
+      end else if (k == 4) begin
+        expect_true(issue_cycle(c1, addr, t) == r, "ordinary requested in r after a lookup at r-4");
+      end else begin
+        expect_true(count_issued(c1, addr, t) + count_dropped(0, c1, stream, t) == 1,
+                    "ordinary either issued or dropped after a lookup at r-3");
+      end
+    end
+
+    // Control without a lookup fixes the request cycle
+    settle();
+    t = cyc;
+    offer(c1, 40'hC010, 20);
+    settle();
+    expect_true(issue_cycle(c1, 40'hC010, t) == t + 2, "ordinary requested two cycles after the offer");
+
+    // Lookup stalled by port_ready in r-1 is no handshake there
+    settle();
+    t = cyc;
+    offer(c1, 40'hC011, 21);
+    run(1);
+    look_queue[c1].push_back('{addr: 40'hC011, hit: 1'b0});
+    rnd_stall_pct = 100;
+    run(1);
+    rnd_stall_pct = 0;
+    settle();
+    expect_true(issue_cycle(c1, 40'hC011, t) == t + 2, "lookup without port_ready does not drop");
+
+    // Heads: reserved in g, presented in g+2, requested in g+3
+    for (int k = 1; k <= 4; k++) begin
+      settle();
+      addr   = 40'hC100 + line_addr_t'(k);
+      stream = 30 + k;
+      t      = cyc;
+      r      = t + 3;
+      if (k == 4) begin
+        look_queue[c1].push_back('{addr: addr, hit: 1'b0});
+        run(1);
+        t = cyc;
+        r = t + 3;
+        trig(1, c1, 1, addr, stream);
+      end else begin
+        trig(1, c1, 1, addr, stream);
+        run(r - k - t);
+        look_queue[c1].push_back('{addr: addr, hit: 1'b0});
+      end
+      settle();
+      $display("head, lookup at r-%0d: issued %0d in %0d, dropped %0d", k, count_issued(c1, addr, t),
+               issue_cycle(c1, addr, t), count_dropped(1, 1, stream, t));
+      if (k <= 2) begin
+        expect_true(count_issued(c1, addr, t) == 0 && count_dropped(1, 1, stream, t) == 1,
+                    $sformatf("head dropped by a lookup at r-%0d", k));
+      end else if (k == 4) begin
+        expect_true(issue_cycle(c1, addr, t) == r, "head requested in r after a lookup at r-4");
+      end else begin
+        expect_true(count_issued(c1, addr, t) + count_dropped(1, 1, stream, t) == 1,
+                    "head either issued or dropped after a lookup at r-3");
+      end
+    end
+  endtask
+
+  // Reallocation of a stream removes its waiting ordinary candidates
+  // silently, and a head of the same cycle belongs to the new context
+  task automatic test_realloc();
+    int c0;
+    int c1;
+    int t;
+    c0 = 0;
+    c1 = 1 % NumCores;
+
+    // Main and skid registers of stream 5 while both banks are full
+    pb_block(c0, 0, 0);
+    pb_block(c0, 1, 0);
+    pb_count();
+    t = cyc;
+    offer(c0, 40'hD000, 5, 1);
+    offer(c0, 40'hD001, 5, 1);
+    run(4);
+    expect_true(m_main_valid[c0] && m_skid_valid[c0], "two candidates wait");
+    realloc_now = 5;
+    run(1);
+    expect_true(!m_main_valid[c0] && !m_skid_valid[c0], "waiting candidates removed");
+    pb_unblock(c0, 0);
+    pb_unblock(c0, 1);
+    pb_count();
+    settle();
+    expect_true(count_issued(c0, 40'hD000, t) == 0 && count_issued(c0, 40'hD001, t) == 0 &&
+                count_dropped(0, c0, 5, t) == 0, "old candidates neither issued nor dropped");
+
+    // Only the named stream leaves: main of stream 6, skid of stream 7
+    pb_block(c0, 0, 0);
+    pb_block(c0, 1, 0);
+    pb_count();
+    t = cyc;
+    offer(c0, 40'hD100, 6);
+    offer(c0, 40'hD101, 7);
+    run(4);
+    realloc_now = 6;
+    run(1);
+    pb_unblock(c0, 0);
+    pb_unblock(c0, 1);
+    pb_count();
+    settle();
+    expect_true(count_issued(c0, 40'hD100, t) == 0 && count_dropped(0, c0, 6, t) == 0 &&
+                count_issued(c0, 40'hD101, t) == 1, "other stream kept");
+
+    // Candidate handshaked in the reallocation cycle
+    settle();
+    t = cyc;
+    offer(c1, 40'hD200, 8);
+    realloc_now = 8;
+    run(1);
+    expect_true(cand_taken[c1], "candidate handshaked in the reallocation cycle");
+    settle();
+    expect_true(count_issued(c1, 40'hD200, t) == 0 && count_dropped(0, c1, 8, t) == 0,
+                "candidate handshaked with the reallocation dropped silently");
+
+    // Head of the reallocated stream in the same cycle issues
+    settle();
+    t = cyc;
+    trig(0, c1, 1, 40'hD300, 9, 2);
+    run(2);
+    realloc_now = 9;
+    settle();
+    expect_true(count_issued(c1, 40'hD300, t) == 1, "head of the new context issued");
+
+    // New context candidate after the reallocation issues
+    t = cyc;
+    offer(c1, 40'hD400, 9, 3);
+    settle();
+    expect_true(count_issued(c1, 40'hD400, t) == 1, "candidate of the new context issued");
   endtask
 
   // Review finding R10: the filter is keyed by core and line
@@ -1801,6 +2025,7 @@ module tb_pfq_env
     rnd_hit_pct     = 60;
     rnd_inv_pct     = 2;
     rnd_realloc_pct = 5;
+    rnd_stall_pct   = 3;
     llc_poison_pct  = 5;
     llc_lat_min     = 2;
     llc_lat_max     = 60;
@@ -1872,6 +2097,8 @@ module tb_pfq_env
         "port_core":     test_port_core();
         "drops":         test_drops();
         "r10":           test_r10();
+        "demand_offsets": test_demand_offsets();
+        "realloc":       test_realloc();
         "inflight_full": test_inflight_full();
         "credit_return": test_credit_return();
         "stray":         test_stray();
