@@ -31,6 +31,12 @@ line gives the test, what it shows and the reason.
        against the 75% target. Coverage of recurring misses is 75%, against
        70%, and meets its target. A run with the adaptive throttle has not
        been made.
+   * - top/0/accept_scan (make accept)
+     - The ISSUED counter of core 3 reads fewer prefetches than the
+       testbench sees on the LLC ports (2,218 against 2,253 in one run, 2,390
+       against 2,518 in another). The arbiter's issue count equals its LLC
+       requests in every cycle of its unit tests, so the loss is in the
+       counter path or in the testbench's count, and the cause is not found.
    * - top/0/saturation (make accept)
      - No result. The run at default size did not finish within its time
        limit, so the sustained four records and two issues per cycle are not
@@ -89,3 +95,15 @@ fixed.
      - Two fills can be dropped in one cycle while the counter input takes
        one per cycle. The index fill unit carries the excess over, up to 255,
        so counts are lost only after long runs of double drops.
+   * - Top-level scoreboard
+     - The scoreboard's table of recorded successor pairs is built from
+       consecutive retires and does not model records dropped at a full
+       record FIFO. Tests that record faster than four per cycle over all
+       cores can report false successor errors, so the latency test paces
+       its recording and checks that no record was dropped.
+   * - Index array slots
+     - A trigger on one array in every cycle starves that array's pending
+       writes, updates and walker. Nothing but the trigger rate bounds it.
+   * - Drained partial groups
+     - A partial history group of a drained core can wait behind complete
+       groups while write IDs are short. No test covers the wait.
