@@ -176,8 +176,9 @@ listed below with the same columns.
      - Major
      - When a context is reallocated, every buffer line linked to it drops
        its link and sends no later event. The generation guards only events
-       already in the pipeline.
-     - unit/pbuf/realloc, unit/str/gen.
+       already in the pipeline. The arbiter drops, without an event, the
+       waiting candidates of a reallocated stream.
+     - unit/pbuf/realloc, unit/pfq/realloc, unit/str/gen.
    * - S4
      - After reset and an invalidate-all, a core records into a small ring,
        is drained and is given a large ring at the same base. An index entry
