@@ -206,6 +206,27 @@ module tb_mif;
     return free_tags[$urandom%free_tags.size()];
   endfunction
 
+  // Request record before acceptance
+  function automatic req_t new_req(int client, bit is_write, longint unsigned addr,
+                                   int unsigned len, int tag);
+    return '{
+        client: client,
+        is_write: is_write,
+        addr: addr,
+        len: len,
+        tag: tag,
+        core: $urandom % 16,
+        acc_cycle: 0,
+        ax_cycle: 0,
+        b_cycle: 0,
+        beat: 0,
+        accepted: 1'b0,
+        b_seen: 1'b0,
+        region: err_region(err_en, addr),
+        from_script: (script[client].size() != 0)
+    };
+  endfunction
+
   // Random footprint inside one 256-byte group
   task automatic random_footprint(int client, bit is_write, output longint unsigned addr,
                                   output int unsigned len);
@@ -289,22 +310,7 @@ module tb_mif;
           if (t >= 0) begin
             int s;
             s = serial_next++;
-            reqs[s] = '{
-                client: c,
-                is_write: 1'b0,
-                addr: addr,
-                len: len,
-                tag: t,
-                core: $urandom % 16,
-                acc_cycle: 0,
-                ax_cycle: 0,
-                b_cycle: 0,
-                beat: 0,
-                accepted: 1'b0,
-                b_seen: 1'b0,
-                region: err_region(err_en, addr),
-                from_script: (script[c].size() != 0)
-            };
+            reqs[s] = new_req(c, 1'b0, addr, len, t);
             rd_tag_serial[c][t] = s;
             cur_rd[c] = s;
             if (script[c].size() == 0) issue_left--;
@@ -330,22 +336,7 @@ module tb_mif;
           if (t >= 0) begin
             int s;
             s = serial_next++;
-            reqs[s] = '{
-                client: c,
-                is_write: 1'b1,
-                addr: addr,
-                len: len,
-                tag: t,
-                core: $urandom % 16,
-                acc_cycle: 0,
-                ax_cycle: 0,
-                b_cycle: 0,
-                beat: 0,
-                accepted: 1'b0,
-                b_seen: 1'b0,
-                region: err_region(err_en, addr),
-                from_script: (script[c].size() != 0)
-            };
+            reqs[s] = new_req(c, 1'b1, addr, len, t);
             wr_tag_serial[c][t] = s;
             cur_wr[c] = s;
             if (script[c].size() == 0) issue_left--;
