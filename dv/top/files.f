@@ -1,3 +1,4 @@
++incdir+dv/top
 dv/top/tb_pkg.sv
 dv/top/tb_ref_pkg.sv
 dv/top/tb_axi_mem.sv

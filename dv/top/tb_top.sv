@@ -1409,6 +1409,12 @@ module tb_top
   endtask
 
   // ==========================================================================
+  // Maintenance and build-range tests
+  // ==========================================================================
+
+`include "tb_top_maint.svh"
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -1444,7 +1450,11 @@ module tb_top
       "errors":        test_errors();
       "accept_scan":   test_accept_scan();
       "saturation":    test_saturation();
-      default:     tb_error($sformatf("unknown test %s", test_name));
+      default: begin
+        bit found;
+        run_maint_test(test_name, found);
+        if (!found) tb_error($sformatf("unknown test %s", test_name));
+      end
     endcase
     finish_test();
   end
