@@ -58,16 +58,57 @@ elab:
 # Tests: unit testbenches and the top-level testbench
 # ----------------------------------------------------------------------------
 
+# Every testbench build and every top-level test is a target of its own, so
+# make -j spreads them over the cores. Verilator leaves the C++ build to the
+# job server of the calling make (the + recipes), so make -j2 caps it as well.
+TEST_FLAGS  := $(subst -j $(JOBS) ,,$(VSIM_FLAGS))
+TOP_LIST    := dv/top/tests.txt
+TOP_BUILDS  := $(shell awk '!/^\#/ && NF {print ($$1 == "known-fail") ? $$2 : $$1}' $(TOP_LIST) | sort -u)
+TOP_TESTS   := $(shell awk '!/^\#/ && NF {if ($$1 == "known-fail") print "top-b" $$2 "/" $$3; \
+                 else print "top-b" $$1 "/" $$2}' $(TOP_LIST))
+
+.PHONY: $(addprefix top-b,$(TOP_BUILDS)) $(TOP_TESTS)
+
 test: unit-tests top-tests
 
 unit-tests: $(addprefix unit-,$(UNITS))
 
 $(addprefix unit-,$(UNITS)): unit-%:
-	@dv/run_unit.sh $* $(BUILD)/unit/$* "$(VERILATOR) $(VSIM_FLAGS) -CFLAGS $(or $(OPT_$*),$(OPT))" "$(RUN_FLAGS)"
+	+@dv/run_unit.sh $* $(BUILD)/unit/$* "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(or $(OPT_$*),$(OPT))" "$(RUN_FLAGS)"
 
-top-tests:
-	@if [ -f dv/top/tests.txt ]; then dv/run_top.sh $(BUILD)/top "$(VERILATOR) $(VSIM_FLAGS) -CFLAGS $(OPT)" "$(RUN_FLAGS)"; \
-	 else echo "top-tests: dv/top/tests.txt missing"; exit 1; fi
+top-tests: $(TOP_TESTS)
+	@[ -f $(TOP_LIST) ] || { echo "top-tests: $(TOP_LIST) missing"; exit 1; }
+	@[ -n "$(TOP_TESTS)" ] || { echo "top-tests: $(TOP_LIST) lists no test"; exit 1; }
+	@echo "top: $(words $(TOP_TESTS)) run, $$(cat $(foreach t,$(TOP_TESTS),$(BUILD)/top/$(subst top-,,$(t)).result) \
+	  | grep -c '^KNOWN-FAIL') known failures"
+
+$(addprefix top-b,$(TOP_BUILDS)): top-b%:
+	+@dv/run_top.sh $(BUILD)/top "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(or $(OPT_top$*),$(OPT))" "$(RUN_FLAGS)" \
+	  $(TOP_LIST) $* none
+
+$(foreach t,$(TOP_TESTS),$(eval $(t): $(firstword $(subst /, ,$(t)))))
+
+$(TOP_TESTS): top-b%:
+	@dv/run_top.sh $(BUILD)/top "" "$(RUN_FLAGS)" $(TOP_LIST) $(subst /, ,$*)
+
+# ----------------------------------------------------------------------------
+# Mutants: deliberate test bugs, each on a copy against its catching test
+# ----------------------------------------------------------------------------
+
+# Without MUTANT_UNITS every live row runs, and a row without a test (-) fails.
+# With it, only rows with a catching test in the named units run.
+MUTANT_UNITS ?=
+MUTANT_IDS   := $(shell awk -F'\t' -v keep=" $(strip $(MUTANT_UNITS)) " '$$1 ~ /^[0-9]+$$/ && $$7 != "gone" { \
+                  split($$7, t, "/"); u = (t[1] == "top") ? "top" : t[2]; \
+                  if (keep == "  " || ($$7 != "-" && index(keep, " " u " "))) print $$1 }' dv/mutants/mutants.tsv)
+
+.PHONY: mutants $(addprefix mutant-,$(MUTANT_IDS))
+
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+	@echo "mutants: $(words $(MUTANT_IDS)) rows killed or waived"
+
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
+	+@dv/mutants/run.sh $* "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(OPT)" "$(RUN_FLAGS)"
 
 # ----------------------------------------------------------------------------
 # Acceptance measurements at default size, outside CI for their run time
@@ -83,6 +124,40 @@ accept:
 model:
 	@command -v rumur > /dev/null || { apt-get update -q && apt-get install -y -q rumur; }
 	@dv/model/run.sh $(BUILD)/model
+
+# ----------------------------------------------------------------------------
+# Synthesis and slow-corner timing at default size, outside CI
+# ----------------------------------------------------------------------------
+
+.PHONY: synth format format-fix
+
+synth:
+	@syn/synth.sh $(BUILD)/synth 0
+
+# ----------------------------------------------------------------------------
+# Verible formatting of RTL and testbench, outside CI
+# ----------------------------------------------------------------------------
+
+FORMAT_SRC   = $(wildcard rtl/*.sv) $(sort $(shell find dv -name '*.sv' -o -name '*.svh'))
+FORMAT_FLAGS = --flagfile=syn/verible.flags
+
+# Verible exits 0 on a file it cannot parse, so any message other than the
+# verdict counts as a failure.
+format:
+	@command -v verible-verilog-format > /dev/null || { echo "format: verible-verilog-format not found"; exit 1; }
+	@status=0; for f in $(FORMAT_SRC); do \
+	  msg=$$(verible-verilog-format $(FORMAT_FLAGS) --verify $$f 2>&1 > /dev/null); rc=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "format: $$f needs formatting"; status=1; \
+	  elif [ -n "$$msg" ]; then echo "format: $$f cannot be checked"; echo "$$msg" | head -5; status=1; fi; \
+	done; \
+	[ $$status -eq 0 ] && echo "format: $(words $(FORMAT_SRC)) files clean"; exit $$status
+
+format-fix:
+	@command -v verible-verilog-format > /dev/null || { echo "format: verible-verilog-format not found"; exit 1; }
+	@status=0; for f in $(FORMAT_SRC); do \
+	  msg=$$(verible-verilog-format $(FORMAT_FLAGS) --inplace $$f 2>&1); \
+	  if [ $$? -ne 0 ] || [ -n "$$msg" ]; then echo "format-fix: $$f cannot be formatted"; echo "$$msg" | head -5; status=1; fi; \
+	done; exit $$status
 
 clean:
 	rm -rf $(BUILD)

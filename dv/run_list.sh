@@ -2,9 +2,11 @@
 # ============================================================================
 # run_list.sh : Run a test list against one simulator binary
 # ============================================================================
+# usage: run_list.sh LIST BINARY OUT_DIR "RUN FLAGS" LABEL [TEST]
 # A test passes only when the binary exits 0 and its last line is TEST PASSED.
+# TEST runs that entry alone and leaves its verdict in OUT_DIR/TEST.result.
 set -u
-list=$1; bin=$2; out=$3; rflags=$4; label=$5
+list=$1; bin=$2; out=$3; rflags=$4; label=$5; only=${6:-}
 fails=0; known=0; ran=0
 while read -r first rest; do
   [ -z "$first" ] && continue
@@ -12,6 +14,7 @@ while read -r first rest; do
   expect=pass
   if [ "$first" = known-fail ]; then expect=fail; read -r first rest <<< "$rest"; fi
   name=$first
+  [ -n "$only" ] && [ "$name" != "$only" ] && continue
   log="$out/$name.log"
   ran=$((ran + 1))
   # shellcheck disable=SC2086
@@ -19,15 +22,22 @@ while read -r first rest; do
   rc=$?
   if [ $rc -eq 0 ] && [ "$(tail -n 1 "$log")" = "TEST PASSED" ]; then ok=1; else ok=0; fi
   if [ $ok -eq 1 ] && [ $expect = pass ]; then
-    echo "PASS $label/$name"
+    verdict="PASS $label/$name"
   elif [ $ok -eq 1 ]; then
-    echo "PASS $label/$name (listed as a known failure)"
+    verdict="PASS $label/$name (listed as a known failure)"
   elif [ $expect = fail ]; then
-    echo "KNOWN-FAIL $label/$name (rc $rc, see $log)"; known=$((known + 1))
+    verdict="KNOWN-FAIL $label/$name (rc $rc, see $log)"; known=$((known + 1))
   else
-    echo "FAIL $label/$name (rc $rc)"; tail -15 "$log"; fails=$((fails + 1))
+    verdict="FAIL $label/$name (rc $rc)"; fails=$((fails + 1))
   fi
+  echo "$verdict"
+  [ $ok -eq 0 ] && [ $expect = pass ] && tail -15 "$log"
+  [ -n "$only" ] && echo "$verdict" > "$out/$name.result"
 done < "$list"
+if [ -n "$only" ]; then
+  [ $ran -gt 0 ] || { echo "FAIL $label/$only: not in $list"; exit 1; }
+  exit $((fails > 0))
+fi
 [ $ran -gt 0 ] || { echo "FAIL $label: empty test list"; exit 1; }
 echo "$label: $ran run, $fails failed, $known known failures"
 [ $fails -eq 0 ]

@@ -2,20 +2,30 @@
 # ============================================================================
 # run_top.sh : Build the top-level testbench per build and run its tests
 # ============================================================================
-# usage: run_top.sh BUILD_DIR "VERILATOR FLAGS" "RUN FLAGS" [LIST]
+# usage: run_top.sh BUILD_DIR "VERILATOR FLAGS" "RUN FLAGS" [LIST [BUILD [TEST]]]
 # list lines: BUILD NAME [+plusargs]  or  known-fail BUILD NAME [+plusargs]
+# BUILD alone builds and runs that build. TEST runs one test on the binary
+# built before, and TEST none only builds.
 set -u
 out=$1; vcmd=$2; rflags=$3
 list=${4:-dv/top/tests.txt}
+only=${5:-}
+test=${6:-}
 status=0
-for b in $(grep -v '^#' "$list" | sed 's/^known-fail //' | awk 'NF {print $1}' | sort -u); do
+builds=$(grep -v '^#' "$list" | sed 's/^known-fail //' | awk 'NF {print $1}' | sort -u)
+[ -n "$only" ] && builds=$only
+for b in $builds; do
   mkdir -p "$out/b$b"
-  if ! $vcmd -f rtl/dpf.f -f dv/top/files.f --top-module tb_top -GBuild="$b" \
-       -Mdir "$out/b$b/obj" -o tb_top > "$out/b$b/build.log" 2>&1; then
-    tail -40 "$out/b$b/build.log"; echo "FAIL top build $b"; status=1; continue
+  if [ -z "$test" ] || [ "$test" = none ]; then
+    grep -v '^#' "$list" | awk -v b="$b" '($1 == b) {$1 = ""; print} ($1 == "known-fail" && $2 == b) {$2 = ""; print}' \
+      > "$out/b$b/tests.txt"
+    if ! $vcmd -f rtl/dpf.f -f dv/top/files.f --top-module tb_top -GBuild="$b" \
+         -Mdir "$out/b$b/obj" -o tb_top > "$out/b$b/build.log" 2>&1; then
+      tail -40 "$out/b$b/build.log"; echo "FAIL top build $b"; status=1; continue
+    fi
+    [ "$test" = none ] && continue
   fi
-  grep -v '^#' "$list" | awk -v b="$b" '($1 == b) {$1 = ""; print} ($1 == "known-fail" && $2 == b) {$2 = ""; print}' \
-    > "$out/b$b/tests.txt"
-  "$(dirname "$0")/run_list.sh" "$out/b$b/tests.txt" "$out/b$b/obj/tb_top" "$out/b$b" "$rflags" "top-b$b" || status=1
+  "$(dirname "$0")/run_list.sh" "$out/b$b/tests.txt" "$out/b$b/obj/tb_top" "$out/b$b" "$rflags" "top-b$b" $test \
+    || status=1
 done
 exit $status

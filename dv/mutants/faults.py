@@ -2,10 +2,9 @@
 # ============================================================================
 # faults.py : List mutable RTL lines and apply one fault
 # ============================================================================
-# usage: faults.py lines FILE...        (RTL text read from git HEAD)
+# usage: faults.py lines FILE...        (RTL text of the working tree)
 #        faults.py fault ROW KIND OLD   (prints the new text)
 import re
-import subprocess
 import sys
 
 # ----------------------------------------------------------------------------
@@ -200,8 +199,8 @@ def strip_assertions(text):
 
 def cmd_lines(files):
     for path in files:
-        text = subprocess.run(["git", "show", "HEAD:" + path], check=True,
-                              capture_output=True, text=True).stdout
+        with open(path) as f:
+            text = f.read()
         every = [raw.strip() for raw in text.splitlines()]
         in_block = False
         for line in strip_assertions(text):
