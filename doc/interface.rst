@@ -238,9 +238,10 @@ high. It never uses locked or exclusive access.
      - ``r_ready`` is high except in reset.
 
 The block has at most 32 reads and 16 writes outstanding and at most one
-transaction per ID. Read IDs 0 to 7 carry index-table traffic and 8 to 31
-history reads. Write IDs 0 to 13 carry history bursts and 14 to 15 index
-write-back. AW, W and AR hold ``valid`` and the payload stable until
+transaction per ID. Read IDs 0 to 7 carry index-table traffic (bucket fills and
+table-walk reads) and 8 to 31 history reads. Write IDs 0 to 13 carry history
+bursts and 14 to 15 index-table writes (victim write-back and table-walk
+writes). AW, W and AR hold ``valid`` and the payload stable until
 ``ready``, and accept any backpressure. Once an AW is sent, its W beats are
 presented without a wait caused by the block. The subordinate may return
 responses of different IDs in any order.
@@ -404,6 +405,27 @@ exponent of the core (0 to 7), and a sampled update is written into the
 index cache. The sampling decisions come from an LFSR and are not predicted
 by the testbench.
 
+Each of the eight index arrays serves one access per cycle, and trigger
+lookups have priority. Every other access (a sampled update, a fill install,
+a maintenance walk step, or the write of a row read by one of these) waits
+a bounded time. When triggers have taken an array in 8 consecutive cycles
+while another access waits for it, the array takes no trigger in the next
+cycle, and a trigger that needs the array in that cycle is refused and
+counted in REFUSED. The array therefore serves at least one waiting access
+in every 9 cycles. An update or install needs a read and a write of its
+row, so under a trigger in every cycle the k-th of the updates and installs
+waiting for one array is applied within 18k cycles, and a walk with no
+update waiting clears at least one row of the array in every 18 cycles.
+Admitted triggers keep the bound of section 5.2.
+
+Complete history lines are written in bursts of up to four lines of one
+aligned group of four. While write IDs are short, a line whose
+group is not yet complete may be held back so that complete groups get the
+free IDs first. It is held for at most 192 cycles after it enters the write
+queue. After that it is sent as soon as a write ID is free, behind only
+lines queued before that moment, so the partial line of a drained core is
+written however busy the other rings are.
+
 5.2 Triggers and streams
 ------------------------
 
@@ -422,15 +444,61 @@ recently prefetched for the core, or looked up by the core just before. No
 LLC request of core c for line L is valid in cycle r when a lookup of L by
 core c was handshaked in cycle r-2 or r-1. The second
 successor is queued, and the stream reads the history line holding the
-pointer and continues with the records after the two successors. A stream
-keeps at most ``lookahead`` prefetches issued and unresolved (1 to 16). A
-prefetch is resolved when its line is hit, found late, evicted unused,
-snooped, poisoned or dropped.
+pointer and continues with the records after the two successors.
+
+A stream offers its queued addresses in order, one per cycle at most, and it
+keeps three counts. The unresolved count is the number of its prefetches not
+yet ended by an event. A prefetch is resolved when its line is hit, found
+late, evicted unused, snooped, poisoned or dropped. The run-ahead count is the
+number of its prefetches not yet confirmed by the demand, and the depth is
+how far the demand lets it run ahead. A stream may offer an address only
+while its unresolved count is below ``lookahead`` (1 to 16) and its run-ahead
+count is below both ``lookahead`` and its depth. The second stored successor
+of the index entry that started the stream is exempt from these limits and is
+offered whatever the counts, though it is counted in them when taken. A new
+stream therefore issues its two stored successors at once, at every
+lookahead, and then waits until the demand confirms it. The run-ahead count
+and the depth change as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event of the stream's current generation
+     - Run-ahead count
+     - Depth
+   * - Allocation
+     - 1 when the first successor is requested, otherwise 0
+     - 2
+   * - Address taken by the arbiter
+     - Plus one
+     - Unchanged
+   * - Line hit, or found pending by a demand lookup
+     - Minus one
+     - Plus one
+   * - Line dropped before its LLC request
+     - Minus one
+     - Unchanged
+   * - Line evicted unused, snooped or poisoned
+     - Unchanged
+     - Unchanged
+   * - Late advance (below)
+     - Set to zero
+     - Plus one
+
+The run-ahead count never falls below zero and the depth never rises above
+16. Events of one cycle are summed, except that a late advance leaves the
+run-ahead count at zero whatever else happens in its cycle. Lines that go unused give nothing back, so a
+stream that has left the demand's path issues at most its depth in further
+lines. A count changed in cycle t governs the address chosen in cycle t+1,
+which is offered from cycle t+2. The address taken in cycle t is counted
+before the choice of cycle t.
 
 A demand miss that matches one of the first four queued addresses of a
 stream removes that address and those before it from the stream and counts
-as late. A demand miss that matches nothing raises the mismatch count of the
-core's active streams. A stream is killed when its mismatch count reaches
+as late. This late advance means that every line the stream has issued lies
+behind the demand. A demand miss that matches nothing raises the mismatch
+count of the core's active streams, and a hit on a line of a stream clears
+that stream's count. A stream is killed when its mismatch count reaches
 ``kill_threshold`` (0 disables the rule), when a history read is stale or
 fails, when it reaches an empty slot in a complete line, and by maintenance.
 When a trigger misses on chip and the core is recording, the block reads the
@@ -450,11 +518,27 @@ pending-drop.
 A fill is installed as valid only if its line is still pending, it carries no
 poison, and no snoop of the line for that core was handshaked between the
 cycle the request was sent and the cycle after the response arrived. In
-every other case the fill is discarded and the line is freed. A new prefetch
-takes an invalid line of the bank of its port, otherwise the valid line of
-that bank that was allocated longest ago, which is evicted unused. A pending line is never evicted. A line
+every other case the fill is discarded and the line is freed. A line
 address is never held twice in one buffer, and never has two prefetches of one
 core in flight.
+
+A new prefetch takes an invalid line of the bank of its port. When the bank
+has none, it evicts a valid line of that bank, which counts as evicted unused.
+A pending or pending-drop line is never evicted. The victim is chosen in the
+cycle the request is valid (cycle a) by the rules below, in order.
+
+1. A line matched by a lookup or a snoop handshaked in cycle a-1 is passed
+   over while the bank has another valid line (section 8).
+2. A line is stale when the stream context that requested it was allocated
+   to a new stream in a cycle from the line's own request cycle up to cycle
+   a-1. A context allocated in cycle a does not make its lines stale for this
+   choice. The stale line requested longest ago is evicted first.
+3. Without a stale line, the valid line requested longest ago is evicted.
+
+A stream that is killed keeps its lines until its context is allocated again,
+so they count as lines of a live stream under rule 3. Context allocation is
+not visible at the ports, so the top-level testbench treats every valid line
+of a full bank as a possible victim.
 
 A fill that arrives on ``llc_rsp_i`` in cycle f is seen as installed by a
 lookup handshaked in cycle f+1 or later. A lookup handshaked in cycle f or
@@ -542,7 +626,15 @@ meet on one address or resource.
      - Merged. With the same address, the higher-numbered core is applied
        last.
    * - Index update and trigger on one set
-     - The trigger has priority. The order of their effects is free.
+     - The trigger has priority. The order of their effects is free. The
+       update is applied within the bound of section 5.1.
+   * - Triggers on one index array in consecutive cycles while another
+       access waits for it
+     - The trigger of the ninth cycle is refused and counted, and the
+       waiting access takes the array.
+   * - Partial and complete history groups while write IDs are short
+     - Complete groups take the free IDs first. A partial group waits at
+       most 192 cycles after its line is queued, then goes in order.
    * - History read and completion or write-back of the same line
      - The read sees the open line, the queued line or memory, and always a
        complete and current copy. The answer is never lost.
@@ -577,7 +669,8 @@ meet on one address or resource.
 Registers are 32 bits wide. Access types are RW (read-write), RO (read-only),
 W1C (write one to clear) and WO (write-only, reads zero). Fields not listed
 read zero. Counters are 32-bit, wrap, are RO and are cleared by reset only. An
-event is visible in its counter two cycles after it occurs. A hardware set of
+event is visible in its counter two cycles after it occurs, and several events
+of one counter in one cycle are all counted. A hardware set of
 a status bit wins over a write-one-to-clear in the same cycle.
 
 Values outside a field's range are clamped on write. TABLE_SIZE is held
@@ -665,15 +758,18 @@ The global registers are listed below.
      - Flush match.
    * - 0x038
      - MAINT_STATUS
-     - [0] busy, [1] done, [2] rejected, [3] init_done, [31:16] drained
-     - RO, W1C, W1C, RO, RO
+     - [0] busy, [1] done, [2] rejected, [3] init_done, [4] walk_failed,
+       [31:16] drained
+     - RO, W1C, W1C, RO, RO, RO
      - 0
      - Command state. init_done is set when an invalidate-all has completed
-       since reset. drained has one bit per core, as CORE_STATUS.drained.
+       since reset. walk_failed is set with done when a table-walk
+       transaction of the command failed, and cleared when the next command
+       starts. drained has one bit per core, as CORE_STATUS.drained.
    * - 0x040
      - ERR_STATUS
-     - [0] valid, [1] overflow, [6:4] kind, [11:8] core
-     - W1C, W1C, RO, RO
+     - [0] valid, [1] overflow, [6:4] kind, [11:8] core, [13:12] source
+     - W1C, W1C, RO, RO, RO
      - 0
      - First logged metadata error. A second error while valid sets
        overflow.
@@ -705,6 +801,9 @@ The global registers are listed below.
 The error kind is {index traffic, write, DECERR}: 0 history read SLVERR,
 1 history read DECERR, 2 history write SLVERR, 3 history write DECERR, 4 index
 read SLVERR, 5 index read DECERR, 6 index write SLVERR, 7 index write DECERR.
+The error source names the operation whose transaction failed: 0 history
+read or write, 1 bucket fill, 2 victim write-back, 3 table walk. A table-walk
+error is logged with core 0 and disables no core's recording.
 
 The global counters are listed below.
 
@@ -728,13 +827,14 @@ The global counters are listed below.
      - Bucket fills completed
    * - 0x110
      - FILLS_DROPPED
-     - Bucket fills dropped for want of a miss entry
+     - Bucket fills dropped for want of a miss entry, on a busy bucket or
+       while a table walk runs
    * - 0x114
      - VICTIMS_WRITTEN
      - Victim write-backs completed
    * - 0x118
      - VICTIMS_DROPPED
-     - Victims dropped for want of a miss entry
+     - Victims dropped for want of a miss entry or during an invalidate-all
    * - 0x11C
      - STRAY_OR_ERROR
      - Stray LLC or AXI responses and AXI error responses
@@ -866,12 +966,13 @@ F(k) = 64 >> k for k up to 6 and 0 above, the thresholds are listed below.
      - 16
 
 At the end of each window the first matching rule below is applied, three
-cycles after the window closes.
+cycles after the window closes. A line found late was wanted by the demand,
+so the rules count it with the used lines.
 
-1. used < used_lo: lookahead falls by one and the sampling exponent rises by
-   one.
+1. used + late < used_lo: lookahead falls by one and the sampling exponent
+   rises by one.
 2. evicted >= late_hi: lookahead falls by one.
-3. used >= used_hi and late >= late_hi: lookahead rises by one and the
+3. used + late >= used_hi and late >= late_hi: lookahead rises by one and the
    sampling exponent falls by one.
 4. Otherwise the sampling exponent falls by one.
 
@@ -902,9 +1003,13 @@ maint_done. The commands are listed below.
        core's last four recorded addresses (the duplicate filter) are kept,
        so the next record of a core starts a new line.
    * - Flush by ASID, VMID or both
-     - Kills matching streams when it starts. Until it ends, no matching
-       entry is installed, updated, hit or used to start a stream, and
-       matching on-chip entries are cleared.
+     - Kills matching streams when it starts. When the MAINT_CMD write
+       completes in cycle w (PREADY high), no LLC request of a killed stream
+       is valid in cycle w+2 or later. Until it ends, no matching
+       entry is installed, updated, hit or used to start a stream. Matching
+       on-chip entries are cleared, and the table walk (section 11.3) clears
+       matching entries of the in-memory table. The command completes when
+       both are finished.
    * - Drain of core c
      - Stops recording of the core, writes its open line with empty slots,
        waits for its history writes to complete and kills its streams and
@@ -934,6 +1039,10 @@ Every error case and its effect are listed below.
    * - SLVERR or DECERR on a bucket write
      - The old bucket is left as the memory holds it. Logged against the
        core that owns the victim's history.
+   * - SLVERR or DECERR on a table-walk read or write
+     - That bucket is left as the memory holds it and the walk goes on.
+       Logged with source 3 against core 0, no recording is disabled, and
+       MAINT_STATUS.walk_failed is set when the command completes.
    * - Poisoned LLC response
      - The fill is discarded and counted.
    * - Stray LLC or AXI response
@@ -946,7 +1055,50 @@ Every error case and its effect are listed below.
      - PSLVERR, no effect, read data zero.
 
 An error on any beat fails the whole transaction. Every failed transaction is
-logged once.
+logged once. The log entry of a failed table-walk transaction can follow the
+command's done by a few cycles.
+
+11.3 Table walk
+---------------
+
+The table walk visits the in-memory table of 2^TABLE_SIZE buckets in bucket
+order, with up to six buckets in progress at once. Each bucket in progress
+holds one of the eight miss entries that fills and victim write-backs use,
+so operations on one bucket are serialized in the order they took their
+entries, whatever their kind. The walk uses the index-table AXI IDs (section
+3.5) and the bucket's 256-byte, 8-beat bursts.
+
+A flush walk reads every bucket. An entry is cleared when it is valid and
+matches the flush as on chip (its ASID, its VMID or both equal MAINT_ARG).
+A bucket with a cleared entry is written back whole, cleared entries as all
+zero and every other entry unchanged, ages included. A bucket with no
+matching entry is not written. An invalidate-all walk waits until every
+fill and write-back in progress has ended and then writes zero to every
+bucket without reading it.
+
+The operations that meet the walk are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Fill requested while a walk runs
+     - Dropped and counted in FILLS_DROPPED.
+   * - Fill in progress when a flush starts
+     - Completes. Its bucket is walked after it, and an entry that matches
+       the flush is not installed.
+   * - Victim presented during a flush
+     - Discarded and not counted when it matches the flush. Otherwise it is
+       written back, ordered against the walk of its bucket.
+   * - Victim presented during an invalidate-all
+     - Dropped and counted in VICTIMS_DROPPED.
+   * - Error on a walk read or write
+     - As in section 11.2. A failed read leaves its bucket unwritten.
+
+A walk ends when its last write has its B response and its last read has
+returned, and the command then completes as soon as the on-chip clear has
+also finished.
 
 12 Coherence model checking
 ===========================

@@ -9,106 +9,93 @@ module dpf_csr
   parameter type      apb_req_t = dpf_pkg::apb_req_t,
   parameter type      apb_rsp_t = dpf_pkg::apb_rsp_t
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  apb_req_t                          apb_req_i,
-  output apb_rsp_t                          apb_rsp_o,
-  output logic                              irq_o,
-  output csr_cfg_t                          cfg_o,
-  output maint_t                            maint_o,
-  output logic          [Cfg.NumCores-1:0]  rec_active_o,
-  output logic          [Cfg.NumCores-1:0]  pf_active_o,
-  output logic                              port_ready_o,
-  input  logic                              idx_walk_done_i,
-  input  logic                              ifl_walk_done_i,
-  input  logic          [Cfg.NumCores-1:0]  drain_done_i,
-  input  mif_err_t                          err_i,
-  input  lookahead_t    [Cfg.NumCores-1:0]  lookahead_i,
-  input  sample_exp_t   [Cfg.NumCores-1:0]  sample_exp_i,
-  input  rec_cnt_t      [Cfg.NumCores-1:0]  rec_cnt_i,
-  input  str_cnt_t      [Cfg.NumCores-1:0]  str_cnt_i,
-  input  idx_core_cnt_t [Cfg.NumCores-1:0]  idx_core_cnt_i,
-  input  idx_cnt_t                          idx_cnt_i,
-  input  pfq_core_cnt_t [Cfg.NumCores-1:0]  pfq_core_cnt_i,
-  input  pbuf_cnt_t     [Cfg.NumCores-1:0]  pbuf_cnt_i,
-  input  ifl_cnt_t                          ifl_cnt_i,
-  input  err_cnt_t                          pfq_err_cnt_i,
-  input  err_cnt_t                          mif_err_cnt_i
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  apb_req_t                         apb_req_i,
+  output apb_rsp_t                         apb_rsp_o,
+  output logic                             irq_o,
+  output csr_cfg_t                         cfg_o,
+  output maint_t                           maint_o,
+  output logic          [Cfg.NumCores-1:0] rec_active_o,
+  output logic          [Cfg.NumCores-1:0] pf_active_o,
+  output logic                             port_ready_o,
+  input  logic                             idx_walk_done_i,
+  input  logic                             ifl_walk_done_i,
+  input  logic                             ifl_walk_failed_i,
+  input  logic          [Cfg.NumCores-1:0] drain_done_i,
+  input  mif_err_t                         err_i,
+  input  lookahead_t    [Cfg.NumCores-1:0] lookahead_i,
+  input  sample_exp_t   [Cfg.NumCores-1:0] sample_exp_i,
+  input  rec_cnt_t      [Cfg.NumCores-1:0] rec_cnt_i,
+  input  str_cnt_t      [Cfg.NumCores-1:0] str_cnt_i,
+  input  idx_core_cnt_t [Cfg.NumCores-1:0] idx_core_cnt_i,
+  input  idx_cnt_t                         idx_cnt_i,
+  input  pfq_core_cnt_t [Cfg.NumCores-1:0] pfq_core_cnt_i,
+  input  pbuf_cnt_t     [Cfg.NumCores-1:0] pbuf_cnt_i,
+  input  ifl_cnt_t                         ifl_cnt_i,
+  input  err_cnt_t                         pfq_err_cnt_i,
+  input  err_cnt_t                         mif_err_cnt_i
 );
 
-  localparam int unsigned NumCores     = Cfg.NumCores;
-  localparam int unsigned CoreSelWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
+  localparam int unsigned NumCores = Cfg.NumCores;
 
   // ==========================================================================
   // Register map
   // ==========================================================================
 
   typedef logic [ApbDataWidth-1:0] word_t;
-  typedef logic [3:0]              strobe_t;
-  typedef logic [11:0]             offset_t;
+  typedef logic [3:0] strobe_t;
+  typedef logic [11:0] offset_t;
 
   localparam logic [3:0] GlobalPage = 4'h0;
-  localparam logic [3:0] CorePage   = 4'h1;
+  localparam logic [3:0] CorePage = 4'h1;
 
-  localparam offset_t IdOff          = 12'h000;
-  localparam offset_t BuildOff       = 12'h004;
-  localparam offset_t CtrlOff        = 12'h008;
+  localparam offset_t IdOff = 12'h000;
+  localparam offset_t BuildOff = 12'h004;
+  localparam offset_t CtrlOff = 12'h008;
   localparam offset_t TableBaseLoOff = 12'h010;
   localparam offset_t TableBaseHiOff = 12'h014;
-  localparam offset_t TableSizeOff   = 12'h018;
-  localparam offset_t ThrottleOff    = 12'h020;
-  localparam offset_t ThrLimitsOff   = 12'h024;
-  localparam offset_t MaintCmdOff    = 12'h030;
-  localparam offset_t MaintArgOff    = 12'h034;
+  localparam offset_t TableSizeOff = 12'h018;
+  localparam offset_t ThrottleOff = 12'h020;
+  localparam offset_t ThrLimitsOff = 12'h024;
+  localparam offset_t MaintCmdOff = 12'h030;
+  localparam offset_t MaintArgOff = 12'h034;
   localparam offset_t MaintStatusOff = 12'h038;
-  localparam offset_t ErrStatusOff   = 12'h040;
-  localparam offset_t ErrAddrLoOff   = 12'h044;
-  localparam offset_t ErrAddrHiOff   = 12'h048;
-  localparam offset_t IrqEnableOff   = 12'h050;
-  localparam offset_t IrqStatusOff   = 12'h054;
-  localparam offset_t GlobalCntOff   = 12'h100;
-  localparam offset_t GlobalCntEnd   = 12'h11c;
+  localparam offset_t ErrStatusOff = 12'h040;
+  localparam offset_t ErrAddrLoOff = 12'h044;
+  localparam offset_t ErrAddrHiOff = 12'h048;
+  localparam offset_t IrqEnableOff = 12'h050;
+  localparam offset_t IrqStatusOff = 12'h054;
+  localparam offset_t GlobalCntOff = 12'h100;
+  localparam offset_t GlobalCntEnd = 12'h11c;
 
-  localparam logic [7:0] CoreCtrlOff   = 8'h00;
+  localparam logic [7:0] CoreCtrlOff = 8'h00;
   localparam logic [7:0] RingBaseLoOff = 8'h04;
   localparam logic [7:0] RingBaseHiOff = 8'h08;
-  localparam logic [7:0] RingSizeOff   = 8'h0c;
+  localparam logic [7:0] RingSizeOff = 8'h0c;
   localparam logic [7:0] CoreStatusOff = 8'h10;
-  localparam logic [7:0] CoreCntOff    = 8'h40;
-  localparam logic [7:0] CoreCntEnd    = 8'h78;
+  localparam logic [7:0] CoreCntOff = 8'h40;
+  localparam logic [7:0] CoreCntEnd = 8'h78;
 
   localparam word_t IdValue = 32'h4450_4631;
 
   // Reset values and limits
-  localparam int unsigned TableLog2Min   = $clog2(Cfg.IndexEntries / IndexWays);
-  localparam int unsigned TableLog2Max   = 24;
-  localparam int unsigned RingLog2Reset  = 10;
-  localparam lookahead_t  LookaheadReset = 5'd8;
+  localparam int unsigned TableLog2Min = $clog2(Cfg.IndexEntries / IndexWays);
+  localparam int unsigned TableLog2Max = 24;
+  localparam int unsigned RingLog2Reset = 10;
+  localparam lookahead_t LookaheadReset = 5'd8;
   localparam sample_exp_t SampleExpReset = 3'd2;
   localparam logic [KillThreshWidth-1:0] KillThreshReset = 4'd4;
-  localparam logic [3:0]  UsedHiReset    = 4'd2;
-  localparam logic [3:0]  UsedLoReset    = 4'd1;
-  localparam logic [3:0]  LateHiReset    = 4'd2;
+  localparam logic [3:0] UsedHiReset = 4'd2;
+  localparam logic [3:0] UsedLoReset = 4'd1;
+  localparam logic [3:0] LateHiReset = 4'd2;
 
   localparam word_t BuildValue = {
-    3'b0,
-    5'($clog2(Cfg.IndexEntries)),
-    8'(Cfg.PbufLines),
-    8'(Cfg.NumStreams),
-    8'(Cfg.NumCores)
+    3'b0, 5'($clog2(Cfg.IndexEntries)), 8'(Cfg.PbufLines), 8'(Cfg.NumStreams), 8'(Cfg.NumCores)
   };
 
   // Interrupt causes
-  localparam int unsigned IrqError     = 0;
-  localparam int unsigned IrqMaintDone = 1;
-  localparam int unsigned IrqCauses    = 2;
-
-  typedef enum logic [1:0] {
-    MaintIdle,
-    MaintInvAllRun,
-    MaintFlushRun,
-    MaintDrainRun
-  } maint_state_e;
+  localparam int unsigned IrqCauses = 2;
 
   // Byte lanes with their strobe set take the new value
   function automatic word_t merge_strobe(word_t old_value, word_t new_value, strobe_t strobe);
@@ -140,55 +127,48 @@ module dpf_csr
   // Register state
   // ==========================================================================
 
-  logic                                ctrl_enable_q;
-  page_base_t                          table_base_q;
-  logic [TableLog2Width-1:0]           table_log2_q;
-  logic                                pin_lookahead_q;
-  lookahead_t                          lookahead_q;
-  logic                                pin_sample_q;
-  sample_exp_t                         sample_exp_q;
-  logic [KillThreshWidth-1:0]          kill_threshold_q;
-  logic [3:0]                          used_hi_shift_q;
-  logic [3:0]                          used_lo_shift_q;
-  logic [3:0]                          late_hi_shift_q;
-  word_t                               maint_arg_q;
-  logic [IrqCauses-1:0]                irq_enable_q;
-  logic [IrqCauses-1:0]                irq_status_q;
-  logic                                irq_q;
+  logic                              ctrl_enable_q;
+  page_base_t                        table_base_q;
+  logic        [ TableLog2Width-1:0] table_log2_q;
+  logic                              pin_lookahead_q;
+  lookahead_t                        lookahead_q;
+  logic                              pin_sample_q;
+  sample_exp_t                       sample_exp_q;
+  logic        [KillThreshWidth-1:0] kill_threshold_q;
+  logic        [                3:0] used_hi_shift_q;
+  logic        [                3:0] used_lo_shift_q;
+  logic        [                3:0] late_hi_shift_q;
+  word_t                             maint_arg_q;
+  logic        [      IrqCauses-1:0] irq_enable_q;
+  logic        [      IrqCauses-1:0] irq_status;
 
-  rec_mode_e   [NumCores-1:0]          mode_q;
-  logic        [NumCores-1:0]          pf_enable_q;
-  logic        [NumCores-1:0]          rec_enable_q;
-  logic        [NumCores-1:0]          rec_error_q;
-  page_base_t  [NumCores-1:0]          ring_base_q;
-  ring_log2_t  [NumCores-1:0]          ring_log2_q;
+  rec_mode_e   [       NumCores-1:0] mode_q;
+  logic        [       NumCores-1:0] pf_enable_q;
+  logic        [       NumCores-1:0] rec_enable_q;
+  logic        [       NumCores-1:0] rec_error_q;
+  page_base_t  [       NumCores-1:0] ring_base_q;
+  ring_log2_t  [       NumCores-1:0] ring_log2_q;
 
   // Error log
-  logic                                err_valid_q;
-  logic                                err_overflow_q;
-  err_kind_e                           err_kind_q;
-  core_id_t                            err_core_q;
-  phys_addr_t                          err_addr_q;
+  logic                              err_valid;
+  logic                              err_overflow;
+  err_kind_e                         err_kind;
+  err_src_e                          err_src;
+  core_id_t                          err_core;
+  phys_addr_t                        err_addr;
 
   // Maintenance
-  maint_state_e                        maint_state_q;
-  logic                                maint_done_q;
-  logic                                maint_rejected_q;
-  logic                                init_done_q;
-  logic                                idx_seen_q;
-  logic                                ifl_seen_q;
-  logic        [CoreSelWidth-1:0]      drain_core_q;
-  logic                                inv_all_q;
-  logic                                flush_start_q;
-  logic                                flush_use_asid_q;
-  logic                                flush_use_vmid_q;
-  asid_t                               flush_asid_q;
-  vmid_t                               flush_vmid_q;
-  logic        [NumCores-1:0]          drain_q;
-  logic        [NumCores-1:0]          drained_q;
-  logic        [NumCores-1:0]          ring_reset_q;
+  logic                              maint_busy;
+  logic                              inv_all_running;
+  logic                              maint_done;
+  logic                              maint_rejected;
+  logic                              init_done;
+  logic                              walk_failed;
+  logic        [       NumCores-1:0] drain;
+  logic        [       NumCores-1:0] drained;
+  logic        [       NumCores-1:0] ring_reset_q;
 
-  logic                                port_ready_q;
+  logic                              port_ready_q;
 
   // ==========================================================================
   // APB access
@@ -197,15 +177,15 @@ module dpf_csr
   // Every access takes two access cycles. The address is captured in the
   // setup phase, the read data is selected and registered in the first access
   // cycle, and PREADY, PRDATA and PSLVERR come from flops in the second.
-  logic [ApbAddrWidth-1:0] addr_q;
-  logic                    wait_done_q;
-  word_t                   rdata_q;
-  logic                    slverr_q;
-  logic                    access_first;
-  logic                    access_last;
-  logic                    wr_access;
-  word_t                   wdata;
-  strobe_t                 wstrobe;
+  logic        [   ApbAddrWidth-1:0] addr_q;
+  logic                              wait_done_q;
+  word_t                             rdata_q;
+  logic                              slverr_q;
+  logic                              access_first;
+  logic                              access_last;
+  logic                              wr_access;
+  word_t                             wdata;
+  strobe_t                           wstrobe;
 
   assign access_first = apb_req_i.psel && apb_req_i.penable && !wait_done_q;
   assign access_last  = apb_req_i.psel && apb_req_i.penable && wait_done_q;
@@ -222,25 +202,25 @@ module dpf_csr
   // Address decode
   // ==========================================================================
 
-  logic       global_page;
-  logic       core_page;
-  offset_t    global_offset;
-  core_id_t   core_sel;
-  logic [7:0] core_offset;
-  logic       core_exists;
-  logic       global_cnt_hit;
-  logic       core_cnt_hit;
-  logic       global_reg_hit;
-  logic       core_reg_hit;
-  logic       mapped;
+  logic           global_page;
+  logic           core_page;
+  offset_t        global_offset;
+  core_id_t       core_sel;
+  logic     [7:0] core_offset;
+  logic           core_exists;
+  logic           global_cnt_hit;
+  logic           core_cnt_hit;
+  logic           global_reg_hit;
+  logic           core_reg_hit;
+  logic           mapped;
 
   // Address bits [1:0] are ignored
-  assign global_page   = addr_q[15:12] == GlobalPage;
-  assign core_page     = addr_q[15:12] == CorePage;
+  assign global_page = addr_q[15:12] == GlobalPage;
+  assign core_page = addr_q[15:12] == CorePage;
   assign global_offset = {addr_q[11:2], 2'b00};
-  assign core_sel      = addr_q[11:8];
-  assign core_offset   = {addr_q[7:2], 2'b00};
-  assign core_exists   = 32'(core_sel) < NumCores;
+  assign core_sel = addr_q[11:8];
+  assign core_offset = {addr_q[7:2], 2'b00};
+  assign core_exists = 32'(core_sel) < NumCores;
 
   assign global_cnt_hit = global_page && global_offset >= GlobalCntOff
                        && global_offset <= GlobalCntEnd;
@@ -251,7 +231,8 @@ module dpf_csr
     unique case (global_offset)
       IdOff, BuildOff, CtrlOff, TableBaseLoOff, TableBaseHiOff, TableSizeOff, ThrottleOff,
       ThrLimitsOff, MaintCmdOff, MaintArgOff, MaintStatusOff, ErrStatusOff, ErrAddrLoOff,
-      ErrAddrHiOff, IrqEnableOff, IrqStatusOff: global_reg_hit = global_page;
+      ErrAddrHiOff, IrqEnableOff, IrqStatusOff:
+      global_reg_hit = global_page;
       default: global_reg_hit = 1'b0;
     endcase
     unique case (core_offset)
@@ -300,15 +281,18 @@ module dpf_csr
   assign thr_limits_image = {12'b0, late_hi_shift_q, 4'b0, used_lo_shift_q, 4'b0, used_hi_shift_q};
 
   always_comb begin
-    maint_status_image        = '0;
-    maint_status_image[0]     = maint_state_q != MaintIdle;
-    maint_status_image[1]     = maint_done_q;
-    maint_status_image[2]     = maint_rejected_q;
-    maint_status_image[3]     = init_done_q;
-    maint_status_image[16+:NumCores] = drained_q;
+    maint_status_image               = '0;
+    maint_status_image[0]            = maint_busy;
+    maint_status_image[1]            = maint_done;
+    maint_status_image[2]            = maint_rejected;
+    maint_status_image[3]            = init_done;
+    maint_status_image[4]            = walk_failed;
+    maint_status_image[16+:NumCores] = drained;
   end
 
-  assign err_status_image = {20'b0, err_core_q, 1'b0, err_kind_q, 2'b0, err_overflow_q, err_valid_q};
+  assign err_status_image = {
+    18'b0, err_src, err_core, 1'b0, err_kind, 2'b0, err_overflow, err_valid
+  };
 
   // Base bits [31:12] and [45:32] of a 4 KB aligned address
   function automatic word_t base_lo_image(logic [19:0] base_low);
@@ -342,10 +326,10 @@ module dpf_csr
       MaintArgOff:    global_reg_value = maint_arg_q;
       MaintStatusOff: global_reg_value = maint_status_image;
       ErrStatusOff:   global_reg_value = err_status_image;
-      ErrAddrLoOff:   global_reg_value = err_addr_q[31:0];
-      ErrAddrHiOff:   global_reg_value = word_t'(err_addr_q[PhysAddrWidth-1:32]);
+      ErrAddrLoOff:   global_reg_value = err_addr[31:0];
+      ErrAddrHiOff:   global_reg_value = word_t'(err_addr[PhysAddrWidth-1:32]);
       IrqEnableOff:   global_reg_value = word_t'(irq_enable_q);
-      IrqStatusOff:   global_reg_value = word_t'(irq_status_q);
+      IrqStatusOff:   global_reg_value = word_t'(irq_status);
       default:        global_reg_value = '0;
     endcase
   end
@@ -363,17 +347,10 @@ module dpf_csr
           RingSizeOff:   core_reg_value = word_t'(ring_log2_q[c]);
           CoreStatusOff: begin
             core_reg_value = {
-              15'b0,
-              drained_q[c],
-              1'b0,
-              sample_exp_i[c],
-              3'b0,
-              lookahead_i[c],
-              3'b0,
-              rec_error_q[c]
+              15'b0, drained[c], 1'b0, sample_exp_i[c], 3'b0, lookahead_i[c], 3'b0, rec_error_q[c]
             };
           end
-          default: core_reg_value = '0;
+          default:       core_reg_value = '0;
         endcase
       end
     end
@@ -426,7 +403,9 @@ module dpf_csr
   word_t wr_merged;
   word_t w1c_value;
 
-  assign wr_merged = merge_strobe(global_reg_hit ? global_reg_value : core_reg_value, wdata, wstrobe);
+  assign wr_merged = merge_strobe(
+      global_reg_hit ? global_reg_value : core_reg_value, wdata, wstrobe
+  );
   assign w1c_value = wdata & strobe_mask(wstrobe);
 
   lookahead_t lookahead_written;
@@ -473,9 +452,9 @@ module dpf_csr
           used_lo_shift_q <= wr_merged[11:8];
           late_hi_shift_q <= wr_merged[19:16];
         end
-        MaintArgOff:  maint_arg_q <= wr_merged;
-        IrqEnableOff: irq_enable_q <= wr_merged[IrqCauses-1:0];
-        default: ;
+        MaintArgOff:    maint_arg_q <= wr_merged;
+        IrqEnableOff:   irq_enable_q <= wr_merged[IrqCauses-1:0];
+        default:        ;
       endcase
     end
   end
@@ -490,7 +469,7 @@ module dpf_csr
 
   always_comb begin
     for (int c = 0; c < NumCores; c++) begin
-      err_core_hit[c]     = err_i.valid && 32'(err_i.core) == c;
+      err_core_hit[c]     = err_i.valid && err_i.src != ErrSrcWalk && 32'(err_i.core) == c;
       rec_enable_write[c] = wr_core[c] && core_offset == CoreCtrlOff && wstrobe[1];
       rec_enable_set[c]   = rec_enable_write[c] && wdata[8];
     end
@@ -553,203 +532,60 @@ module dpf_csr
   end
 
   // ==========================================================================
-  // Maintenance commands
+  // Maintenance commands, error log and interrupt
   // ==========================================================================
 
-  maint_op_e cmd_op;
-  core_id_t  cmd_core;
-  logic      cmd_write;
-  logic      cmd_valid;
-  logic      cmd_start;
-  logic      cmd_reject;
-  logic      maint_busy;
-  logic      idx_seen;
-  logic      ifl_seen;
-  logic      maint_finish;
+  logic   cmd_write;
+  maint_t maint_core;
 
-  assign cmd_op     = maint_op_e'(w1c_value[2:0]);
-  assign cmd_core   = w1c_value[11:8];
-  assign cmd_write  = wr_global && global_offset == MaintCmdOff && cmd_op != MaintNone;
-  assign maint_busy = maint_state_q != MaintIdle;
+  assign cmd_write = wr_global && global_offset == MaintCmdOff && w1c_value[2:0] != 3'(MaintNone);
 
-  always_comb begin
-    unique case (cmd_op)
-      MaintInvAll, MaintFlushAsid, MaintFlushVmid, MaintFlushBoth: cmd_valid = 1'b1;
-      MaintDrain: cmd_valid = 32'(cmd_core) < NumCores;
-      default:    cmd_valid = 1'b0;
-    endcase
-  end
-
-  assign cmd_start  = cmd_write && cmd_valid && !maint_busy;
-  assign cmd_reject = cmd_write && !cmd_start;
-
-  // Walk-done pulses count from the cycle after the start, in either order
-  assign idx_seen = idx_seen_q || idx_walk_done_i;
-  assign ifl_seen = ifl_seen_q || ifl_walk_done_i;
-
-  always_comb begin
-    unique case (maint_state_q)
-      MaintInvAllRun: maint_finish = idx_seen && ifl_seen;
-      MaintFlushRun:  maint_finish = idx_walk_done_i;
-      MaintDrainRun:  maint_finish = drain_done_i[drain_core_q];
-      default:        maint_finish = 1'b0;
-    endcase
-  end
-
-  // Drain release needs a completed drain, so a running drain never loses its level
-  logic [NumCores-1:0] drain_release;
-
-  assign drain_release = rec_enable_set & drained_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      maint_state_q    <= MaintIdle;
-      maint_done_q     <= 1'b0;
-      maint_rejected_q <= 1'b0;
-      init_done_q      <= 1'b0;
-      idx_seen_q       <= 1'b0;
-      ifl_seen_q       <= 1'b0;
-      drain_core_q     <= '0;
-      inv_all_q        <= 1'b0;
-      flush_start_q    <= 1'b0;
-      flush_use_asid_q <= 1'b0;
-      flush_use_vmid_q <= 1'b0;
-      flush_asid_q     <= '0;
-      flush_vmid_q     <= '0;
-      drain_q          <= '0;
-      drained_q        <= '0;
-    end else begin
-      inv_all_q     <= 1'b0;
-      flush_start_q <= 1'b0;
-
-      // Command start
-      if (cmd_start) begin
-        idx_seen_q <= 1'b0;
-        ifl_seen_q <= 1'b0;
-        unique case (cmd_op)
-          MaintInvAll: begin
-            maint_state_q <= MaintInvAllRun;
-            inv_all_q     <= 1'b1;
-          end
-          MaintDrain: begin
-            maint_state_q          <= MaintDrainRun;
-            drain_core_q           <= cmd_core[CoreSelWidth-1:0];
-            drain_q[cmd_core[CoreSelWidth-1:0]] <= 1'b1;
-          end
-          default: begin
-            maint_state_q    <= MaintFlushRun;
-            flush_start_q    <= 1'b1;
-            flush_use_asid_q <= cmd_op == MaintFlushAsid || cmd_op == MaintFlushBoth;
-            flush_use_vmid_q <= cmd_op == MaintFlushVmid || cmd_op == MaintFlushBoth;
-            flush_asid_q     <= maint_arg_q[15:0];
-            flush_vmid_q     <= maint_arg_q[31:16];
-          end
-        endcase
-      end else if (maint_busy) begin
-        idx_seen_q <= idx_seen;
-        ifl_seen_q <= ifl_seen;
-        if (maint_finish) begin
-          maint_state_q <= MaintIdle;
-          if (maint_state_q == MaintInvAllRun) begin
-            init_done_q <= 1'b1;
-          end
-          if (maint_state_q == MaintDrainRun) begin
-            drained_q[drain_core_q] <= 1'b1;
-          end
-        end
-      end
-
-      // Drain release
-      for (int c = 0; c < NumCores; c++) begin
-        if (drain_release[c]) begin
-          drain_q[c]   <= 1'b0;
-          drained_q[c] <= 1'b0;
-        end
-      end
-
-      // Status, set wins over clear
-      if (maint_busy && maint_finish) begin
-        maint_done_q <= 1'b1;
-      end else if (wr_global && global_offset == MaintStatusOff && w1c_value[1]) begin
-        maint_done_q <= 1'b0;
-      end
-      if (cmd_reject) begin
-        maint_rejected_q <= 1'b1;
-      end else if (wr_global && global_offset == MaintStatusOff && w1c_value[2]) begin
-        maint_rejected_q <= 1'b0;
-      end
-    end
-  end
+  dpf_csr_maint #(
+    .Cfg(Cfg)
+  ) u_maint (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cmd_write_i       (cmd_write),
+    .cmd_op_i          (maint_op_e'(w1c_value[2:0])),
+    .cmd_core_i        (w1c_value[11:8]),
+    .arg_i             (maint_arg_q),
+    .status_write_i    (wr_global && global_offset == MaintStatusOff),
+    .status_w1c_i      (w1c_value),
+    .err_status_write_i(wr_global && global_offset == ErrStatusOff),
+    .err_status_w1c_i  (w1c_value),
+    .irq_status_write_i(wr_global && global_offset == IrqStatusOff),
+    .irq_status_w1c_i  (w1c_value[IrqCauses-1:0]),
+    .irq_enable_i      (irq_enable_q),
+    .rec_enable_set_i  (rec_enable_set),
+    .idx_walk_done_i   (idx_walk_done_i),
+    .ifl_walk_done_i   (ifl_walk_done_i),
+    .ifl_walk_failed_i (ifl_walk_failed_i),
+    .drain_done_i      (drain_done_i),
+    .err_i             (err_i),
+    .maint_o           (maint_core),
+    .busy_o            (maint_busy),
+    .done_o            (maint_done),
+    .rejected_o        (maint_rejected),
+    .init_done_o       (init_done),
+    .walk_failed_o     (walk_failed),
+    .drain_o           (drain),
+    .drained_o         (drained),
+    .inv_all_running_o (inv_all_running),
+    .err_valid_o       (err_valid),
+    .err_overflow_o    (err_overflow),
+    .err_kind_o        (err_kind),
+    .err_src_o         (err_src),
+    .err_core_o        (err_core),
+    .err_addr_o        (err_addr),
+    .irq_status_o      (irq_status),
+    .irq_o             (irq_o)
+  );
 
   always_comb begin
-    maint_o                = '0;
-    maint_o.inv_all        = inv_all_q;
-    maint_o.flush_start    = flush_start_q;
-    maint_o.flush          = maint_state_q == MaintFlushRun;
-    maint_o.flush_use_asid = flush_use_asid_q;
-    maint_o.flush_use_vmid = flush_use_vmid_q;
-    maint_o.flush_asid     = flush_asid_q;
-    maint_o.flush_vmid     = flush_vmid_q;
-    maint_o.drain[NumCores-1:0]      = drain_q;
+    maint_o                          = maint_core;
+    maint_o.ring_reset               = '0;
     maint_o.ring_reset[NumCores-1:0] = ring_reset_q;
   end
-
-  // ==========================================================================
-  // Error log and interrupt
-  // ==========================================================================
-
-  logic err_status_write;
-  logic err_valid_kept;
-  logic irq_status_write;
-
-  assign err_status_write = wr_global && global_offset == ErrStatusOff;
-  assign irq_status_write = wr_global && global_offset == IrqStatusOff;
-
-  // A clear in the same cycle as a new error takes effect first, so that error is logged
-  assign err_valid_kept = err_valid_q && !(err_status_write && w1c_value[0]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_q    <= 1'b0;
-      err_overflow_q <= 1'b0;
-      err_kind_q     <= ErrHistReadSlv;
-      err_core_q     <= '0;
-      err_addr_q     <= '0;
-      irq_status_q   <= '0;
-      irq_q          <= 1'b0;
-    end else begin
-      err_valid_q <= err_valid_kept;
-      if (err_status_write && w1c_value[1]) begin
-        err_overflow_q <= 1'b0;
-      end
-      if (err_i.valid) begin
-        if (err_valid_kept) begin
-          err_overflow_q <= 1'b1;
-        end else begin
-          err_valid_q <= 1'b1;
-          err_kind_q  <= err_i.kind;
-          err_core_q  <= err_i.core;
-          err_addr_q  <= err_i.addr;
-        end
-      end
-
-      for (int i = 0; i < IrqCauses; i++) begin
-        if (irq_status_write && w1c_value[i]) begin
-          irq_status_q[i] <= 1'b0;
-        end
-      end
-      if (err_i.valid) begin
-        irq_status_q[IrqError] <= 1'b1;
-      end
-      if (maint_busy && maint_finish) begin
-        irq_status_q[IrqMaintDone] <= 1'b1;
-      end
-
-      irq_q <= |(irq_status_q & irq_enable_q);
-    end
-  end
-
-  assign irq_o = irq_q;
 
   // ==========================================================================
   // Counters
@@ -784,10 +620,6 @@ module dpf_csr
   // Configuration and activity
   // ==========================================================================
 
-  logic inv_all_running;
-
-  assign inv_all_running = maint_state_q == MaintInvAllRun;
-
   always_comb begin
     cfg_o                = '0;
     cfg_o.enable         = ctrl_enable_q;
@@ -811,9 +643,9 @@ module dpf_csr
 
   always_comb begin
     for (int c = 0; c < NumCores; c++) begin
-      rec_active_o[c] = ctrl_enable_q && mode_q[c] != RecOff && rec_enable_q[c] && !drain_q[c]
-                     && init_done_q;
-      pf_active_o[c]  = ctrl_enable_q && pf_enable_q[c] && init_done_q && !inv_all_running;
+      rec_active_o[c] = ctrl_enable_q && mode_q[c] != RecOff && rec_enable_q[c] && !drain[c]
+                     && init_done;
+      pf_active_o[c] = ctrl_enable_q && pf_enable_q[c] && init_done && !inv_all_running;
     end
   end
 
@@ -833,37 +665,20 @@ module dpf_csr
   // Assertions
   // ==========================================================================
 
-  a_pready_in_access: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_pready_in_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable)
-    else $error("dpf_csr: PREADY outside an access phase");
+  else $error("dpf_csr: PREADY outside an access phase");
 
-  a_apb_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_apb_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     access_first |-> apb_req_i.paddr == addr_q)
-    else $error("dpf_csr: PADDR changed between setup and access");
+  else $error("dpf_csr: PADDR changed between setup and access");
 
-  a_inv_all_pulse: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    inv_all_q |=> !inv_all_q)
-    else $error("dpf_csr: invalidate-all pulse longer than one cycle");
-
-  a_flush_start_in_flush: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    flush_start_q |-> maint_state_q == MaintFlushRun)
-    else $error("dpf_csr: flush start outside a flush");
-
-  a_drain_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    maint_state_q == MaintDrainRun |-> drain_q[drain_core_q])
-    else $error("dpf_csr: running drain without its level");
-
-  a_drained_has_drain: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (drained_q & ~drain_q) == '0)
-    else $error("dpf_csr: drained core without drain level");
-
-  a_irq_level: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    irq_o == $past(|(irq_status_q & irq_enable_q)))
-    else $error("dpf_csr: interrupt does not follow status and enable");
-
-  a_lookahead_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_lookahead_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookahead_q != '0 && 32'(lookahead_q) <= LookaheadMax)
-    else $error("dpf_csr: lookahead register out of range");
+  else $error("dpf_csr: lookahead register out of range");
 `endif
 
 endmodule

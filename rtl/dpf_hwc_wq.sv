@@ -1,167 +1,149 @@
 // ============================================================================
-// dpf_hwc_wq.sv : History write queue, burst former and W streamer
+// dpf_hwc_wq.sv : History write queue and burst former
 // ============================================================================
 
 module dpf_hwc_wq
   import dpf_pkg::*;
 #(
-  parameter dpf_cfg_t Cfg = DefaultCfg,
+  parameter  dpf_cfg_t    Cfg        = DefaultCfg,
   localparam int unsigned QueueLines = Cfg.WriteQueueLines,
   localparam int unsigned EntryWidth = $clog2(QueueLines)
 ) (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
-  input  csr_cfg_t                              cfg_i,
-  output logic                                  write_ready_o,
-  input  logic                                  write_valid_i,
-  input  core_id_t                              write_core_i,
-  input  seq_t                                  write_seq_i,
-  input  hist_line_t                            write_line_i,
-  output logic           [Cfg.NumCores-1:0]     core_queued_o,
-  input  core_id_t                              lookup_core_i,
-  input  seq_t                                  lookup_seq_i,
-  output logic                                  lookup_hit_o,
-  output logic           [EntryWidth-1:0]       lookup_entry_o,
-  input  logic                                  read_valid_i,
-  input  logic           [EntryWidth-1:0]       read_entry_i,
-  output logic                                  read_grant_o,
-  output line_data_t                            read_data_o,
-  input  logic           [QueueLines-1:0]       pinned_i,
-  output logic                                  wr_req_valid_o,
-  output mif_req_t                              wr_req_o,
-  input  logic                                  wr_req_ready_i,
-  output logic                                  wdata_valid_o,
-  output mif_wdata_t                            wdata_o,
-  input  logic                                  wdata_ready_i,
-  input  logic                                  wrsp_valid_i,
-  input  mif_wrsp_t                             wrsp_i,
-  output logic                                  wr_err_valid_o,
-  output core_id_t                              wr_err_core_o
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  csr_cfg_t                      cfg_i,
+  output logic                          write_ready_o,
+  input  logic                          write_valid_i,
+  input  core_id_t                      write_core_i,
+  input  seq_t                          write_seq_i,
+  input  hist_line_t                    write_line_i,
+  output logic       [Cfg.NumCores-1:0] core_queued_o,
+  input  core_id_t                      lookup_core_i,
+  input  seq_t                          lookup_seq_i,
+  output logic                          lookup_hit_o,
+  output logic       [  EntryWidth-1:0] lookup_entry_o,
+  input  logic                          read_valid_i,
+  input  logic       [  EntryWidth-1:0] read_entry_i,
+  output logic                          read_grant_o,
+  output line_data_t                    read_data_o,
+  input  logic       [  QueueLines-1:0] pinned_i,
+  output logic                          wr_req_valid_o,
+  output mif_req_t                      wr_req_o,
+  input  logic                          wr_req_ready_i,
+  output logic                          wdata_valid_o,
+  output mif_wdata_t                    wdata_o,
+  input  logic                          wdata_ready_i,
+  input  logic                          wrsp_valid_i,
+  input  mif_wrsp_t                     wrsp_i,
+  output logic                          wr_err_valid_o,
+  output core_id_t                      wr_err_core_o
 );
 
   // ==========================================================================
   // Parameters and types
   // ==========================================================================
 
-  localparam int unsigned NumCores       = Cfg.NumCores;
-  localparam int unsigned CoreSelWidth   = (NumCores > 1) ? $clog2(NumCores) : 1;
-  localparam int unsigned BurstSlots     = 14;
-  localparam int unsigned BurstWidth     = $clog2(BurstSlots);
-  localparam int unsigned GroupLines     = 4;
-  localparam int unsigned OrderDepth     = 2 * QueueLines;
-  localparam int unsigned FormedDepth    = 2;
-  localparam int unsigned BurstReserve   = 2;
-  localparam int unsigned EndsFirstFree  = 5;
-  localparam int unsigned FormedCntW     = $clog2(FormedDepth + 1);
-  localparam int unsigned OrderCntWidth  = $clog2(OrderDepth + 1);
-  localparam int unsigned PrefetchDepth  = 16;
-  localparam int unsigned LineBufDepth   = 2;
-  localparam int unsigned LineBufCntW    = $clog2(LineBufDepth + 1);
+  localparam int unsigned NumCores = Cfg.NumCores;
+  localparam int unsigned CoreSelWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
+  localparam int unsigned BurstSlots = 14;
+  localparam int unsigned BurstWidth = $clog2(BurstSlots);
+  localparam int unsigned GroupLines = 4;
+  localparam int unsigned OrderDepth = 2 * QueueLines;
+  localparam int unsigned FormedDepth = 2;
+  localparam int unsigned BurstReserve = 2;
+  localparam int unsigned EndsFirstFree = 5;
+  localparam int unsigned FormedCntW = $clog2(FormedDepth + 1);
+  localparam int unsigned OrderCntWidth = $clog2(OrderDepth + 1);
   localparam int unsigned QueuedCntWidth = $clog2(QueueLines + 1);
-  localparam int unsigned OwedWidth      = 8;
   localparam int unsigned RingIndexWidth = RingLog2Max;
+  localparam int unsigned AgeTickCycles = QueueAgeCycles / 3;
+  localparam int unsigned AgeTickWidth = $clog2(AgeTickCycles);
+  localparam int unsigned AgeWidth = 2;
 
-  typedef logic [EntryWidth-1:0]   entry_t;
-  typedef logic [BurstWidth-1:0]   burst_t;
+  typedef logic [EntryWidth-1:0] entry_t;
+  typedef logic [BurstWidth-1:0] burst_t;
   typedef logic [CoreSelWidth-1:0] core_sel_t;
-  typedef logic [1:0]              group_pos_t;
-
-  // Line on its way to the W channel
-  typedef struct packed {
-    line_data_t data;
-    logic       last;
-  } wline_t;
+  typedef logic [1:0] group_pos_t;
+  typedef logic [AgeWidth-1:0] age_t;
 
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
   // Entry state
-  logic     [QueueLines-1:0]                    busy_q;
-  logic     [QueueLines-1:0]                    visible_q;
-  logic     [QueueLines-1:0]                    waiting_q;
-  core_id_t [QueueLines-1:0]                    entry_core_q;
-  seq_t     [QueueLines-1:0]                    entry_seq_q;
-  logic     [QueueLines-1:0]                    free_entries;
-  logic     [QueueLines-1:0]                    write_mask;
-  entry_t                                       write_entry;
-  logic     [QueueLines-1:0]                    release_mask;
-  logic     [QueueLines-1:0]                    join_mask;
-  logic     [QueueLines-1:0]                    lookup_match;
-  logic [NumCores-1:0][QueuedCntWidth-1:0]      queued_q;
+  logic       [    QueueLines-1:0]                     busy_q;
+  logic       [    QueueLines-1:0]                     visible_q;
+  logic       [    QueueLines-1:0]                     waiting_q;
+  core_id_t   [    QueueLines-1:0]                     entry_core_q;
+  seq_t       [    QueueLines-1:0]                     entry_seq_q;
+  logic       [    QueueLines-1:0]                     free_entries;
+  logic       [    QueueLines-1:0]                     write_mask;
+  entry_t                                              write_entry;
+  logic       [    QueueLines-1:0]                     release_mask;
+  logic       [    QueueLines-1:0]                     join_mask;
+  logic       [    QueueLines-1:0]                     lookup_match;
+  logic       [      NumCores-1:0][QueuedCntWidth-1:0] queued_q;
 
   // Burst table
-  logic     [BurstSlots-1:0]                    burst_busy_q;
-  core_id_t [BurstSlots-1:0]                    burst_core_q;
-  logic     [BurstSlots-1:0][2:0]               burst_lines_q;
-  entry_t   [BurstSlots-1:0][GroupLines-1:0]    burst_entry_q;
-  logic                                         burst_free_any;
-  logic     [BurstWidth:0]                      burst_free_count;
-  logic                                         group_end;
-  logic     [QueuedCntWidth-1:0]                ends_waiting_q;
-  logic                                         form_allow;
-  burst_t                                       burst_free;
-  burst_t                                       release_burst;
+  logic       [    BurstSlots-1:0]                     burst_busy_q;
+  core_id_t   [    BurstSlots-1:0]                     burst_core_q;
+  logic       [    BurstSlots-1:0][               2:0] burst_lines_q;
+  entry_t     [    BurstSlots-1:0][    GroupLines-1:0] burst_entry_q;
+  logic                                                burst_free_any;
+  logic       [      BurstWidth:0]                     burst_free_count;
+  logic                                                group_end;
+  logic       [QueuedCntWidth-1:0]                     ends_waiting_q;
+  logic                                                form_allow;
+  burst_t                                              burst_free;
+  burst_t                                              release_burst;
 
   // Arrival order
-  logic                                         order_push;
-  logic                                         requeue;
-  entry_t                                       order_entry;
-  logic                                         order_ready;
-  logic                                         order_valid;
-  logic                                         order_pop;
-  entry_t                                       order_head;
-  logic     [OrderCntWidth-1:0]                 order_count;
+  logic                                                order_push;
+  logic                                                requeue;
+  entry_t                                              order_entry;
+  logic                                                order_ready;
+  logic                                                order_valid;
+  logic                                                order_pop;
+  entry_t                                              order_head;
+  logic       [ OrderCntWidth-1:0]                     order_count;
 
   // Burst former
-  core_id_t                                     head_core;
-  seq_t                                         head_seq;
-  logic                                         form;
-  logic     [QueueLines-1:0]                    group_match;
-  logic     [GroupLines-1:0]                    pos_present;
-  entry_t   [GroupLines-1:0]                    pos_entry;
-  logic     [QueueLines-1:0][GroupLines-1:0]    pos_mask;
-  logic     [2:0]                               form_lines;
-  group_pos_t                                   start_pos;
-  entry_t   [GroupLines-1:0]                    form_entry;
-  mif_req_t                                     form_req;
-  logic                                         formed_ready;
-  logic                                         formed_valid;
-  mif_req_t                                     formed_head;
-  logic     [FormedCntW-1:0]                    formed_count;
-  logic     [FormedCntW-1:0]                    first_ready_q;
-  logic                                         wr_accept;
+  core_id_t                                            head_core;
+  seq_t                                                head_seq;
+  logic                                                form;
+  logic       [    QueueLines-1:0]                     group_match;
+  logic       [    GroupLines-1:0]                     pos_present;
+  entry_t     [    GroupLines-1:0]                     pos_entry;
+  logic       [    QueueLines-1:0][    GroupLines-1:0] pos_mask;
+  logic       [               2:0]                     form_lines;
+  group_pos_t                                          start_pos;
+  entry_t     [    GroupLines-1:0]                     form_entry;
+  mif_req_t                                            form_req;
+  logic                                                formed_ready;
+  logic                                                formed_valid;
+  mif_req_t                                            formed_head;
+  logic       [    FormedCntW-1:0]                     formed_count;
+  logic       [    FormedCntW-1:0]                     first_ready_q;
+  logic                                                wr_accept;
 
-  // Prefetch into the line buffer
-  logic                                         pf_push;
-  logic                                         pf_ready;
-  logic     [$clog2(PrefetchDepth+1)-1:0]       pf_count;
-  logic                                         wbuf_ready;
-  logic                                         pf_valid;
-  logic                                         pf_pop;
-  burst_t                                       pf_head;
-  logic     [1:0]                               pf_line_q;
-  logic                                         pf_read;
-  entry_t                                       pf_entry;
-  logic                                         pf_inflight_q;
-  logic                                         pf_first_q;
-  logic                                         pf_last_q;
-  logic     [LineBufCntW-1:0]                   wbuf_count;
-  logic                                         wbuf_valid;
-  logic                                         wbuf_pop;
-  wline_t                                       wbuf_in;
-  wline_t                                       wbuf_head;
-  logic                                         wbeat_q;
-  logic     [OwedWidth-1:0]                     owed_q;
-  logic                                         wbeat_fire;
+  // Line ages
+  logic       [  AgeTickWidth-1:0]                     age_tick_q;
+  logic                                                age_tick;
+  age_t       [    QueueLines-1:0]                     age_q;
+  logic                                                head_aged;
+
+  // W streamer
+  logic                                                pf_read;
+  entry_t                                              pf_entry;
+  logic                                                first_ready;
 
   // RAM port
-  logic                                         ram_re;
-  entry_t                                       ram_raddr;
-  line_data_t                                   ram_rdata;
+  logic                                                ram_re;
+  entry_t                                              ram_raddr;
+  line_data_t                                          ram_rdata;
 
   // Only the ring registers of the built cores are read here
-  logic unused_cfg;
+  logic                                                unused_cfg;
   assign unused_cfg = ^{cfg_i.enable, cfg_i.mode, cfg_i.pf_enable, cfg_i.table_base,
                         cfg_i.table_log2, cfg_i.pin_lookahead, cfg_i.lookahead,
                         cfg_i.pin_sample, cfg_i.sample_exp, cfg_i.kill_threshold,
@@ -198,7 +180,7 @@ module dpf_hwc_wq
   assign write_ready_o = (free_entries != '0) && order_ready;
 
   always_comb begin
-    write_mask = '0;
+    write_mask              = '0;
     write_mask[write_entry] = write_valid_i;
   end
 
@@ -296,8 +278,8 @@ module dpf_hwc_wq
 
   // An entry that joined a burst from behind keeps its place here and is
   // skipped when it reaches the head.
-  assign order_push  = write_valid_i || requeue;
-  assign order_entry = write_valid_i ? write_entry : order_head;
+  assign order_push   = write_valid_i || requeue;
+  assign order_entry  = write_valid_i ? write_entry : order_head;
 
   dpf_fifo #(
     .T    (entry_t),
@@ -314,6 +296,40 @@ module dpf_hwc_wq
     .out_data_o (order_head),
     .count_o    (order_count)
   );
+
+  // ==========================================================================
+  // Line ages
+  // ==========================================================================
+
+  // Coarse ages in ticks of QueueAgeCycles / 3. A waiting line reaches the
+  // top age within QueueAgeCycles of its write and is then no longer held
+  // back for later lines of its group, so a group that never completes (a
+  // drained core, or one that stopped recording) waits a bounded time.
+  assign age_tick = (32'(age_tick_q) == AgeTickCycles - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_tick_q <= '0;
+    end else begin
+      age_tick_q <= age_tick ? '0 : age_tick_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < QueueLines; e++) begin
+        if (write_mask[e]) begin
+          age_q[e] <= '0;
+        end else if (age_tick && waiting_q[e] && (age_q[e] != '1)) begin
+          age_q[e] <= age_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign head_aged = (age_q[order_head] == '1);
 
   // ==========================================================================
   // Burst former
@@ -403,8 +419,8 @@ module dpf_hwc_wq
   // group waits, so the lines that arrive meanwhile join it. Its head line
   // goes back to the tail of the arrival order, so a later group that is
   // complete can go first.
-  assign group_end  = (32'(start_pos) + 32'(form_lines) == GroupLines);
-  assign form_allow = group_end
+  assign group_end = (32'(start_pos) + 32'(form_lines) == GroupLines);
+  assign form_allow = group_end || head_aged
                    || ((32'(burst_free_count) > BurstReserve)
                        && ((ends_waiting_q == '0) || !order_ready
                            || (32'(burst_free_count) > EndsFirstFree)));
@@ -412,7 +428,7 @@ module dpf_hwc_wq
                    && form_allow;
   assign requeue    = order_valid && waiting_q[order_head] && !form && !form_allow
                    && !write_valid_i && order_ready;
-  assign order_pop  = order_valid && (!waiting_q[order_head] || form || requeue);
+  assign order_pop = order_valid && (!waiting_q[order_head] || form || requeue);
   assign wr_accept = wr_req_valid_o && wr_req_ready_i;
 
   // Waiting lines that end their group. While one is queued and few write
@@ -454,10 +470,15 @@ module dpf_hwc_wq
   // Formed requests wait in a short FIFO, so the next burst is formed and its
   // first line fetched while the previous request waits for acceptance
   always_comb begin
-    form_req.addr = ring_addr(cfg_i.ring_base[head_core], cfg_i.ring_log2[head_core],
-                              {head_seq[RingIndexWidth-1:2], start_pos});
-    form_req.len  = axi_len_t'({form_lines, 1'b0}) - 1'b1;
-    form_req.tag  = mif_tag_t'(burst_free);
+    form_req.addr = ring_addr(
+      cfg_i.ring_base[head_core],
+      cfg_i.ring_log2[head_core],
+      {
+        head_seq[RingIndexWidth-1:2], start_pos
+      }
+    );
+    form_req.len = axi_len_t'({form_lines, 1'b0}) - 1'b1;
+    form_req.tag = mif_tag_t'(burst_free);
     form_req.core = head_core;
   end
 
@@ -482,8 +503,7 @@ module dpf_hwc_wq
     if (!rst_ni) begin
       first_ready_q <= '0;
     end else begin
-      first_ready_q <= first_ready_q + FormedCntW'(pf_inflight_q && pf_first_q)
-                                     - FormedCntW'(wr_accept);
+      first_ready_q <= first_ready_q + FormedCntW'(first_ready) - FormedCntW'(wr_accept);
     end
   end
 
@@ -493,95 +513,30 @@ module dpf_hwc_wq
   assign wr_req_o       = formed_head;
 
   // ==========================================================================
-  // Line prefetch in request order
+  // Line prefetch and W beats
   // ==========================================================================
 
-  assign pf_push = form;
-
-  dpf_fifo #(
-    .T    (burst_t),
-    .Depth(PrefetchDepth)
-  ) u_prefetch (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (pf_push),
-    .in_ready_o (pf_ready),
-    .in_data_i  (burst_free),
-    .out_valid_o(pf_valid),
-    .out_ready_i(pf_pop),
-    .out_data_o (pf_head),
-    .count_o    (pf_count)
+  dpf_hwc_wstream #(
+    .Cfg       (Cfg),
+    .BurstSlots(BurstSlots),
+    .GroupLines(GroupLines)
+  ) u_wstream (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .form_i       (form),
+    .form_burst_i (burst_free),
+    .burst_lines_i(burst_lines_q),
+    .burst_entry_i(burst_entry_q),
+    .wr_accept_i  (wr_accept),
+    .accept_len_i (formed_head.len),
+    .ram_read_o   (pf_read),
+    .ram_entry_o  (pf_entry),
+    .ram_rdata_i  (ram_rdata),
+    .first_ready_o(first_ready),
+    .wdata_valid_o(wdata_valid_o),
+    .wdata_o      (wdata_o),
+    .wdata_ready_i(wdata_ready_i)
   );
-
-  assign wbuf_pop = wbeat_fire && wbeat_q;
-  assign pf_read  = pf_valid
-                 && ((32'(wbuf_count) + 32'(pf_inflight_q)) < (LineBufDepth + 32'(wbuf_pop)));
-  assign pf_entry = burst_entry_q[pf_head][pf_line_q];
-  assign pf_pop   = pf_read && ({1'b0, pf_line_q} == burst_lines_q[pf_head] - 1'b1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pf_line_q     <= '0;
-      pf_inflight_q <= 1'b0;
-    end else begin
-      pf_inflight_q <= pf_read;
-      if (pf_pop) begin
-        pf_line_q <= '0;
-      end else if (pf_read) begin
-        pf_line_q <= pf_line_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pf_read) begin
-      pf_first_q <= (pf_line_q == '0);
-      pf_last_q  <= pf_pop;
-    end
-  end
-
-  // ==========================================================================
-  // Line buffer and W beats
-  // ==========================================================================
-
-  assign wbuf_in.data  = ram_rdata;
-  assign wbuf_in.last  = pf_last_q;
-
-  dpf_fifo #(
-    .T    (wline_t),
-    .Depth(LineBufDepth)
-  ) u_wbuf (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (pf_inflight_q),
-    .in_ready_o (wbuf_ready),
-    .in_data_i  (wbuf_in),
-    .out_valid_o(wbuf_valid),
-    .out_ready_i(wbuf_pop),
-    .out_data_o (wbuf_head),
-    .count_o    (wbuf_count)
-  );
-
-  assign wdata_valid_o = (owed_q != '0) && wbuf_valid;
-  assign wdata_o.data  = wbeat_q ? wbuf_head.data[LineWidth-1:AxiDataWidth] :
-                                   wbuf_head.data[AxiDataWidth-1:0];
-  assign wdata_o.last  = wbeat_q && wbuf_head.last;
-  assign wbeat_fire    = wdata_valid_o && wdata_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wbeat_q <= 1'b0;
-      owed_q  <= '0;
-    end else begin
-      if (wbeat_fire) begin
-        wbeat_q <= !wbeat_q;
-      end
-      owed_q <= owed_q + (wr_accept ? OwedWidth'(formed_head.len) + 1'b1 : '0)
-                       - OwedWidth'(wbeat_fire);
-    end
-  end
 
   // ==========================================================================
   // Queue RAM
@@ -620,55 +575,59 @@ module dpf_hwc_wq
     end
   end
 
-  a_prefetch_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pf_push |-> pf_ready && 32'(pf_count) < BurstSlots)
-    else $error("dpf_hwc_wq: prefetch order overflow");
-  a_wbuf_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pf_inflight_q |-> wbuf_ready)
-    else $error("dpf_hwc_wq: line buffer overflow");
-  a_order_covers_waiting: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(order_count) >= 32'($countones(waiting_q)))
-    else $error("dpf_hwc_wq: waiting line missing from the arrival order");
-  a_head_in_run: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_order_covers_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(order_count) >= 32'($countones(
+      waiting_q
+  )))
+  else $error("dpf_hwc_wq: waiting line missing from the arrival order");
+  a_head_in_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     order_valid && waiting_q[order_head] |-> pos_present[head_seq[1:0]]
       && head_seq[1:0] >= start_pos)
-    else $error("dpf_hwc_wq: head line outside its group run");
-  a_first_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(first_ready_q) <= 32'(formed_count))
-    else $error("dpf_hwc_wq: first line counted without a formed request");
-  a_w_never_waits: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    owed_q != '0 |-> wbuf_valid)
-    else $error("dpf_hwc_wq: W beat owed with no data buffered");
-  a_req_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))
-    else $error("dpf_hwc_wq: write request changed before acceptance");
-  a_write_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_valid_i |-> write_ready_o)
-    else $error("dpf_hwc_wq: write without a free entry");
-  a_order_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    order_push |-> order_ready)
-    else $error("dpf_hwc_wq: arrival order overflow");
-  a_write_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("dpf_hwc_wq: head line outside its group run");
+  a_first_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(first_ready_q) <= 32'(formed_count))
+  else $error("dpf_hwc_wq: first line counted without a formed request");
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
+      wr_req_o
+  ))
+  else $error("dpf_hwc_wq: write request changed before acceptance");
+  a_write_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_i |-> write_ready_o)
+  else $error("dpf_hwc_wq: write without a free entry");
+  a_order_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) order_push |-> order_ready)
+  else $error("dpf_hwc_wq: arrival order overflow");
+  a_write_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_valid_i |-> !busy_q[write_entry] && !visible_q[write_entry])
-    else $error("dpf_hwc_wq: write to an entry in use");
-  a_release_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("dpf_hwc_wq: write to an entry in use");
+  a_release_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     wrsp_valid_i |-> 32'(wrsp_i.tag) < BurstSlots && burst_busy_q[release_burst])
-    else $error("dpf_hwc_wq: B response for an idle burst slot");
-  a_release_issued: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("dpf_hwc_wq: B response for an idle burst slot");
+  a_release_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     (release_mask & (waiting_q | ~visible_q)) == '0)
-    else $error("dpf_hwc_wq: release of a line not in a burst");
-  a_lookup_unique: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(lookup_match))
-    else $error("dpf_hwc_wq: line queued twice");
-  a_read_no_collision: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  else $error("dpf_hwc_wq: release of a line not in a burst");
+  a_lookup_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lookup_match))
+  else $error("dpf_hwc_wq: line queued twice");
+  a_read_no_collision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     ram_re && write_valid_i |-> ram_raddr != write_entry)
-    else $error("dpf_hwc_wq: queue RAM read and write of one entry");
-  a_ends_waiting: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(ends_waiting_q) == 32'($countones(waiting_q & group_last)))
-    else $error("dpf_hwc_wq: count of waiting group ends wrong");
-  a_owed_no_underflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wbeat_fire |-> owed_q != '0)
-    else $error("dpf_hwc_wq: W beat not owed");
+  else $error("dpf_hwc_wq: queue RAM read and write of one entry");
+  a_aged_forms :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    order_valid && waiting_q[order_head] && head_aged |-> !requeue)
+  else $error("dpf_hwc_wq: aged line sent back behind later lines");
+  a_ends_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ends_waiting_q) == 32'($countones(
+      waiting_q & group_last
+  )))
+  else $error("dpf_hwc_wq: count of waiting group ends wrong");
 `endif
 
 endmodule

@@ -7,47 +7,47 @@ module dpf_idx
 #(
   parameter dpf_cfg_t Cfg = DefaultCfg
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  csr_cfg_t                          cfg_i,
-  input  maint_t                            maint_i,
-  input  logic          [Cfg.NumCores-1:0]  rec_active_i,
-  input  logic          [Cfg.NumCores-1:0]  pf_active_i,
-  input  sample_exp_t   [Cfg.NumCores-1:0]  sample_exp_i,
-  input  upd_cand_t     [UpdLanes-1:0]      upd_i,
-  input  trig_req_t     [Cfg.NumCores-1:0]  trig_i,
-  output rsv_req_t      [TrigLanes-1:0]     rsv_req_o,
-  input  logic          [TrigLanes-1:0]     rsv_gnt_i,
-  output trig_rsp_t     [TrigLanes-1:0]     trig_rsp_o,
-  output fill_req_t     [TrigLanes-1:0]     fill_req_o,
-  input  idx_install_t                      install_i,
-  output logic                              install_ready_o,
-  output stream_start_t                     start_o,
-  output idx_victim_t                       victim_o,
-  output logic                              walk_done_o,
-  output idx_core_cnt_t [Cfg.NumCores-1:0]  core_cnt_o,
-  output idx_cnt_t                          cnt_o
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  csr_cfg_t                         cfg_i,
+  input  maint_t                           maint_i,
+  input  logic          [Cfg.NumCores-1:0] rec_active_i,
+  input  logic          [Cfg.NumCores-1:0] pf_active_i,
+  input  sample_exp_t   [Cfg.NumCores-1:0] sample_exp_i,
+  input  upd_cand_t     [    UpdLanes-1:0] upd_i,
+  input  trig_req_t     [Cfg.NumCores-1:0] trig_i,
+  output rsv_req_t      [   TrigLanes-1:0] rsv_req_o,
+  input  logic          [   TrigLanes-1:0] rsv_gnt_i,
+  output trig_rsp_t     [   TrigLanes-1:0] trig_rsp_o,
+  output fill_req_t     [   TrigLanes-1:0] fill_req_o,
+  input  idx_install_t                     install_i,
+  output logic                             install_ready_o,
+  output stream_start_t                    start_o,
+  output idx_victim_t                      victim_o,
+  output logic                             walk_done_o,
+  output idx_core_cnt_t [Cfg.NumCores-1:0] core_cnt_o,
+  output idx_cnt_t                         cnt_o
 );
 
   // ==========================================================================
   // Sizes and types
   // ==========================================================================
 
-  localparam int unsigned NumCores    = Cfg.NumCores;
-  localparam int unsigned CoreSel     = (NumCores > 1) ? $clog2(NumCores) : 1;
-  localparam int unsigned SetWidth    = index_set_width(Cfg);
-  localparam int unsigned Rows        = index_rows(Cfg);
-  localparam int unsigned RowWidth    = (Rows > 1) ? $clog2(Rows) : 1;
-  localparam int unsigned NumArrays   = IndexBanks * 2;
-  localparam int unsigned ArrayWidth  = $clog2(NumArrays);
-  localparam int unsigned BankWidth   = $clog2(IndexBanks);
-  localparam int unsigned LfsrWidth   = 16;
-  localparam int unsigned LfsrSteps   = 8;
-  localparam int unsigned MergeWidth  = 6;
+  localparam int unsigned NumCores = Cfg.NumCores;
+  localparam int unsigned CoreSel = (NumCores > 1) ? $clog2(NumCores) : 1;
+  localparam int unsigned SetWidth = index_set_width(Cfg);
+  localparam int unsigned Rows = index_rows(Cfg);
+  localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned NumArrays = IndexBanks * 2;
+  localparam int unsigned ArrayWidth = $clog2(NumArrays);
+  localparam int unsigned BankWidth = $clog2(IndexBanks);
+  localparam int unsigned LfsrWidth = 16;
+  localparam int unsigned LfsrSteps = 8;
+  localparam int unsigned MergeWidth = 6;
 
-  typedef logic [SetWidth-1:0]   set_t;
-  typedef logic [RowWidth-1:0]   row_t;
-  typedef logic [LfsrWidth-1:0]  lfsr_t;
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [LfsrWidth-1:0] lfsr_t;
   typedef logic [ArrayWidth-1:0] array_t;
 
   // Active flush and its match
@@ -110,12 +110,13 @@ module dpf_idx
   // Trigger admission (cycle 2)
   // ==========================================================================
 
-  logic      [TrigLanes-1:0]              lane_read;
-  logic      [TrigLanes-1:0]              lane_admit;
-  trig_req_t [TrigLanes-1:0]              lane_trig;
-  core_id_t  [TrigLanes-1:0]              lane_core;
+  logic      [TrigLanes-1:0]               lane_read;
+  logic      [TrigLanes-1:0]               lane_admit;
+  trig_req_t [TrigLanes-1:0]               lane_trig;
+  core_id_t  [TrigLanes-1:0]               lane_core;
   logic      [TrigLanes-1:0][SetWidth-1:0] lane_set;
-  logic      [NumCores-1:0][1:0]          refused;
+  logic      [ NumCores-1:0][         1:0] refused;
+  logic      [NumArrays-1:0]               arr_hold;
 
   dpf_idx_admit #(
     .Cfg(Cfg)
@@ -124,6 +125,7 @@ module dpf_idx
     .rst_ni      (rst_ni),
     .trig_i      (trig_i),
     .pf_active_i (pf_active_i),
+    .array_hold_i(arr_hold),
     .rsv_req_o   (rsv_req_o),
     .rsv_gnt_i   (rsv_gnt_i),
     .lane_read_o (lane_read),
@@ -157,10 +159,10 @@ module dpf_idx
   // Update sampling and bank queues
   // ==========================================================================
 
-  lfsr_t [NumCores-1:0]  lfsr_q;
-  logic  [UpdLanes-1:0]  sampled;
-  logic  [UpdLanes-1:0]  dropped;
-  set_t  [UpdLanes-1:0]  upd_set;
+  lfsr_t [NumCores-1:0] lfsr_q;
+  logic  [UpdLanes-1:0] sampled;
+  logic  [UpdLanes-1:0] dropped;
+  set_t  [UpdLanes-1:0] upd_set;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,29 +187,28 @@ module dpf_idx
         mask = ~({(SampleExpWidth + 4) {1'b1}} << sample_exp_i[CoreSel'(upd_i[k].core)]);
       end
       upd_set[k] = set_of(upd_i[k].addr);
-      sampled[k] = upd_i[k].valid && known_core &&
-                   !flush_match(flush, upd_i[k].asid, upd_i[k].vmid) &&
-                   ((lfsr_q[CoreSel'(upd_i[k].core)][SampleExpWidth+3:0] & mask) == '0);
+      sampled[k] = upd_i[k].valid && known_core && !flush_match(flush, upd_i[k].asid, upd_i[k].vmid)
+          && ((lfsr_q[CoreSel'(upd_i[k].core)][SampleExpWidth+3:0] & mask) == '0);
     end
   end
 
   logic      [IndexBanks-1:0][UpdLanes-1:0] bank_drop;
-  logic      [NumArrays-1:0]                q_valid;
-  logic      [NumArrays-1:0]                q_pair;
-  upd_cand_t [NumArrays-1:0]                q_first;
-  upd_cand_t [NumArrays-1:0]                q_second;
-  row_t      [NumArrays-1:0]                q_row;
-  logic      [NumArrays-1:0]                q_take;
+  logic      [ NumArrays-1:0]               q_valid;
+  logic      [ NumArrays-1:0]               q_pair;
+  upd_cand_t [ NumArrays-1:0]               q_first;
+  upd_cand_t [ NumArrays-1:0]               q_second;
+  row_t      [ NumArrays-1:0]               q_row;
+  logic      [ NumArrays-1:0]               q_take;
 
   for (genvar b = 0; b < IndexBanks; b++) begin : g_bank
-    logic      [UpdLanes-1:0]              push;
-    logic      [UpdLanes-1:0]              push_parity;
-    row_t      [UpdLanes-1:0]              push_row;
-    logic      [1:0]                       pop_valid;
-    logic      [1:0]                       pop_pair;
-    upd_cand_t [1:0]                       pop_first;
-    upd_cand_t [1:0]                       pop_second;
-    row_t      [1:0]                       pop_row;
+    logic      [UpdLanes-1:0] push;
+    logic      [UpdLanes-1:0] push_parity;
+    row_t      [UpdLanes-1:0] push_row;
+    logic      [         1:0] pop_valid;
+    logic      [         1:0] pop_pair;
+    upd_cand_t [         1:0] pop_first;
+    upd_cand_t [         1:0] pop_second;
+    row_t      [         1:0] pop_row;
 
     always_comb begin
       for (int unsigned k = 0; k < UpdLanes; k++) begin
@@ -263,8 +264,7 @@ module dpf_idx
 
   // A flush request during an invalidate-all walk adds nothing to it
   assign walk_inv   = maint_i.inv_all;
-  assign walk_start = maint_i.inv_all ||
-                      (maint_i.flush_start && !(walk_run_q && walk_inv_q));
+  assign walk_start = maint_i.inv_all || (maint_i.flush_start && !(walk_run_q && walk_inv_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -287,25 +287,26 @@ module dpf_idx
   // Install holding register
   // ==========================================================================
 
-  logic         install_valid_q;
-  logic         install_kill_q;
-  logic         install_kill;
-  logic         inv_busy;
-  core_id_t     install_core_q;
-  idx_entry_t   install_entry_q;
-  set_t         install_set;
-  logic         install_take;
-  logic [NumArrays-1:0] install_take_array;
+  logic                       install_valid_q;
+  logic                       install_kill_q;
+  logic                       install_kill;
+  logic                       inv_busy;
+  core_id_t                   install_core_q;
+  idx_entry_t                 install_entry_q;
+  set_t                       install_set;
+  logic                       install_take;
+  logic       [NumArrays-1:0] install_take_array;
 
   assign install_ready_o = !install_valid_q;
-  assign install_set     = set_of(install_entry_q.addr);
-  assign install_take    = install_take_array != '0;
+  assign install_set = set_of(install_entry_q.addr);
+  assign install_take = install_take_array != '0;
 
   // A held install that meets a matching flush or an invalidate-all is skipped,
   // even when the flush has ended by the time the install reaches its array.
-  assign inv_busy     = maint_i.inv_all || (walk_run_q && walk_inv_q);
-  assign install_kill = install_kill_q || inv_busy ||
-                        flush_match(flush, install_entry_q.asid, install_entry_q.vmid);
+  assign inv_busy = maint_i.inv_all || (walk_run_q && walk_inv_q);
+  assign install_kill = install_kill_q || inv_busy || flush_match(
+      flush, install_entry_q.asid, install_entry_q.vmid
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,13 +314,12 @@ module dpf_idx
       install_kill_q  <= 1'b0;
     end else if (install_i.valid && install_ready_o) begin
       install_valid_q <= 1'b1;
-      install_kill_q  <= inv_busy ||
-                         flush_match(flush, install_i.entry.asid, install_i.entry.vmid);
+      install_kill_q  <= inv_busy || flush_match(flush, install_i.entry.asid, install_i.entry.vmid);
     end else if (install_take) begin
       install_valid_q <= 1'b0;
       install_kill_q  <= 1'b0;
     end else if (install_valid_q) begin
-      install_kill_q  <= install_kill;
+      install_kill_q <= install_kill;
     end
   end
 
@@ -370,40 +370,41 @@ module dpf_idx
     dpf_idx_array #(
       .Cfg(Cfg)
     ) u_array (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_active_i (flush.active),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_active_i  (flush.active),
       .flush_use_asid_i(flush.use_asid),
       .flush_use_vmid_i(flush.use_vmid),
-      .flush_asid_i   (flush.asid),
-      .flush_vmid_i   (flush.vmid),
-      .trig_valid_i   (trig_valid),
-      .trig_lane_i    (trig_lane),
-      .trig_row_i     (trig_row),
-      .trig_addr_i    (trig_addr),
-      .trig_vmid_i    (trig_vmid),
-      .lane_admit_i   (lane_admit_q),
-      .trig_hit_o     (arr_hit[a]),
-      .trig_entry_o   (arr_entry[a]),
-      .install_valid_i(install_valid_q && array_t'(install_set) == array_t'(a)),
-      .install_kill_i (install_kill),
-      .install_core_i (install_core_q),
-      .install_row_i  (row_of(install_set)),
-      .install_entry_i(install_entry_q),
-      .install_take_o (install_take_array[a]),
-      .start_o        (arr_start[a]),
-      .upd_valid_i    (q_valid[a]),
-      .upd_pair_i     (q_pair[a]),
-      .upd_first_i    (q_first[a]),
-      .upd_second_i   (q_second[a]),
-      .upd_row_i      (q_row[a]),
-      .upd_take_o     (q_take[a]),
-      .walk_start_i   (walk_start),
-      .walk_inv_i     (walk_inv),
-      .walk_busy_o    (walk_busy[a]),
-      .victim_valid_o (arr_victim_valid[a]),
-      .victim_o       (arr_victim[a]),
-      .victim_pop_i   (arr_victim_pop[a])
+      .flush_asid_i    (flush.asid),
+      .flush_vmid_i    (flush.vmid),
+      .trig_valid_i    (trig_valid),
+      .trig_lane_i     (trig_lane),
+      .trig_row_i      (trig_row),
+      .trig_addr_i     (trig_addr),
+      .trig_vmid_i     (trig_vmid),
+      .lane_admit_i    (lane_admit_q),
+      .trig_hold_o     (arr_hold[a]),
+      .trig_hit_o      (arr_hit[a]),
+      .trig_entry_o    (arr_entry[a]),
+      .install_valid_i (install_valid_q && array_t'(install_set) == array_t'(a)),
+      .install_kill_i  (install_kill),
+      .install_core_i  (install_core_q),
+      .install_row_i   (row_of(install_set)),
+      .install_entry_i (install_entry_q),
+      .install_take_o  (install_take_array[a]),
+      .start_o         (arr_start[a]),
+      .upd_valid_i     (q_valid[a]),
+      .upd_pair_i      (q_pair[a]),
+      .upd_first_i     (q_first[a]),
+      .upd_second_i    (q_second[a]),
+      .upd_row_i       (q_row[a]),
+      .upd_take_o      (q_take[a]),
+      .walk_start_i    (walk_start),
+      .walk_inv_i      (walk_inv),
+      .walk_busy_o     (walk_busy[a]),
+      .victim_valid_o  (arr_victim_valid[a]),
+      .victim_o        (arr_victim[a]),
+      .victim_pop_i    (arr_victim_pop[a])
     );
   end
 
@@ -419,10 +420,10 @@ module dpf_idx
     end
   end
 
-  logic      [TrigLanes-1:0] rsp_valid_q;
-  logic      [TrigLanes-1:0] fill_valid_q;
-  logic      [TrigLanes-1:0] rsp_hit_q;
-  lane_t     [TrigLanes-1:0] rsp_lane_q;
+  logic       [TrigLanes-1:0] rsp_valid_q;
+  logic       [TrigLanes-1:0] fill_valid_q;
+  logic       [TrigLanes-1:0] rsp_hit_q;
+  lane_t      [TrigLanes-1:0] rsp_lane_q;
   idx_entry_t [TrigLanes-1:0] rsp_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -431,7 +432,7 @@ module dpf_idx
       fill_valid_q <= '0;
     end else begin
       for (int unsigned l = 0; l < TrigLanes; l++) begin
-        rsp_valid_q[l]  <= lane_admit_q[l];
+        rsp_valid_q[l] <= lane_admit_q[l];
         fill_valid_q[l] <= lane_admit_q[l] && !lane_hit[l] &&
                            rec_active_i[CoreSel'(lane_q[l].core)];
       end
@@ -465,10 +466,10 @@ module dpf_idx
   // Stream starts and victims
   // ==========================================================================
 
-  stream_start_t        start_any;
-  logic [NumArrays-1:0] victim_gnt;
-  logic [ArrayWidth-1:0] victim_idx;
-  logic                 victim_any;
+  stream_start_t                  start_any;
+  logic          [ NumArrays-1:0] victim_gnt;
+  logic          [ArrayWidth-1:0] victim_idx;
+  logic                           victim_any;
 
   always_comb begin
     start_any = '0;
@@ -493,11 +494,11 @@ module dpf_idx
 
   assign arr_victim_pop = victim_gnt;
 
-  logic          start_valid_q;
-  logic          victim_valid_q;
-  core_id_t      start_core_q;
-  idx_entry_t    start_entry_q;
-  idx_entry_t    victim_entry_q;
+  logic       start_valid_q;
+  logic       victim_valid_q;
+  core_id_t   start_core_q;
+  idx_entry_t start_entry_q;
+  idx_entry_t victim_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -527,10 +528,10 @@ module dpf_idx
   // Counters
   // ==========================================================================
 
-  logic [NumCores-1:0][1:0] core_hits;
-  logic [MergeWidth-1:0] merge_backlog_q;
-  logic [MergeWidth-1:0] merge_total;
-  logic [1:0]            merge_out;
+  logic [  NumCores-1:0][1:0] core_hits;
+  logic [MergeWidth-1:0]      merge_backlog_q;
+  logic [MergeWidth-1:0]      merge_total;
+  logic [           1:0]      merge_out;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
@@ -574,25 +575,30 @@ module dpf_idx
   // Assertions
   // ==========================================================================
 
-  a_install_hold: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (install_valid_q && !install_take) |=> install_valid_q && $stable(install_entry_q))
-    else $error("dpf_idx: install lost before it was taken");
+  a_install_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (install_valid_q && !install_take) |=> install_valid_q && $stable(
+      install_entry_q
+  ))
+  else $error("dpf_idx: install lost before it was taken");
 
-  a_merge_backlog: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_merge_backlog :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     merge_total < MergeWidth'((1 << MergeWidth) - NumArrays))
-    else $error("dpf_idx: merge counter backlog overflow");
+  else $error("dpf_idx: merge counter backlog overflow");
 
-  a_rsp_admitted: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_rsp_admitted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_req_o[0].valid |-> trig_rsp_o[0].valid && !trig_rsp_o[0].hit)
-    else $error("dpf_idx: fill request without a missing trigger");
+  else $error("dpf_idx: fill request without a missing trigger");
 
-  a_one_start: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(install_take_array))
-    else $error("dpf_idx: install taken by two arrays");
+  a_one_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(install_take_array))
+  else $error("dpf_idx: install taken by two arrays");
 
-  a_walk_clear: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    walk_done_o |-> !walk_run_q)
-    else $error("dpf_idx: walk done while running");
+  a_walk_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done_o |-> !walk_run_q)
+  else $error("dpf_idx: walk done while running");
 `endif
 
 endmodule

@@ -7,61 +7,62 @@ module dpf_idx_array
 #(
   parameter  dpf_cfg_t    Cfg         = DefaultCfg,
   parameter  int unsigned VictimDepth = 4,
+  parameter  int unsigned HoldCycles  = IndexHoldCycles,
   localparam int unsigned Rows        = index_rows(Cfg),
   localparam int unsigned RowWidth    = (Rows > 1) ? $clog2(Rows) : 1
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
-  input  logic                 flush_active_i,
-  input  logic                 flush_use_asid_i,
-  input  logic                 flush_use_vmid_i,
-  input  asid_t                flush_asid_i,
-  input  vmid_t                flush_vmid_i,
-  input  logic                 trig_valid_i,
-  input  logic                 trig_lane_i,
-  input  logic [RowWidth-1:0]  trig_row_i,
-  input  line_addr_t           trig_addr_i,
-  input  vmid_t                trig_vmid_i,
-  input  logic [TrigLanes-1:0] lane_admit_i,
-  output logic                 trig_hit_o,
-  output idx_entry_t           trig_entry_o,
-  input  logic                 install_valid_i,
-  input  logic                 install_kill_i,
-  input  core_id_t             install_core_i,
-  input  logic [RowWidth-1:0]  install_row_i,
-  input  idx_entry_t           install_entry_i,
-  output logic                 install_take_o,
-  output stream_start_t        start_o,
-  input  logic                 upd_valid_i,
-  input  logic                 upd_pair_i,
-  input  upd_cand_t            upd_first_i,
-  input  upd_cand_t            upd_second_i,
-  input  logic [RowWidth-1:0]  upd_row_i,
-  output logic                 upd_take_o,
-  input  logic                 walk_start_i,
-  input  logic                 walk_inv_i,
-  output logic                 walk_busy_o,
-  output logic                 victim_valid_o,
-  output idx_entry_t           victim_o,
-  input  logic                 victim_pop_i
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic                          flush_active_i,
+  input  logic                          flush_use_asid_i,
+  input  logic                          flush_use_vmid_i,
+  input  asid_t                         flush_asid_i,
+  input  vmid_t                         flush_vmid_i,
+  input  logic                          trig_valid_i,
+  input  logic                          trig_lane_i,
+  input  logic          [ RowWidth-1:0] trig_row_i,
+  input  line_addr_t                    trig_addr_i,
+  input  vmid_t                         trig_vmid_i,
+  input  logic          [TrigLanes-1:0] lane_admit_i,
+  output logic                          trig_hold_o,
+  output logic                          trig_hit_o,
+  output idx_entry_t                    trig_entry_o,
+  input  logic                          install_valid_i,
+  input  logic                          install_kill_i,
+  input  core_id_t                      install_core_i,
+  input  logic          [ RowWidth-1:0] install_row_i,
+  input  idx_entry_t                    install_entry_i,
+  output logic                          install_take_o,
+  output stream_start_t                 start_o,
+  input  logic                          upd_valid_i,
+  input  logic                          upd_pair_i,
+  input  upd_cand_t                     upd_first_i,
+  input  upd_cand_t                     upd_second_i,
+  input  logic          [ RowWidth-1:0] upd_row_i,
+  output logic                          upd_take_o,
+  input  logic                          walk_start_i,
+  input  logic                          walk_inv_i,
+  output logic                          walk_busy_o,
+  output logic                          victim_valid_o,
+  output idx_entry_t                    victim_o,
+  input  logic                          victim_pop_i
 );
 
   // ==========================================================================
   // Types
   // ==========================================================================
 
-  localparam int unsigned WayWidth     = $clog2(IndexWays);
-  localparam int unsigned EntryWidth   = $bits(idx_entry_t);
-  localparam int unsigned DataWidth    = IndexWays * EntryWidth;
-  localparam int unsigned PendDepth    = 2;
+  localparam int unsigned EntryWidth = $bits(idx_entry_t);
+  localparam int unsigned DataWidth = IndexWays * EntryWidth;
+  localparam int unsigned PendDepth = 2;
   localparam int unsigned VictCntWidth = $clog2(VictimDepth + 1);
   localparam int unsigned VictPtrWidth = $clog2(VictimDepth);
+  localparam int unsigned HoldCntWidth = $clog2(HoldCycles + 1);
 
-  typedef logic [RowWidth-1:0]                      row_t;
-  typedef logic [WayWidth-1:0]                      way_t;
-  typedef idx_entry_t [IndexWays-1:0]               row_data_t;
-  typedef logic [IndexWays-1:0][LruAgeWidth-1:0]    ages_t;
-  typedef logic [VictCntWidth-1:0]                  vict_cnt_t;
+  typedef logic [RowWidth-1:0] row_t;
+  typedef idx_entry_t [IndexWays-1:0] row_data_t;
+  typedef logic [IndexWays-1:0][LruAgeWidth-1:0] ages_t;
+  typedef logic [VictCntWidth-1:0] vict_cnt_t;
 
   typedef enum logic [2:0] {
     OpNone    = 3'd0,
@@ -87,24 +88,9 @@ module dpf_idx_array
     logic       inv;
   } op_t;
 
-  // One placement into a row
-  typedef struct packed {
-    row_data_t  data;
-    ages_t      ages;
-    logic       present;
-    logic       victim_valid;
-    idx_entry_t victim;
-  } place_t;
-
   // ==========================================================================
   // Helpers
   // ==========================================================================
-
-  function automatic logic flush_match(asid_t asid, vmid_t vmid);
-    return flush_active_i && (flush_use_asid_i || flush_use_vmid_i) &&
-           (!flush_use_asid_i || asid == flush_asid_i) &&
-           (!flush_use_vmid_i || vmid == flush_vmid_i);
-  endfunction
 
   function automatic ages_t ages_reset();
     ages_t ages;
@@ -114,61 +100,8 @@ module dpf_idx_array
     return ages;
   endfunction
 
-  // Ages stay a permutation: 0 is most recent, IndexWays-1 is the LRU way
-  function automatic ages_t ages_touch(ages_t ages, way_t way);
-    ages_t next;
-    for (int unsigned w = 0; w < IndexWays; w++) begin
-      next[w] = (ages[w] < ages[way]) ? ages[w] + 1'b1 : ages[w];
-    end
-    next[way] = '0;
-    return next;
-  endfunction
-
-  // Present entry, else lowest invalid way, else the LRU way. An entry that the
-  // active flush matches counts as invalid, because the walker may not have
-  // reached its row yet.
-  function automatic place_t place_entry(row_data_t data, ages_t ages, idx_entry_t entry);
-    place_t                 result;
-    logic [IndexWays-1:0]   live;
-    logic [IndexWays-1:0]   match;
-    logic [IndexWays-1:0]   invalid;
-    logic [IndexWays-1:0]   oldest;
-    way_t                   way;
-
-    for (int unsigned w = 0; w < IndexWays; w++) begin
-      live[w]    = data[w].valid && !flush_match(data[w].asid, data[w].vmid);
-      match[w]   = live[w] && data[w].addr == entry.addr && data[w].vmid == entry.vmid;
-      invalid[w] = !live[w];
-      oldest[w]  = (ages[w] == LruAgeWidth'(IndexWays - 1));
-    end
-
-    way = '0;
-    for (int w = IndexWays - 1; w >= 0; w--) begin
-      if (match != '0) begin
-        if (match[w]) begin
-          way = way_t'(w);
-        end
-      end else if (invalid != '0) begin
-        if (invalid[w]) begin
-          way = way_t'(w);
-        end
-      end else if (oldest[w]) begin
-        way = way_t'(w);
-      end
-    end
-
-    result.present      = (match != '0);
-    result.victim       = data[way];
-    result.victim_valid = !result.present && live[way] && data[way].dirty;
-    result.data         = data;
-    result.data[way]    = entry;
-    result.ages         = ages_touch(ages, way);
-    return result;
-  endfunction
-
   function automatic idx_entry_t update_entry(line_addr_t addr, asid_t asid, vmid_t vmid,
-                                              hist_ptr_t ptr, line_addr_t succ0,
-                                              line_addr_t succ1);
+                                              hist_ptr_t ptr, line_addr_t succ0, line_addr_t succ1);
     idx_entry_t entry;
     entry.valid      = 1'b1;
     entry.dirty      = 1'b1;
@@ -186,19 +119,19 @@ module dpf_idx_array
   // State
   // ==========================================================================
 
-  op_kind_e                     op_kind_q;
-  op_t                          op_data_q;
-  op_t                          op_q;
-  ages_t      [Rows-1:0]        ages_q;
-  logic       [Rows-1:0]        init_q;
-  logic       [PendDepth-1:0]   pend_valid_q;
-  row_t       [PendDepth-1:0]   pend_row_q;
-  row_data_t  [PendDepth-1:0]   pend_data_q;
-  logic                         walk_active_q;
-  logic                         walk_inv_q;
-  row_t                         walk_row_q;
-  idx_entry_t [VictimDepth-1:0] vict_q;
-  vict_cnt_t                    vict_count_q;
+  op_kind_e                      op_kind_q;
+  op_t                           op_data_q;
+  op_t                           op_q;
+  ages_t      [        Rows-1:0] ages_q;
+  logic       [        Rows-1:0] init_q;
+  logic       [   PendDepth-1:0] pend_valid_q;
+  row_t       [   PendDepth-1:0] pend_row_q;
+  row_data_t  [   PendDepth-1:0] pend_data_q;
+  logic                          walk_active_q;
+  logic                          walk_inv_q;
+  row_t                          walk_row_q;
+  idx_entry_t [ VictimDepth-1:0] vict_q;
+  vict_cnt_t                     vict_count_q;
   logic       [VictPtrWidth-1:0] vict_rd_q;
   logic       [VictPtrWidth-1:0] vict_wr_q;
 
@@ -206,22 +139,22 @@ module dpf_idx_array
   // Slot arbitration
   // ==========================================================================
 
-  logic      use_trig;
-  logic      use_write;
-  logic      use_walk;
-  logic      use_install;
-  logic      use_update;
-  logic      want_update;
-  logic      walk_turn_q;
-  logic      slot_free;
-  logic      victim_room;
-  vict_cnt_t victim_need;
-  op_t       op_d;
-  logic      ram_req;
-  logic      ram_we;
-  row_t      ram_addr;
-  logic [DataWidth-1:0] ram_wdata;
-  logic [DataWidth-1:0] ram_rdata;
+  logic                          use_trig;
+  logic                          use_write;
+  logic                          use_walk;
+  logic                          use_install;
+  logic                          use_update;
+  logic                          want_update;
+  logic                          walk_turn_q;
+  logic                          slot_free;
+  logic                          victim_room;
+  vict_cnt_t                     victim_need;
+  op_t                           op_d;
+  logic                          ram_req;
+  logic                          ram_we;
+  row_t                          ram_addr;
+  logic       [   DataWidth-1:0] ram_wdata;
+  logic       [   DataWidth-1:0] ram_rdata;
 
   // A placement in the compute stage may still add victims
   always_comb begin
@@ -237,21 +170,50 @@ module dpf_idx_array
 
   // Triggers first, then the pending write, installs, then the walker and
   // updates in turn, so a walk neither stalls the update queues nor starves
-  assign use_trig    = trig_valid_i;
-  assign use_write   = !use_trig && pend_valid_q[0];
-  assign slot_free   = !use_trig && !pend_valid_q[0];
+  assign use_trig = trig_valid_i;
+  assign use_write = !use_trig && pend_valid_q[0];
+  assign slot_free = !use_trig && !pend_valid_q[0];
   assign use_install = slot_free && install_valid_i && victim_room;
   assign want_update = !install_valid_i && upd_valid_i && victim_room;
-  assign use_walk    = slot_free && !use_install && walk_active_q &&
-                       (!want_update || walk_turn_q);
-  assign use_update  = slot_free && want_update && (!walk_active_q || !walk_turn_q);
+  assign use_walk = slot_free && !use_install && walk_active_q && (!want_update || walk_turn_q);
+  assign use_update = slot_free && want_update && (!walk_active_q || !walk_turn_q);
 
   assign install_take_o = use_install;
-  assign upd_take_o     = use_update;
+  assign upd_take_o = use_update;
 
-  assign ram_req   = use_trig || use_write || use_walk || use_install || use_update;
-  assign ram_we    = use_write;
-  assign ram_wdata = pend_data_q[0];
+  // Waiting accesses bound. After HoldCycles cycles in a row in which a
+  // trigger took the array while another access waited, the array refuses
+  // triggers for one cycle, so a steady trigger stream cannot starve writes,
+  // installs, updates or the walker.
+  logic                    access_waiting;
+  logic [HoldCntWidth-1:0] starve_q;
+  logic                    hold_q;
+
+  assign access_waiting = pend_valid_q[0] || install_valid_i || upd_valid_i || walk_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starve_q <= '0;
+      hold_q   <= 1'b0;
+    end else begin
+      hold_q <= 1'b0;
+      if (use_trig && access_waiting) begin
+        starve_q <= starve_q + 1'b1;
+        if (32'(starve_q) == HoldCycles - 1) begin
+          starve_q <= '0;
+          hold_q   <= 1'b1;
+        end
+      end else begin
+        starve_q <= '0;
+      end
+    end
+  end
+
+  assign trig_hold_o = hold_q;
+
+  assign ram_req     = use_trig || use_write || use_walk || use_install || use_update;
+  assign ram_we      = use_write;
+  assign ram_wdata   = pend_data_q[0];
 
   always_comb begin
     ram_addr = pend_row_q[0];
@@ -267,28 +229,46 @@ module dpf_idx_array
   end
 
   always_comb begin
-    op_d.kind   = OpNone;
-    op_d.lane   = trig_lane_i;
-    op_d.addr   = trig_addr_i;
-    op_d.vmid   = trig_vmid_i;
-    op_d.core   = install_core_i;
-    op_d.entry  = install_entry_i;
-    op_d.kill   = install_kill_i;
-    op_d.pair   = upd_pair_i;
-    op_d.first  = update_entry(upd_first_i.addr, upd_first_i.asid, upd_first_i.vmid,
-                               upd_first_i.ptr, upd_first_i.succ0, upd_first_i.succ1);
-    op_d.second = update_entry(upd_second_i.addr, upd_second_i.asid, upd_second_i.vmid,
-                               upd_second_i.ptr, upd_second_i.succ0, upd_second_i.succ1);
+    op_d.kind = OpNone;
+    op_d.lane = trig_lane_i;
+    op_d.addr = trig_addr_i;
+    op_d.vmid = trig_vmid_i;
+    op_d.core = install_core_i;
+    op_d.entry = install_entry_i;
+    op_d.kill = install_kill_i;
+    op_d.pair = upd_pair_i;
+    op_d.first = update_entry(
+      upd_first_i.addr,
+      upd_first_i.asid,
+      upd_first_i.vmid,
+      upd_first_i.ptr,
+      upd_first_i.succ0,
+      upd_first_i.succ1
+    );
+    op_d.second = update_entry(
+      upd_second_i.addr,
+      upd_second_i.asid,
+      upd_second_i.vmid,
+      upd_second_i.ptr,
+      upd_second_i.succ0,
+      upd_second_i.succ1
+    );
 
     // One address from two cores: the higher core is applied last
     if (upd_pair_i && upd_first_i.addr == upd_second_i.addr &&
         upd_first_i.vmid == upd_second_i.vmid && upd_second_i.core < upd_first_i.core) begin
-      op_d.first  = op_d.second;
-      op_d.second = update_entry(upd_first_i.addr, upd_first_i.asid, upd_first_i.vmid,
-                                 upd_first_i.ptr, upd_first_i.succ0, upd_first_i.succ1);
+      op_d.first = op_d.second;
+      op_d.second = update_entry(
+        upd_first_i.addr,
+        upd_first_i.asid,
+        upd_first_i.vmid,
+        upd_first_i.ptr,
+        upd_first_i.succ0,
+        upd_first_i.succ1
+      );
     end
-    op_d.inv    = walk_inv_q;
-    op_d.row    = ram_addr;
+    op_d.inv = walk_inv_q;
+    op_d.row = ram_addr;
     if (use_trig) begin
       op_d.kind = OpTrig;
     end else if (use_install) begin
@@ -320,23 +300,14 @@ module dpf_idx_array
   // Compute stage
   // ==========================================================================
 
-  row_data_t  row_data;
-  ages_t      row_ages;
-  row_data_t  next_data;
-  ages_t      next_ages;
-  logic       write_row;
-  logic       write_ages;
-  logic [1:0] victim_push;
+  row_data_t        row_data;
+  ages_t            row_ages;
+  row_data_t        next_data;
+  ages_t            next_ages;
+  logic             write_row;
+  logic             write_ages;
+  logic       [1:0] victim_push;
   idx_entry_t [1:0] victim_entry;
-  place_t     first_place;
-  place_t     second_place;
-  logic       first_drop;
-  logic       second_drop;
-  logic       install_skip;
-  logic [IndexWays-1:0] trig_match;
-  way_t       trig_way;
-  idx_entry_t trig_entry;
-  logic       trig_hit;
 
   // Newest pending write of the row replaces the array data
   always_comb begin
@@ -352,112 +323,43 @@ module dpf_idx_array
     row_ages = ages_q[op_q.row];
   end
 
-  // Trigger compare
-  always_comb begin
-    for (int unsigned w = 0; w < IndexWays; w++) begin
-      trig_match[w] = row_data[w].valid && row_data[w].addr == op_q.addr &&
-                      row_data[w].vmid == op_q.vmid &&
-                      !flush_match(row_data[w].asid, row_data[w].vmid);
-    end
-    trig_way = '0;
-    for (int w = IndexWays - 1; w >= 0; w--) begin
-      if (trig_match[w]) begin
-        trig_way = way_t'(w);
-      end
-    end
-    trig_entry = row_data[trig_way];
-    trig_hit   = (trig_match != '0);
-  end
-
-  assign trig_hit_o   = (op_q.kind == OpTrig) && trig_hit;
-  assign trig_entry_o = trig_hit ? trig_entry : '0;
-
-  // Placements of installs and update pairs
-  assign first_drop   = flush_match(op_q.first.asid, op_q.first.vmid);
-  assign second_drop  = !op_q.pair || flush_match(op_q.second.asid, op_q.second.vmid);
-  assign install_skip = op_q.kill || flush_match(op_q.entry.asid, op_q.entry.vmid);
-
-  row_data_t between_data;
-  ages_t     between_ages;
-
-  always_comb begin
-    if (op_q.kind == OpInstall) begin
-      first_place = place_entry(row_data, row_ages, op_q.entry);
-    end else begin
-      first_place = place_entry(row_data, row_ages, op_q.first);
-    end
-
-    between_data = first_drop ? row_data : first_place.data;
-    between_ages = first_drop ? row_ages : first_place.ages;
-    second_place = place_entry(between_data, between_ages, op_q.second);
-  end
-
-  // Issue side of the update candidates and the merged placement
+  // Valid bits of the update candidates are implied by the queue
   logic unused_fields;
-  assign unused_fields = ^{upd_first_i.valid, upd_second_i.valid, second_place.present};
+  assign unused_fields = ^{upd_first_i.valid, upd_second_i.valid};
 
-  always_comb begin
-    next_data       = row_data;
-    next_ages       = row_ages;
-    write_row       = 1'b0;
-    write_ages      = 1'b0;
-    victim_push     = '0;
-    victim_entry[0] = first_place.victim;
-    victim_entry[1] = second_place.victim;
-    start_o         = '0;
-
-    unique case (op_q.kind)
-      OpTrig: begin
-        if (trig_hit && lane_admit_i[op_q.lane]) begin
-          next_ages  = ages_touch(row_ages, trig_way);
-          write_ages = 1'b1;
-        end
-      end
-      OpInstall: begin
-        write_row = 1'b1;
-        if (!install_skip && !first_place.present) begin
-          next_data      = first_place.data;
-          next_ages      = first_place.ages;
-          write_ages     = 1'b1;
-          victim_push[0] = first_place.victim_valid;
-          start_o.valid  = 1'b1;
-          start_o.core   = op_q.core;
-          start_o.entry  = op_q.entry;
-        end
-      end
-      OpUpdate: begin
-        write_row  = 1'b1;
-        write_ages = 1'b1;
-        if (!first_drop) begin
-          next_data      = first_place.data;
-          next_ages      = first_place.ages;
-          victim_push[0] = first_place.victim_valid;
-        end
-        if (!second_drop) begin
-          next_data      = second_place.data;
-          next_ages      = second_place.ages;
-          victim_push[1] = second_place.victim_valid;
-        end
-      end
-      OpWalk: begin
-        write_row = 1'b1;
-        if (op_q.inv) begin
-          next_data  = '0;
-          next_ages  = ages_reset();
-          write_ages = 1'b1;
-        end else begin
-          for (int unsigned w = 0; w < IndexWays; w++) begin
-            if (flush_match(row_data[w].asid, row_data[w].vmid)) begin
-              next_data[w].valid = 1'b0;
-              next_data[w].dirty = 1'b0;
-            end
-          end
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
+  dpf_idx_place u_place (
+    .flush_active_i  (flush_active_i),
+    .flush_use_asid_i(flush_use_asid_i),
+    .flush_use_vmid_i(flush_use_vmid_i),
+    .flush_asid_i    (flush_asid_i),
+    .flush_vmid_i    (flush_vmid_i),
+    .row_data_i      (row_data),
+    .row_ages_i      (row_ages),
+    .op_trig_i       (op_q.kind == OpTrig),
+    .op_install_i    (op_q.kind == OpInstall),
+    .op_update_i     (op_q.kind == OpUpdate),
+    .op_walk_i       (op_q.kind == OpWalk),
+    .trig_lane_i     (op_q.lane),
+    .lane_admit_i    (lane_admit_i),
+    .trig_addr_i     (op_q.addr),
+    .trig_vmid_i     (op_q.vmid),
+    .install_core_i  (op_q.core),
+    .install_entry_i (op_q.entry),
+    .install_kill_i  (op_q.kill),
+    .pair_i          (op_q.pair),
+    .first_i         (op_q.first),
+    .second_i        (op_q.second),
+    .walk_inv_i      (op_q.inv),
+    .trig_hit_o      (trig_hit_o),
+    .trig_entry_o    (trig_entry_o),
+    .next_data_o     (next_data),
+    .next_ages_o     (next_ages),
+    .write_row_o     (write_row),
+    .write_ages_o    (write_ages),
+    .victim_push_o   (victim_push),
+    .victim_entry_o  (victim_entry),
+    .start_o         (start_o)
+  );
 
   // ==========================================================================
   // Pipeline state
@@ -592,7 +494,7 @@ module dpf_idx_array
       vict_q[vict_wr_q] <= victim_entry[0];
     end
     if (victim_push[1]) begin
-      vict_q[vict_wr_q + VictPtrWidth'(victim_push[0])] <= victim_entry[1];
+      vict_q[vict_wr_q+VictPtrWidth'(victim_push[0])] <= victim_entry[1];
     end
   end
 
@@ -601,29 +503,39 @@ module dpf_idx_array
   // Assertions
   // ==========================================================================
 
-  a_pend_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_pend_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     write_row |-> !pend_valid_shift[PendDepth-1])
-    else $error("dpf_idx_array: pending write buffer overflow");
+  else $error("dpf_idx_array: pending write buffer overflow");
 
-  a_victim_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_victim_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(vict_count_q) + 32'(victim_count_push) <= VictimDepth)
-    else $error("dpf_idx_array: victim buffer overflow");
+  else $error("dpf_idx_array: victim buffer overflow");
 
-  a_pend_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pend_valid_q[1] |-> pend_valid_q[0])
-    else $error("dpf_idx_array: pending write order broken");
+  a_pend_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pend_valid_q[1] |-> pend_valid_q[0])
+  else $error("dpf_idx_array: pending write order broken");
 
-  a_ages_perm: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_ages |-> ages_permutation(next_ages))
-    else $error("dpf_idx_array: LRU ages are not a permutation");
+  a_ages_perm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_ages |-> ages_permutation(
+      next_ages
+  ))
+  else $error("dpf_idx_array: LRU ages are not a permutation");
 
-  a_trig_single: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (op_q.kind == OpTrig) |-> $onehot0(trig_match))
-    else $error("dpf_idx_array: address held in two ways");
+  a_hold_no_trig :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_q |-> !trig_valid_i)
+  else $error("dpf_idx_array: trigger on a held array");
 
-  a_no_read_on_write: assert property (@(posedge clk_i) disable iff (!rst_ni)
+  a_waiting_served :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (use_trig && access_waiting) [* HoldCycles] |=> !use_trig)
+  else $error("dpf_idx_array: waiting access starved by triggers");
+
+  a_no_read_on_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     use_write |-> !(use_walk || use_install || use_update))
-    else $error("dpf_idx_array: two accesses in one cycle");
+  else $error("dpf_idx_array: two accesses in one cycle");
 
   function automatic logic ages_permutation(ages_t ages);
     logic [IndexWays-1:0] seen;

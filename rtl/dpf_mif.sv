@@ -47,51 +47,28 @@ module dpf_mif
   // Parameters and types
   // ==========================================================================
 
-  localparam int unsigned NumClients  = 2;
-  localparam int unsigned ClientHist  = 0;
-  localparam int unsigned ClientIdx   = 1;
-  localparam int unsigned NumRdIds    = Cfg.AxiReadIds;
-  localparam int unsigned NumWrIds    = Cfg.AxiWriteIds;
-  localparam int unsigned IdxRdIds    = Cfg.AxiIndexReadIds;
-  localparam int unsigned IdxWrIds    = Cfg.AxiIndexWriteIds;
-  localparam int unsigned HistWrIds   = NumWrIds - IdxWrIds;
-  localparam int unsigned WrIdW       = $clog2(NumWrIds);
-  localparam int unsigned NumErrSrc   = NumRdIds + NumWrIds;
-  localparam int unsigned ErrIdxW     = $clog2(NumErrSrc);
-  localparam int unsigned RdSlots     = 4;
-  localparam int unsigned NumRdSlots  = NumClients * RdSlots;
-  localparam int unsigned RdSlotW     = $clog2(NumRdSlots);
-  localparam int unsigned ReqDepth    = 2;
-  localparam int unsigned QueueCountW = $clog2(ReqDepth + 1);
-  localparam int unsigned WOrderDepth = 4;
-  localparam int unsigned WBufDepth   = 2;
-  localparam int unsigned GroupWidth  = PhysAddrWidth - 8;
-  localparam int unsigned GroupLines  = 4;
-
-  localparam logic [2:0] AxiSize32     = 3'd5;
-  localparam logic [1:0] AxiBurstIncr  = 2'b01;
-  localparam logic [3:0] AxiCacheValue = 4'b0011;
-  localparam logic [2:0] AxiProtValue  = 3'b000;
+  localparam int unsigned NumClients = 2;
+  localparam int unsigned ClientHist = 0;
+  localparam int unsigned ClientIdx = 1;
+  localparam int unsigned NumRdIds = Cfg.AxiReadIds;
+  localparam int unsigned NumWrIds = Cfg.AxiWriteIds;
+  localparam int unsigned IdxRdIds = Cfg.AxiIndexReadIds;
+  localparam int unsigned IdxWrIds = Cfg.AxiIndexWriteIds;
+  localparam int unsigned HistWrIds = NumWrIds - IdxWrIds;
+  localparam int unsigned WrIdW = $clog2(NumWrIds);
+  localparam int unsigned NumErrSrc = NumRdIds + NumWrIds;
+  localparam int unsigned ErrIdxW = $clog2(NumErrSrc);
+  localparam int unsigned RdSlots = 4;
+  localparam int unsigned GroupWidth = PhysAddrWidth - 8;
+  localparam int unsigned GroupLines = 4;
 
   typedef logic [GroupWidth-1:0] group_t;
   typedef logic [GroupLines-1:0] line_mask_t;
-  typedef logic [NumWrIds-1:0]   wr_vec_t;
-  typedef logic [NumRdIds-1:0]   rd_vec_t;
-  typedef logic [WrIdW-1:0]      wr_id_t;
+  typedef logic [NumWrIds-1:0] wr_vec_t;
+  typedef logic [NumRdIds-1:0] rd_vec_t;
+  typedef logic [WrIdW-1:0] wr_id_t;
   typedef logic [PhysAddrWidth-1:5] beat_addr_t;
-  typedef logic [2:0]            beat_len_t;
-
-  // Queued request, ID already allocated
-  typedef struct packed {
-    axi_id_t    id;
-    phys_addr_t addr;
-    axi_len_t   len;
-  } queued_t;
-
-  typedef struct packed {
-    logic     client;
-    axi_len_t len;
-  } worder_t;
+  typedef logic [2:0] beat_len_t;
 
   // Owner record of one ID
   typedef struct packed {
@@ -114,12 +91,12 @@ module dpf_mif
   mif_wdata_t [NumClients-1:0] wdata;
   logic       [NumClients-1:0] wdata_ready;
 
-  assign rd_valid    = {idx_rd_req_valid_i, hist_rd_req_valid_i};
-  assign rd_req      = {idx_rd_req_i, hist_rd_req_i};
-  assign wr_valid    = {idx_wr_req_valid_i, hist_wr_req_valid_i};
-  assign wr_req      = {idx_wr_req_i, hist_wr_req_i};
-  assign wdata_valid = {idx_wdata_valid_i, hist_wdata_valid_i};
-  assign wdata       = {idx_wdata_i, hist_wdata_i};
+  assign rd_valid            = {idx_rd_req_valid_i, hist_rd_req_valid_i};
+  assign rd_req              = {idx_rd_req_i, hist_rd_req_i};
+  assign wr_valid            = {idx_wr_req_valid_i, hist_wr_req_valid_i};
+  assign wr_req              = {idx_wr_req_i, hist_wr_req_i};
+  assign wdata_valid         = {idx_wdata_valid_i, hist_wdata_valid_i};
+  assign wdata               = {idx_wdata_i, hist_wdata_i};
 
   assign hist_rd_req_ready_o = rd_ready[ClientHist];
   assign idx_rd_req_ready_o  = rd_ready[ClientIdx];
@@ -135,9 +112,9 @@ module dpf_mif
   // Requests stay inside one 256-byte group, so a group address and a mask of
   // its four 64-byte lines describe every footprint.
   function automatic line_mask_t line_mask(logic [2:0] first_beat, beat_len_t beats_minus_one);
-    logic [1:0] first_line;
-    logic [1:0] last_line;
-    line_mask_t mask;
+    logic       [1:0] first_line;
+    logic       [1:0] last_line;
+    line_mask_t       mask;
     first_line = 2'(first_beat >> 1);
     last_line  = 2'((first_beat + beats_minus_one) >> 1);
     for (int unsigned k = 0; k < GroupLines; k++) begin
@@ -148,8 +125,8 @@ module dpf_mif
 
   function automatic logic footprints_meet(beat_addr_t a_beat, beat_len_t a_len, beat_addr_t b_beat,
                                            beat_len_t b_len);
-    return (a_beat[PhysAddrWidth-1:8] == b_beat[PhysAddrWidth-1:8])
-        && ((line_mask(a_beat[7:5], a_len) & line_mask(b_beat[7:5], b_len)) != '0);
+    return (a_beat[PhysAddrWidth-1:8] == b_beat[PhysAddrWidth-1:8]) &&
+        ((line_mask(a_beat[7:5], a_len) & line_mask(b_beat[7:5], b_len)) != '0);
   endfunction
 
   beat_addr_t [NumClients-1:0] rd_beat;
@@ -182,9 +159,9 @@ module dpf_mif
   // Write footprint table
   // ==========================================================================
 
-  wr_vec_t    cam_valid_q;
-  group_t     cam_group_q [NumWrIds];
-  line_mask_t cam_mask_q  [NumWrIds];
+  wr_vec_t                     cam_valid_q;
+  group_t                      cam_group_q [NumWrIds];
+  line_mask_t                  cam_mask_q  [NumWrIds];
   wr_vec_t    [NumClients-1:0] rd_overlap;
   wr_vec_t    [NumClients-1:0] wr_overlap;
 
@@ -205,10 +182,10 @@ module dpf_mif
   // ID pools
   // ==========================================================================
 
-  rd_vec_t rd_free_q;
-  rd_vec_t rd_sent_q;
-  wr_vec_t wr_free_q;
-  wr_vec_t wr_sent_q;
+  rd_vec_t                  rd_free_q;
+  rd_vec_t                  rd_sent_q;
+  wr_vec_t                  wr_free_q;
+  wr_vec_t                  wr_sent_q;
   rd_vec_t [NumClients-1:0] rd_pool;
   wr_vec_t [NumClients-1:0] wr_pool;
   axi_id_t [NumClients-1:0] rd_pick;
@@ -251,22 +228,15 @@ module dpf_mif
   // Request queues
   // ==========================================================================
 
-  logic    [NumClients-1:0]                  rd_slot_free;
-  logic    [RdSlotW-1:0]                     rd_slot_pick [NumClients];
-  queued_t [NumClients-1:0]                  rd_q_in;
-  logic    [NumClients-1:0]                  rd_accept;
-  logic    [NumClients-1:0]                  wr_q_in_ready;
-  logic    [NumClients-1:0]                  wr_q_out_valid;
-  logic    [NumClients-1:0]                  wr_q_pop;
-  queued_t [NumClients-1:0]                  wr_q_in;
-  queued_t [NumClients-1:0]                  wr_q_head;
-  logic    [NumClients-1:0]                  wr_accept;
-  logic    [NumClients-1:0][QueueCountW-1:0] wr_q_count_unused;
-  wr_vec_t [NumClients-1:0]                  rd_dep_in;
-  wr_vec_t [NumClients-1:0]                  wr_dep_in;
-  wr_vec_t                                   b_clear;
-  logic [$clog2(WOrderDepth+1)-1:0]          worder_count_unused;
-  logic [$clog2(WBufDepth+1)-1:0]            wbuf_count_unused;
+  mif_queued_t [NumClients-1:0] rd_q_in;
+  mif_queued_t [NumClients-1:0] wr_q_in;
+  logic        [NumClients-1:0] rd_slot_free;
+  logic        [NumClients-1:0] rd_accept;
+  logic        [NumClients-1:0] wr_q_in_ready;
+  logic        [NumClients-1:0] wr_accept;
+  wr_vec_t     [NumClients-1:0] rd_dep_in;
+  wr_vec_t     [NumClients-1:0] wr_dep_in;
+  wr_vec_t                      b_clear;
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client_queue
     assign rd_ready[c]  = live_q && rd_slot_free[c] && rd_any_free[c];
@@ -274,24 +244,8 @@ module dpf_mif
     assign rd_accept[c] = rd_valid[c] && rd_ready[c];
     assign wr_accept[c] = wr_valid[c] && wr_ready[c];
 
-    assign rd_q_in[c] = '{id: rd_pick[c], addr: rd_req[c].addr, len: rd_req[c].len};
-    assign wr_q_in[c] = '{id: axi_id_t'(wr_pick[c]), addr: wr_req[c].addr, len: wr_req[c].len};
-
-    dpf_fifo #(
-      .T    (queued_t),
-      .Depth(ReqDepth)
-    ) u_wr_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (wr_accept[c]),
-      .in_ready_o (wr_q_in_ready[c]),
-      .in_data_i  (wr_q_in[c]),
-      .out_valid_o(wr_q_out_valid[c]),
-      .out_ready_i(wr_q_pop[c]),
-      .out_data_o (wr_q_head[c]),
-      .count_o    (wr_q_count_unused[c])
-    );
+    assign rd_q_in[c]   = '{id: rd_pick[c], addr: rd_req[c].addr, len: rd_req[c].len};
+    assign wr_q_in[c]   = '{id: axi_id_t'(wr_pick[c]), addr: wr_req[c].addr, len: wr_req[c].len};
   end
 
   // Older writes each request waits for. Within one cycle the history write
@@ -306,283 +260,99 @@ module dpf_mif
         end
       end
     end
-    if (wr_accept[ClientHist] && footprints_meet(wr_beat[ClientIdx], wr_len[ClientIdx],
-                                                 wr_beat[ClientHist], wr_len[ClientHist])) begin
+    if (wr_accept[ClientHist] && footprints_meet(
+            wr_beat[ClientIdx], wr_len[ClientIdx], wr_beat[ClientHist], wr_len[ClientHist]
+        )) begin
       wr_dep_in[ClientIdx][wr_pick[ClientHist]] = 1'b1;
     end
   end
 
   // ==========================================================================
-  // Read address channel
+  // AXI channels
   // ==========================================================================
 
-  // Reads are not ordered among themselves, so every waiting read sits in a
-  // slot of its own and a blocked read never holds up a later one.
-  logic    [NumRdSlots-1:0] rd_slot_valid_q;
-  queued_t                  rd_slot_q [NumRdSlots];
-  wr_vec_t                  rd_slot_dep_q [NumRdSlots];
-  logic    [NumRdSlots-1:0] rd_cand;
-  logic    [NumRdSlots-1:0] rd_gnt;
-  logic    [RdSlotW-1:0]    rd_sel;
-  logic                     rd_any_cand;
-  logic                     ar_valid_q;
-  axi_ax_t                  ar_q;
-  logic                     ar_load;
+  logic    ar_valid;
+  axi_ax_t ar;
+  logic    aw_valid;
+  axi_ax_t aw;
+  logic    w_valid;
+  axi_w_t  w;
 
-  always_comb begin
-    for (int unsigned c = 0; c < NumClients; c++) begin
-      rd_slot_free[c] = 1'b0;
-      rd_slot_pick[c] = '0;
-      for (int i = RdSlots - 1; i >= 0; i--) begin
-        if (!rd_slot_valid_q[c * RdSlots + i]) begin
-          rd_slot_free[c] = 1'b1;
-          rd_slot_pick[c] = RdSlotW'(c * RdSlots + i);
-        end
-      end
-    end
-    for (int unsigned i = 0; i < NumRdSlots; i++) begin
-      rd_cand[i] = rd_slot_valid_q[i] && (rd_slot_dep_q[i] == '0);
-    end
-  end
-
-  dpf_rr_arb #(
-    .N(NumRdSlots)
-  ) u_rd_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (rd_cand),
-    .advance_i(ar_load),
-    .gnt_o    (rd_gnt),
-    .gnt_idx_o(rd_sel),
-    .valid_o  (rd_any_cand)
-  );
-
-  assign ar_load = (!ar_valid_q || axi_rsp_i.ar_ready) && rd_any_cand;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_slot_valid_q <= '0;
-      ar_valid_q      <= 1'b0;
-      for (int unsigned i = 0; i < NumRdSlots; i++) begin
-        rd_slot_dep_q[i] <= '0;
-      end
-    end else begin
-      for (int unsigned i = 0; i < NumRdSlots; i++) begin
-        rd_slot_dep_q[i] <= rd_slot_dep_q[i] & ~b_clear;
-      end
-      for (int unsigned c = 0; c < NumClients; c++) begin
-        if (rd_accept[c]) begin
-          rd_slot_dep_q[rd_slot_pick[c]] <= rd_dep_in[c] & ~b_clear;
-        end
-      end
-      if (ar_load) begin
-        rd_slot_valid_q[rd_sel] <= 1'b0;
-      end
-      for (int unsigned c = 0; c < NumClients; c++) begin
-        if (rd_accept[c]) begin
-          rd_slot_valid_q[rd_slot_pick[c]] <= 1'b1;
-        end
-      end
-      if (ar_load) begin
-        ar_valid_q <= 1'b1;
-      end else if (axi_rsp_i.ar_ready) begin
-        ar_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned c = 0; c < NumClients; c++) begin
-      if (rd_accept[c]) begin
-        rd_slot_q[rd_slot_pick[c]] <= rd_q_in[c];
-      end
-    end
-    if (ar_load) begin
-      ar_q <= '{
-        id:    rd_slot_q[rd_sel].id,
-        addr:  rd_slot_q[rd_sel].addr,
-        len:   rd_slot_q[rd_sel].len,
-        size:  AxiSize32,
-        burst: AxiBurstIncr,
-        cache: AxiCacheValue,
-        prot:  AxiProtValue
-      };
-    end
-  end
-
-  // ==========================================================================
-  // Write address channel
-  // ==========================================================================
-
-  logic                  aw_valid_q;
-  axi_ax_t               aw_q;
-  logic                  aw_load;
-  logic                  aw_prio_q;
-  logic [NumClients-1:0] wr_cand;
-  logic                  wr_sel;
-  wr_vec_t               wr_dep_q [NumWrIds];
-  logic                  worder_in_ready;
-  logic                  worder_out_valid;
-  logic                  worder_pop;
-  worder_t               worder_head;
-
-  // Dependences fall away as the older writes complete, before their IDs return
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned i = 0; i < NumWrIds; i++) begin
-        wr_dep_q[i] <= '0;
-      end
-    end else begin
-      for (int unsigned i = 0; i < NumWrIds; i++) begin
-        wr_dep_q[i] <= wr_dep_q[i] & ~b_clear;
-      end
-      for (int unsigned c = 0; c < NumClients; c++) begin
-        if (wr_accept[c]) begin
-          wr_dep_q[wr_pick[c]] <= wr_dep_in[c] & ~b_clear;
-        end
-      end
-    end
-  end
-
-  for (genvar c = 0; c < NumClients; c++) begin : g_wr_cand
-    assign wr_cand[c] = wr_q_out_valid[c] && (wr_dep_q[wr_q_head[c].id[WrIdW-1:0]] == '0);
-  end
-
-  assign aw_load = (!aw_valid_q || axi_rsp_i.aw_ready) && (wr_cand != '0) && worder_in_ready;
-  assign wr_sel  = (wr_cand == 2'b11) ? aw_prio_q : wr_cand[1];
-
-  always_comb begin
-    wr_q_pop = '0;
-    if (aw_load) begin
-      wr_q_pop[wr_sel] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_prio_q  <= 1'b0;
-    end else begin
-      if (aw_load) begin
-        aw_valid_q <= 1'b1;
-        aw_prio_q  <= !wr_sel;
-      end else if (axi_rsp_i.aw_ready) begin
-        aw_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_load) begin
-      aw_q <= '{
-        id:    wr_q_head[wr_sel].id,
-        addr:  wr_q_head[wr_sel].addr,
-        len:   wr_q_head[wr_sel].len,
-        size:  AxiSize32,
-        burst: AxiBurstIncr,
-        cache: AxiCacheValue,
-        prot:  AxiProtValue
-      };
-    end
-  end
-
-  // W follows the order in which AW was loaded
-  dpf_fifo #(
-    .T    (worder_t),
-    .Depth(WOrderDepth)
-  ) u_worder (
+  dpf_mif_rd #(
+    .NumClients(NumClients),
+    .RdSlots   (RdSlots),
+    .NumWrIds  (NumWrIds)
+  ) u_rd (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (aw_load),
-    .in_ready_o (worder_in_ready),
-    .in_data_i  ('{client: wr_sel, len: wr_q_head[wr_sel].len}),
-    .out_valid_o(worder_out_valid),
-    .out_ready_i(worder_pop),
-    .out_data_o (worder_head),
-    .count_o    (worder_count_unused)
+    .accept_i   (rd_accept),
+    .req_i      (rd_q_in),
+    .dep_i      (rd_dep_in),
+    .slot_free_o(rd_slot_free),
+    .b_clear_i  (b_clear),
+    .ar_valid_o (ar_valid),
+    .ar_o       (ar),
+    .ar_ready_i (axi_rsp_i.ar_ready)
   );
 
-  // ==========================================================================
-  // Write data channel
-  // ==========================================================================
-
-  axi_len_t w_beat_q;
-  logic     wbuf_in_ready;
-  logic     wbuf_push;
-  logic     w_last;
-  axi_w_t   wbuf_in;
-  logic     wbuf_out_valid;
-  axi_w_t   wbuf_out;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumClients; c++) begin
-      wdata_ready[c] = worder_out_valid && (worder_head.client == 1'(c)) && wbuf_in_ready;
-    end
-  end
-
-  assign wbuf_push  = worder_out_valid && wbuf_in_ready && wdata_valid[worder_head.client];
-  assign w_last     = (w_beat_q == worder_head.len);
-  assign worder_pop = wbuf_push && w_last;
-  assign wbuf_in    = '{data: wdata[worder_head.client].data, strb: '1, last: w_last};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_beat_q <= '0;
-    end else if (wbuf_push) begin
-      w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
-    end
-  end
-
-  // Skid keeps the client handshake off the AXI ready path
-  dpf_fifo #(
-    .T    (axi_w_t),
-    .Depth(WBufDepth)
-  ) u_wbuf (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (wbuf_push),
-    .in_ready_o (wbuf_in_ready),
-    .in_data_i  (wbuf_in),
-    .out_valid_o(wbuf_out_valid),
-    .out_ready_i(axi_rsp_i.w_ready),
-    .out_data_o (wbuf_out),
-    .count_o    (wbuf_count_unused)
+  dpf_mif_wr #(
+    .NumWrIds(NumWrIds)
+  ) u_wr (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .accept_i     (wr_accept),
+    .req_i        (wr_q_in),
+    .dep_i        (wr_dep_in),
+    .queue_ready_o(wr_q_in_ready),
+    .b_clear_i    (b_clear),
+    .wdata_valid_i(wdata_valid),
+    .wdata_i      (wdata),
+    .wdata_ready_o(wdata_ready),
+    .aw_valid_o   (aw_valid),
+    .aw_o         (aw),
+    .aw_ready_i   (axi_rsp_i.aw_ready),
+    .w_valid_o    (w_valid),
+    .w_o          (w),
+    .w_ready_i    (axi_rsp_i.w_ready)
   );
-
-  // ==========================================================================
-  // AXI request outputs
-  // ==========================================================================
 
   always_comb begin
     axi_req_o          = '0;
-    axi_req_o.aw_valid = aw_valid_q;
-    axi_req_o.aw       = aw_q;
-    axi_req_o.w_valid  = wbuf_out_valid;
-    axi_req_o.w        = wbuf_out;
+    axi_req_o.aw_valid = aw_valid;
+    axi_req_o.aw       = aw;
+    axi_req_o.w_valid  = w_valid;
+    axi_req_o.w        = w;
     axi_req_o.b_ready  = live_q;
-    axi_req_o.ar_valid = ar_valid_q;
-    axi_req_o.ar       = ar_q;
+    axi_req_o.ar_valid = ar_valid;
+    axi_req_o.ar       = ar;
     axi_req_o.r_ready  = live_q;
   end
+
 
   // ==========================================================================
   // Owner tables
   // ==========================================================================
 
-  owner_t rd_owner_q [NumRdIds];
-  owner_t wr_owner_q [NumWrIds];
+  owner_t rd_owner_q[NumRdIds];
+  owner_t wr_owner_q[NumWrIds];
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < NumClients; c++) begin
       if (rd_accept[c]) begin
-        rd_owner_q[rd_pick[c]] <= '{tag: rd_req[c].tag, core: rd_req[c].core, addr: rd_req[c].addr};
+        rd_owner_q[rd_pick[c]] <= '{
+            tag: rd_req[c].tag,
+            core: rd_req[c].core,
+            addr: rd_req[c].addr
+        };
       end
       if (wr_accept[c]) begin
-        wr_owner_q[wr_pick[c]] <= '{tag: wr_req[c].tag, core: wr_req[c].core, addr: wr_req[c].addr};
+        wr_owner_q[wr_pick[c]] <= '{
+            tag: wr_req[c].tag,
+            core: wr_req[c].core,
+            addr: wr_req[c].addr
+        };
         cam_group_q[wr_pick[c]] <= wr_req[c].addr[PhysAddrWidth-1:8];
-        cam_mask_q[wr_pick[c]]  <= line_mask(wr_req[c].addr[7:5], wr_req[c].len[2:0]);
+        cam_mask_q[wr_pick[c]] <= line_mask(wr_req[c].addr[7:5], wr_req[c].len[2:0]);
       end
     end
   end
@@ -591,28 +361,28 @@ module dpf_mif
   // Read data and write responses
   // ==========================================================================
 
-  logic       r_take;
-  logic       r_known;
-  logic       r_err;
-  logic       r_to_idx;
-  logic       b_take;
-  logic       b_known;
-  logic       b_err;
-  logic       b_to_idx;
-  wr_id_t     b_id;
-  wr_id_t     aw_id;
-  rd_vec_t    rd_err_q;
-  rd_vec_t    rd_dec_q;
-  rd_vec_t    rd_err_pend_q;
-  wr_vec_t    wr_err_pend_q;
-  wr_vec_t    wr_dec_q;
-  logic       hist_rdata_valid_q;
-  logic       idx_rdata_valid_q;
-  mif_rdata_t rdata_q;
-  logic       hist_wrsp_valid_q;
-  logic       idx_wrsp_valid_q;
-  mif_wrsp_t  wrsp_q;
-  logic [1:0] stray_q;
+  logic             r_take;
+  logic             r_known;
+  logic             r_err;
+  logic             r_to_idx;
+  logic             b_take;
+  logic             b_known;
+  logic             b_err;
+  logic             b_to_idx;
+  wr_id_t           b_id;
+  wr_id_t           aw_id;
+  rd_vec_t          rd_err_q;
+  rd_vec_t          rd_dec_q;
+  rd_vec_t          rd_err_pend_q;
+  wr_vec_t          wr_err_pend_q;
+  wr_vec_t          wr_dec_q;
+  logic             hist_rdata_valid_q;
+  logic             idx_rdata_valid_q;
+  mif_rdata_t       rdata_q;
+  logic             hist_wrsp_valid_q;
+  logic             idx_wrsp_valid_q;
+  mif_wrsp_t        wrsp_q;
+  logic       [1:0] stray_q;
 
   assign r_take   = axi_rsp_i.r_valid && live_q;
   assign r_known  = (32'(axi_rsp_i.r.id) < NumRdIds) && rd_sent_q[axi_rsp_i.r.id];
@@ -620,7 +390,7 @@ module dpf_mif
   assign r_to_idx = (32'(axi_rsp_i.r.id) < IdxRdIds);
   assign b_take   = axi_rsp_i.b_valid && live_q;
   assign b_id     = axi_rsp_i.b.id[WrIdW-1:0];
-  assign aw_id    = aw_q.id[WrIdW-1:0];
+  assign aw_id    = aw.id[WrIdW-1:0];
   assign b_known  = (32'(axi_rsp_i.b.id) < NumWrIds) && wr_sent_q[b_id];
   assign b_err    = axi_rsp_i.b.resp[1];
   assign b_to_idx = (32'(axi_rsp_i.b.id) >= HistWrIds);
@@ -652,10 +422,10 @@ module dpf_mif
   always_ff @(posedge clk_i) begin
     if (r_take && r_known) begin
       rdata_q <= '{
-        tag:  rd_owner_q[axi_rsp_i.r.id].tag,
-        data: axi_rsp_i.r.data,
-        last: axi_rsp_i.r.last,
-        err:  r_err
+          tag: rd_owner_q[axi_rsp_i.r.id].tag,
+          data: axi_rsp_i.r.data,
+          last: axi_rsp_i.r.last,
+          err: r_err
       };
     end
     if (b_take && b_known) begin
@@ -679,20 +449,26 @@ module dpf_mif
 
   // An ID with a failed transaction stays allocated until its error has been
   // reported, so its owner record is still intact when err_o is built.
-  logic [NumErrSrc-1:0] err_pend;
-  logic [NumErrSrc-1:0] err_gnt;
-  logic [ErrIdxW-1:0]   err_gnt_idx;
-  logic                 err_any;
-  logic                 err_is_write;
-  axi_id_t              err_id;
-  wr_id_t               err_wr_id;
-  core_id_t             err_core;
-  phys_addr_t           err_addr;
-  logic                 err_dec;
-  logic                 err_idx_client;
-  mif_err_t             err_q;
+  logic       [NumErrSrc-1:0] err_pend;
+  logic       [NumErrSrc-1:0] err_gnt;
+  logic       [  ErrIdxW-1:0] err_gnt_idx;
+  logic                       err_any;
+  logic                       err_is_write;
+  axi_id_t                    err_id;
+  wr_id_t                     err_wr_id;
+  core_id_t                   err_core;
+  phys_addr_t                 err_addr;
+  logic                       err_dec;
+  logic                       err_idx_client;
+  ifl_tag_t                   err_idx_tag;
+  mif_err_t                   err_q;
 
   assign err_pend = {wr_err_pend_q, rd_err_pend_q};
+
+  // The miss entry in an index tag is the client's own
+  logic unused_err_entry;
+
+  assign unused_err_entry = ^err_idx_tag.entry;
 
   dpf_rr_arb #(
     .N(NumErrSrc)
@@ -707,8 +483,8 @@ module dpf_mif
   );
 
   assign err_is_write = (32'(err_gnt_idx) >= NumRdIds);
-  assign err_id       = err_is_write ? axi_id_t'(32'(err_gnt_idx) - NumRdIds) : axi_id_t'(err_gnt_idx);
-  assign err_wr_id    = err_id[WrIdW-1:0];
+  assign err_id = err_is_write ? axi_id_t'(32'(err_gnt_idx) - NumRdIds) : axi_id_t'(err_gnt_idx);
+  assign err_wr_id = err_id[WrIdW-1:0];
 
   always_comb begin
     if (err_is_write) begin
@@ -716,11 +492,13 @@ module dpf_mif
       err_addr       = wr_owner_q[err_wr_id].addr;
       err_dec        = wr_dec_q[err_wr_id];
       err_idx_client = (32'(err_id) >= HistWrIds);
+      err_idx_tag    = ifl_tag_t'(wr_owner_q[err_wr_id].tag);
     end else begin
       err_core       = rd_owner_q[err_id].core;
       err_addr       = rd_owner_q[err_id].addr;
       err_dec        = rd_dec_q[err_id];
       err_idx_client = (32'(err_id) < IdxRdIds);
+      err_idx_tag    = ifl_tag_t'(rd_owner_q[err_id].tag);
     end
   end
 
@@ -733,6 +511,7 @@ module dpf_mif
         err_q.core <= err_core;
         err_q.addr <= err_addr;
         err_q.kind <= err_kind_e'({err_idx_client, err_is_write, err_dec});
+        err_q.src  <= err_idx_client ? err_idx_tag.src : ErrSrcHistory;
       end
     end
   end
@@ -768,10 +547,10 @@ module dpf_mif
       end
 
       // Address handshakes
-      if (ar_valid_q && axi_rsp_i.ar_ready) begin
-        rd_sent_q[ar_q.id] <= 1'b1;
+      if (ar_valid && axi_rsp_i.ar_ready) begin
+        rd_sent_q[ar.id] <= 1'b1;
       end
-      if (aw_valid_q && axi_rsp_i.aw_ready) begin
+      if (aw_valid && axi_rsp_i.aw_ready) begin
         wr_sent_q[aw_id] <= 1'b1;
       end
 
@@ -822,43 +601,34 @@ module dpf_mif
   // ==========================================================================
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client_checks
-    a_rd_group: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_rd_group :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_valid[c] |-> (rd_req[c].addr[4:0] == '0) && (rd_req[c].len < 8)
                       && ({1'b0, rd_req[c].addr[7:5]} + rd_req[c].len[3:0] < 8))
-      else $error("dpf_mif: read request leaves its 256-byte group");
-    a_wr_group: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    else $error("dpf_mif: read request leaves its 256-byte group");
+    a_wr_group :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       wr_valid[c] |-> (wr_req[c].addr[4:0] == '0) && (wr_req[c].len < 8)
                       && ({1'b0, wr_req[c].addr[7:5]} + wr_req[c].len[3:0] < 8))
-      else $error("dpf_mif: write request leaves its 256-byte group");
-    a_rd_alloc_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_accept[c] |-> rd_free_q[rd_pick[c]])
-      else $error("dpf_mif: read ID allocated twice");
-    a_wr_alloc_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_accept[c] |-> wr_free_q[wr_pick[c]])
-      else $error("dpf_mif: write ID allocated twice");
-    a_wdata_last: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wdata_valid[c] && wdata_ready[c] |-> wdata[c].last == w_last)
-      else $error("dpf_mif: client write data last does not match its request");
+    else $error("dpf_mif: write request leaves its 256-byte group");
+    a_rd_alloc_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rd_accept[c] |-> rd_free_q[rd_pick[c]])
+    else $error("dpf_mif: read ID allocated twice");
+    a_wr_alloc_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wr_accept[c] |-> wr_free_q[wr_pick[c]])
+    else $error("dpf_mif: write ID allocated twice");
   end
 
-  a_ar_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_valid_q && !axi_rsp_i.ar_ready |=> ar_valid_q && $stable(ar_q))
-    else $error("dpf_mif: AR changed before ready");
-  a_aw_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    aw_valid_q && !axi_rsp_i.aw_ready |=> aw_valid_q && $stable(aw_q))
-    else $error("dpf_mif: AW changed before ready");
-  a_ar_id_owned: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_valid_q |-> !rd_free_q[ar_q.id])
-    else $error("dpf_mif: AR carries a free ID");
-  a_aw_id_owned: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    aw_valid_q |-> !wr_free_q[aw_id] && cam_valid_q[aw_id])
-    else $error("dpf_mif: AW carries a free ID");
-  a_rd_gnt_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(rd_gnt))
-    else $error("dpf_mif: more than one read slot granted");
-  a_err_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(err_gnt))
-    else $error("dpf_mif: more than one error granted");
+  a_ar_id_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid |-> !rd_free_q[ar.id])
+  else $error("dpf_mif: AR carries a free ID");
+  a_aw_id_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_valid |-> !wr_free_q[aw_id] && cam_valid_q[aw_id])
+  else $error("dpf_mif: AW carries a free ID");
+  a_err_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(err_gnt))
+  else $error("dpf_mif: more than one error granted");
 `endif
 
 endmodule

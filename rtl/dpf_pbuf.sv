@@ -11,38 +11,38 @@ module dpf_pbuf
   parameter type         lookup_rsp_t = dpf_pkg::lookup_rsp_t,
   parameter type         snoop_req_t  = dpf_pkg::snoop_req_t
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
-  input  logic                                port_ready_i,
-  input  lookup_req_t                         lookup_i,
-  output lookup_rsp_t                         lookup_rsp_o,
-  output pbuf_lookup_t                        lookup_o,
-  input  snoop_req_t                          snoop_i,
-  output logic                                snoop_ack_o,
-  input  pbuf_alloc_t     [NumLlcPorts-1:0]   alloc_i,
-  output pbuf_idx_t       [NumLlcPorts-1:0]   alloc_line_o,
-  input  pbuf_fill_t      [NumLlcPorts-1:0]   fill_i,
-  input  line_addr_t      [PbufProbes-1:0]    probe_addr_i,
-  output logic            [PbufProbes-1:0]    probe_hit_o,
-  output pbuf_idx_t       [NumLlcPorts-1:0]   free_o,
-  output pf_event_t       [PbufEventLanes-1:0] event_o,
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+  input  logic                                   port_ready_i,
+  input  lookup_req_t                            lookup_i,
+  output lookup_rsp_t                            lookup_rsp_o,
+  output pbuf_lookup_t                           lookup_o,
+  input  snoop_req_t                             snoop_i,
+  output logic                                   snoop_ack_o,
+  input  pbuf_alloc_t     [     NumLlcPorts-1:0] alloc_i,
+  output pbuf_idx_t       [     NumLlcPorts-1:0] alloc_line_o,
+  input  pbuf_fill_t      [     NumLlcPorts-1:0] fill_i,
+  input  line_addr_t      [      PbufProbes-1:0] probe_addr_i,
+  output logic            [      PbufProbes-1:0] probe_hit_o,
+  output pbuf_idx_t       [     NumLlcPorts-1:0] free_o,
+  output pf_event_t       [  PbufEventLanes-1:0] event_o,
   input  stream_realloc_t [StreamAllocLanes-1:0] realloc_i,
-  input  maint_t                              maint_i,
-  output pbuf_cnt_t                           cnt_o
+  input  maint_t                                 maint_i,
+  output pbuf_cnt_t                              cnt_o
 );
 
   // ==========================================================================
   // Sizes and types
   // ==========================================================================
 
-  localparam int unsigned Lines         = Cfg.PbufLines;
-  localparam int unsigned BankLines     = Lines / 2;
-  localparam int unsigned BankIdxWidth  = (BankLines > 1) ? $clog2(BankLines) : 1;
+  localparam int unsigned Lines = Cfg.PbufLines;
+  localparam int unsigned BankLines = Lines / 2;
+  localparam int unsigned BankIdxWidth = (BankLines > 1) ? $clog2(BankLines) : 1;
 
-  localparam int unsigned LaneLookup    = 0;
-  localparam int unsigned LaneSnoop     = 1;
-  localparam int unsigned LaneEvict     = 2;
-  localparam int unsigned LanePoison    = 4;
+  localparam int unsigned LaneLookup = 0;
+  localparam int unsigned LaneSnoop = 1;
+  localparam int unsigned LaneEvict = 2;
+  localparam int unsigned LanePoison = 4;
 
   typedef enum logic [1:0] {
     LineInvalid     = 2'd0,
@@ -64,16 +64,16 @@ module dpf_pbuf
   // Line state
   // ==========================================================================
 
-  line_state_e [Lines-1:0]       state_q;
-  line_state_e [Lines-1:0]       state_d;
-  line_tag_t   [Lines-1:0]       tag_q;
-  logic        [Lines-1:0]       linked_q;
-  logic        [Lines-1:0]       linked_d;
+  line_state_e [Lines-1:0] state_q;
+  line_state_e [Lines-1:0] state_d;
+  line_tag_t   [Lines-1:0] tag_q;
+  logic        [Lines-1:0] linked_q;
+  logic        [Lines-1:0] linked_d;
 
-  logic        [Lines-1:0]       is_invalid;
-  logic        [Lines-1:0]       is_pending;
-  logic        [Lines-1:0]       is_drop;
-  logic        [Lines-1:0]       is_valid;
+  logic        [Lines-1:0] is_invalid;
+  logic        [Lines-1:0] is_pending;
+  logic        [Lines-1:0] is_drop;
+  logic        [Lines-1:0] is_valid;
 
   always_comb begin
     for (int unsigned i = 0; i < Lines; i++) begin
@@ -176,7 +176,7 @@ module dpf_pbuf
                        (32'(fill_i[i / BankLines].line) == i) &&
                        (is_pending[i] || is_drop[i]) &&
                        (tag_q[i].inflight == fill_i[i / BankLines].inflight);
-      fill_poison[i] = fill_i[i / BankLines].poison;
+      fill_poison[i] = fill_i[i/BankLines].poison;
     end
   end
 
@@ -188,11 +188,11 @@ module dpf_pbuf
   // Cycle 1: allocation
   // ==========================================================================
 
-  logic [NumLlcPorts-1:0][BankLines-1:0] bank_victim;
-  logic [NumLlcPorts-1:0]                bank_found;
-  logic [Lines-1:0]                      alloc_line;
-  logic [Lines-1:0]                      evict_line;
-  bank_idx_t [NumLlcPorts-1:0]           victim_idx;
+  logic      [NumLlcPorts-1:0][BankLines-1:0] bank_victim;
+  logic      [NumLlcPorts-1:0]                bank_found;
+  logic      [      Lines-1:0]                alloc_line;
+  logic      [      Lines-1:0]                evict_line;
+  bank_idx_t [NumLlcPorts-1:0]                victim_idx;
 
   for (genvar b = 0; b < NumLlcPorts; b++) begin : g_bank_age
     localparam int unsigned Base = b * BankLines;
@@ -200,14 +200,15 @@ module dpf_pbuf
     dpf_pbuf_age #(
       .Lines(BankLines)
     ) u_age (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .invalid_i(is_invalid[Base+:BankLines]),
-      .valid_i  (is_valid[Base+:BankLines]),
-      .matched_i(lookup_match[Base+:BankLines] | snoop_match[Base+:BankLines]),
-      .alloc_i  (alloc_i[b].valid),
-      .victim_o (bank_victim[b]),
-      .found_o  (bank_found[b])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .invalid_i (is_invalid[Base+:BankLines]),
+      .valid_i   (is_valid[Base+:BankLines]),
+      .matched_i (lookup_match[Base+:BankLines] | snoop_match[Base+:BankLines]),
+      .unlinked_i(~linked_q[Base+:BankLines]),
+      .alloc_i   (alloc_i[b].valid),
+      .victim_o  (bank_victim[b]),
+      .found_o   (bank_found[b])
     );
 
     always_comb begin
@@ -219,7 +220,7 @@ module dpf_pbuf
       end
     end
 
-    assign alloc_line_o[b] = pbuf_idx_t'(Base) + pbuf_idx_t'(victim_idx[b]);
+    assign alloc_line_o[b]             = pbuf_idx_t'(Base) + pbuf_idx_t'(victim_idx[b]);
     assign alloc_line[Base+:BankLines] = bank_victim[b] & {BankLines{alloc_i[b].valid}};
   end
 
@@ -243,7 +244,7 @@ module dpf_pbuf
         if (realloc_i[k].valid && (realloc_i[k].stream == tag_q[i].stream)) begin
           realloc_hit[i] = 1'b1;
         end
-        if (realloc_i[k].valid && (realloc_i[k].stream == alloc_i[i / BankLines].stream)) begin
+        if (realloc_i[k].valid && (realloc_i[k].stream == alloc_i[i/BankLines].stream)) begin
           alloc_unlinked[i] = 1'b1;
         end
       end
@@ -252,6 +253,10 @@ module dpf_pbuf
 
   // A reallocation also silences events of its own cycle
   assign linked_now = linked_q & ~realloc_hit;
+
+  // State before this cycle's allocations, which only ever take lines that
+  // are free in it
+  line_state_e [Lines-1:0] state_kept;
 
   always_comb begin
     for (int unsigned i = 0; i < Lines; i++) begin
@@ -285,6 +290,8 @@ module dpf_pbuf
         end
       end
 
+      state_kept[i] = state_d[i];
+
       // allocation
       if (alloc_line[i]) begin
         state_d[i]  = maint_i.inv_all ? LinePendingDrop : LinePending;
@@ -306,10 +313,10 @@ module dpf_pbuf
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < Lines; i++) begin
       if (alloc_line[i]) begin
-        tag_q[i].addr     <= alloc_i[i / BankLines].addr;
-        tag_q[i].inflight <= alloc_i[i / BankLines].inflight;
-        tag_q[i].stream   <= alloc_i[i / BankLines].stream;
-        tag_q[i].gen      <= alloc_i[i / BankLines].gen;
+        tag_q[i].addr     <= alloc_i[i/BankLines].addr;
+        tag_q[i].inflight <= alloc_i[i/BankLines].inflight;
+        tag_q[i].stream   <= alloc_i[i/BankLines].stream;
+        tag_q[i].gen      <= alloc_i[i/BankLines].gen;
       end
     end
   end
@@ -422,20 +429,28 @@ module dpf_pbuf
   pf_event_t [PbufEventLanes-1:0] event_q;
   pbuf_cnt_t                      cnt_d;
   pbuf_cnt_t                      cnt_q;
-  logic      [NumLlcPorts-1:0]    evicted;
-  logic      [NumLlcPorts-1:0]    poisoned;
+  logic      [   NumLlcPorts-1:0] evicted;
+  logic      [   NumLlcPorts-1:0] poisoned;
 
   always_comb begin
     event_d[LaneLookup] = lookup_hit ? line_event(hit_line, linked_now, tag_q, EvUsed) :
-                                       line_event(late_line, linked_now, tag_q, EvLate);
-    event_d[LaneSnoop]  = line_event(snooped_line, linked_now, tag_q, EvSnooped);
+        line_event(late_line, linked_now, tag_q, EvLate);
+    event_d[LaneSnoop] = line_event(snooped_line, linked_now, tag_q, EvSnooped);
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
-      evicted[b]            = |evict_line[b*BankLines+:BankLines];
-      poisoned[b]           = |poison_line[b*BankLines+:BankLines];
-      event_d[LaneEvict+b]  = line_event(evict_line & ({{(Lines-BankLines){1'b0}}, {BankLines{1'b1}}}
-                                         << (b * BankLines)), linked_now, tag_q, EvEvicted);
-      event_d[LanePoison+b] = line_event(poison_line & ({{(Lines-BankLines){1'b0}}, {BankLines{1'b1}}}
-                                         << (b * BankLines)), linked_now, tag_q, EvPoisoned);
+      evicted[b] = |evict_line[b*BankLines+:BankLines];
+      poisoned[b] = |poison_line[b*BankLines+:BankLines];
+      event_d[LaneEvict+b] = line_event(
+        evict_line & ({{(Lines - BankLines) {1'b0}}, {BankLines{1'b1}}} << (b * BankLines)),
+        linked_now,
+        tag_q,
+        EvEvicted
+      );
+      event_d[LanePoison+b] = line_event(
+        poison_line & ({{(Lines - BankLines) {1'b0}}, {BankLines{1'b1}}} << (b * BankLines)),
+        linked_now,
+        tag_q,
+        EvPoisoned
+      );
     end
   end
 
@@ -468,14 +483,17 @@ module dpf_pbuf
   pbuf_idx_t [NumLlcPorts-1:0] free_d;
   pbuf_idx_t [NumLlcPorts-1:0] free_q;
 
+  // The count leaves out the victim choice, because the victim is always
+  // free before its allocation
   always_comb begin
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
       free_d[b] = '0;
       for (int unsigned i = 0; i < BankLines; i++) begin
-        if (state_d[b*BankLines+i] == LineInvalid || state_d[b*BankLines+i] == LineValid) begin
+        if (state_kept[b*BankLines+i] == LineInvalid || state_kept[b*BankLines+i] == LineValid) begin
           free_d[b] = free_d[b] + pbuf_idx_t'(1);
         end
       end
+      free_d[b] = free_d[b] - pbuf_idx_t'(alloc_i[b].valid);
     end
   end
 
@@ -518,7 +536,7 @@ module dpf_pbuf
   // Assertions
   // ==========================================================================
 
-  logic [Lines-1:0] duplicate_tag;
+  logic [      Lines-1:0] duplicate_tag;
   logic [NumLlcPorts-1:0] alloc_held;
 
   always_comb begin
@@ -569,8 +587,9 @@ module dpf_pbuf
   else $error("dpf_pbuf: lookup not answered two cycles after its handshake");
 
   a_answer_has_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lookup_rsp_o.valid |-> $past(lookup_fire, 2))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_rsp_o.valid |-> $past(
+      lookup_fire, 2
+  ))
   else $error("dpf_pbuf: answer without a lookup two cycles before");
 
   a_ack_two_cycles :
@@ -578,11 +597,23 @@ module dpf_pbuf
   else $error("dpf_pbuf: snoop not acknowledged two cycles after its handshake");
 
   a_ack_has_snoop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    snoop_ack_o |-> $past(snoop_i.valid && port_ready_i, 2))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_ack_o |-> $past(
+      snoop_i.valid && port_ready_i, 2
+  ))
   else $error("dpf_pbuf: acknowledge without a snoop two cycles before");
 
   for (genvar b = 0; b < NumLlcPorts; b++) begin : g_bank_asserts
+    logic [BankLines-1:0] next_free;
+
+    for (genvar i = 0; i < BankLines; i++) begin : g_next_free
+      assign next_free[i] = (state_d[b*BankLines+i] == LineInvalid) ||
+                            (state_d[b*BankLines+i] == LineValid);
+    end
+
+    a_free_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_d[b]) == $countones(next_free))
+    else $error("dpf_pbuf: free count of bank %0d differs from the next line states", b);
+
     a_alloc_has_victim :
     assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i[b].valid |-> bank_found[b])
     else $error("dpf_pbuf: allocation in bank %0d with every line pending", b);

@@ -10,6 +10,7 @@ module dpf_pbuf_age #(
   input  logic [Lines-1:0] invalid_i,
   input  logic [Lines-1:0] valid_i,
   input  logic [Lines-1:0] matched_i,
+  input  logic [Lines-1:0] unlinked_i,
   input  logic             alloc_i,
   output logic [Lines-1:0] victim_o,
   output logic             found_o
@@ -29,8 +30,10 @@ module dpf_pbuf_age #(
 
   logic [PairWidth-1:0] older_q;
   logic [PairWidth-1:0] older_d;
-  logic [Lines-1:0]     candidate;
-  logic [Lines-1:0]     oldest;
+  logic [    Lines-1:0] candidate;
+  logic [    Lines-1:0] oldest;
+  logic [    Lines-1:0] stale;
+  logic [    Lines-1:0] oldest_stale;
 
   function automatic logic older(logic [PairWidth-1:0] order, int unsigned i, int unsigned j);
     if (i < j) begin
@@ -57,15 +60,22 @@ module dpf_pbuf_age #(
   // Victim choice
   // ==========================================================================
 
-  // Unmatched valid lines only, matched ones are freed this cycle anyway
+  // Unmatched valid lines only, matched ones are freed this cycle anyway.
+  // Lines whose stream context was reallocated go before lines of live
+  // streams, each group oldest first.
   assign candidate = valid_i & ~matched_i;
+  assign stale     = candidate & unlinked_i;
 
   always_comb begin
     for (int unsigned i = 0; i < Lines; i++) begin
-      oldest[i] = candidate[i];
+      oldest[i]       = candidate[i];
+      oldest_stale[i] = stale[i];
       for (int unsigned j = 0; j < Lines; j++) begin
         if (j != i && candidate[j] && !older(older_q, i, j)) begin
           oldest[i] = 1'b0;
+        end
+        if (j != i && stale[j] && !older(older_q, i, j)) begin
+          oldest_stale[i] = 1'b0;
         end
       end
     end
@@ -74,6 +84,8 @@ module dpf_pbuf_age #(
   always_comb begin
     if (|invalid_i) begin
       victim_o = first_set(invalid_i);
+    end else if (|stale) begin
+      victim_o = oldest_stale;
     end else if (|candidate) begin
       victim_o = oldest;
     end else begin
@@ -123,6 +135,10 @@ module dpf_pbuf_age #(
   a_oldest_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (|candidate) |-> $onehot(oldest))
   else $error("dpf_pbuf_age: allocation order is not total");
+
+  a_stale_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|stale) |-> $onehot(oldest_stale))
+  else $error("dpf_pbuf_age: allocation order of unlinked lines is not total");
 `endif
 
 endmodule

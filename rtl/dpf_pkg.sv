@@ -45,6 +45,8 @@ package dpf_pkg;
   localparam int unsigned IndexBanks      = 4;
   localparam int unsigned LruAgeWidth     = 3;
   localparam int unsigned SuccCountWidth  = 2;
+  localparam int unsigned IndexHoldCycles = 8;
+  localparam int unsigned QueueAgeCycles  = 192;
 
   localparam int unsigned UpdLanes        = 4;
   localparam int unsigned TrigLanes       = 2;
@@ -321,6 +323,14 @@ package dpf_pkg;
     ErrIdxWriteDec  = 3'b111
   } err_kind_e;
 
+  // Operation whose metadata transaction failed
+  typedef enum logic [1:0] {
+    ErrSrcHistory = 2'd0,
+    ErrSrcFill    = 2'd1,
+    ErrSrcVictim  = 2'd2,
+    ErrSrcWalk    = 2'd3
+  } err_src_e;
+
   typedef enum logic [2:0] {
     MaintNone      = 3'd0,
     MaintInvAll    = 3'd1,
@@ -524,6 +534,13 @@ package dpf_pkg;
     logic      last;
   } mif_wdata_t;
 
+  // Request queued inside dpf_mif, ID already allocated
+  typedef struct packed {
+    axi_id_t    id;
+    phys_addr_t addr;
+    axi_len_t   len;
+  } mif_queued_t;
+
   typedef struct packed {
     mif_tag_t tag;
     logic     err;
@@ -534,7 +551,24 @@ package dpf_pkg;
     core_id_t   core;
     phys_addr_t addr;
     err_kind_e  kind;
+    err_src_e   src;
   } mif_err_t;
+
+  // Operation held by an index fill miss entry
+  typedef enum logic [1:0] {
+    IflOpFill   = 2'd0,
+    IflOpVictim = 2'd1,
+    IflOpScan   = 2'd2,
+    IflOpZero   = 2'd3
+  } ifl_op_e;
+
+  // Tag of index-table traffic, the source above the miss entry
+  localparam int unsigned IflTagEntryWidth = $bits(mif_tag_t) - $bits(err_src_e);
+
+  typedef struct packed {
+    err_src_e                    src;
+    logic [IflTagEntryWidth-1:0] entry;
+  } ifl_tag_t;
 
   // ==========================================================================
   // Index path
@@ -619,6 +653,15 @@ package dpf_pkg;
     gen_t       gen;
   } pf_cand_t;
 
+  // LLC request of the arbiter, registered in its issue cycle
+  typedef struct packed {
+    line_addr_t    addr;
+    core_id_t      core;
+    inflight_idx_t id;
+    stream_id_t    stream;
+    gen_t          gen;
+  } pfq_issue_t;
+
   typedef struct packed {
     logic       valid;
     pf_event_e  kind;
@@ -688,11 +731,14 @@ package dpf_pkg;
     logic gated;
   } rec_cnt_t;
 
+  // Every context of a core can be killed in one cycle
+  localparam int unsigned StrKillCountWidth = $clog2(MaxStreams + 1);
+
   typedef struct packed {
-    logic       triggers;
-    logic [1:0] started;
-    logic [1:0] killed;
-    logic       late;
+    logic                         triggers;
+    logic [1:0]                   started;
+    logic [StrKillCountWidth-1:0] killed;
+    logic                         late;
   } str_cnt_t;
 
   typedef struct packed {
@@ -719,10 +765,10 @@ package dpf_pkg;
   } pbuf_cnt_t;
 
   typedef struct packed {
-    logic fills;
-    logic fills_dropped;
-    logic victims_written;
-    logic victims_dropped;
+    logic       fills;
+    logic [1:0] fills_dropped;
+    logic       victims_written;
+    logic       victims_dropped;
   } ifl_cnt_t;
 
   typedef struct packed {

@@ -5,29 +5,30 @@
 module dpf_str
   import dpf_pkg::*;
 #(
-    parameter dpf_cfg_t Cfg = DefaultCfg
+  parameter dpf_cfg_t Cfg = DefaultCfg
 ) (
-    input  logic                                                       clk_i,
-    input  logic                                                       rst_ni,
-    input  csr_cfg_t                                                   cfg_i,
-    input  maint_t                                                     maint_i,
-    input  logic            [    Cfg.NumCores-1:0]                     pf_active_i,
-    input  lookahead_t      [    Cfg.NumCores-1:0]                     lookahead_i,
-    input  pbuf_lookup_t    [    Cfg.NumCores-1:0]                     lookup_i,
-    output trig_req_t       [    Cfg.NumCores-1:0]                     trig_o,
-    input  trig_rsp_t       [       TrigLanes-1:0]                     trig_rsp_i,
-    input  stream_start_t                                              start_i,
-    output head_cand_t      [       TrigLanes-1:0]                     head_o,
-    output pf_cand_t        [    Cfg.NumCores-1:0]                     cand_o,
-    input  logic            [    Cfg.NumCores-1:0]                     cand_ready_i,
-    input  pf_event_t       [    Cfg.NumCores-1:0]                     cand_drop_i,
-    input  pf_event_t       [       TrigLanes-1:0]                     head_drop_i,
-    input  pf_event_t       [    Cfg.NumCores-1:0][PbufEventLanes-1:0] pbuf_event_i,
-    output stream_realloc_t [StreamAllocLanes-1:0]                     realloc_o,
-    output hist_req_t                                                  hist_req_o,
-    input  logic                                                       hist_req_ready_i,
-    input  hist_rsp_t                                                  hist_rsp_i,
-    output str_cnt_t        [    Cfg.NumCores-1:0]                     cnt_o
+  input  logic                                                       clk_i,
+  input  logic                                                       rst_ni,
+  input  csr_cfg_t                                                   cfg_i,
+  input  maint_t                                                     maint_i,
+  input  logic            [    Cfg.NumCores-1:0]                     pf_active_i,
+  input  lookahead_t      [    Cfg.NumCores-1:0]                     lookahead_i,
+  input  pbuf_lookup_t    [    Cfg.NumCores-1:0]                     lookup_i,
+  output trig_req_t       [    Cfg.NumCores-1:0]                     trig_o,
+  input  trig_rsp_t       [       TrigLanes-1:0]                     trig_rsp_i,
+  input  stream_start_t                                              start_i,
+  output head_cand_t      [       TrigLanes-1:0]                     head_o,
+  output pf_cand_t        [    Cfg.NumCores-1:0]                     cand_o,
+  input  logic            [    Cfg.NumCores-1:0]                     cand_ready_i,
+  input  pf_event_t       [    Cfg.NumCores-1:0]                     cand_drop_i,
+  input  pf_event_t       [       TrigLanes-1:0]                     head_drop_i,
+  input  pf_event_t       [    Cfg.NumCores-1:0][PbufEventLanes-1:0] pbuf_event_i,
+  output stream_realloc_t [StreamAllocLanes-1:0]                     realloc_o,
+  output logic            [  Cfg.NumStreams-1:0]                     kill_o,
+  output hist_req_t                                                  hist_req_o,
+  input  logic                                                       hist_req_ready_i,
+  input  hist_rsp_t                                                  hist_rsp_i,
+  output str_cnt_t        [    Cfg.NumCores-1:0]                     cnt_o
 );
 
   localparam int unsigned NumCores = Cfg.NumCores;
@@ -40,11 +41,10 @@ module dpf_str
   localparam int unsigned PopWidth = 3;
   localparam int unsigned RelWidth = 4;
   localparam int unsigned PushWidth = 4;
+  localparam int unsigned OfferSlots = 2;
   localparam int unsigned LocalWidth = (Spc > 1) ? $clog2(Spc) : 1;
   localparam int unsigned Lanes = StreamAllocLanes;
   localparam int unsigned StartLane = TrigLanes;
-  localparam int unsigned BacklogWidth = 8;
-  localparam int unsigned KillCntMax = 3;
 
   // ==========================================================================
   // Context state
@@ -72,6 +72,12 @@ module dpf_str
   logic       [NumStreams-1:0]                                issue;
   logic       [NumStreams-1:0][        RelWidth-1:0]          release_count;
   logic       [NumStreams-1:0]                                credit;
+  logic       [NumStreams-1:0][        RelWidth-1:0]          confirm;
+  logic       [NumStreams-1:0][        RelWidth-1:0]          refund;
+  logic       [NumStreams-1:0]                                advance;
+  logic       [NumStreams-1:0][      IssueWidth-1:0]          ahead;
+  logic       [NumStreams-1:0][      IssueWidth-1:0]          depth;
+  logic       [NumStreams-1:0][      OfferSlots-1:0]          exempt;
   logic       [  NumCores-1:0][           Lanes-1:0]          pick_valid;
   logic       [  NumCores-1:0][           Lanes-1:0][Spc-1:0] pick;
 
@@ -351,7 +357,7 @@ module dpf_str
   for (genvar i = 0; i < QueueDepth; i++) begin : g_push
     logic [QIdxWidth-1:0] offset;
 
-    assign offset = QIdxWidth'(i) - rsp_tail;
+    assign offset           = QIdxWidth'(i) - rsp_tail;
 
     assign rsp_push_mask[i] = (32'(offset) < 32'(rsp_push_count));
 
@@ -381,15 +387,15 @@ module dpf_str
   assign hist_req  = hist_want & ~alloc;
 
   dpf_rr_arb #(
-      .N(NumStreams)
+    .N(NumStreams)
   ) u_hist_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (hist_req),
-      .advance_i(hist_load),
-      .gnt_o    (hist_gnt),
-      .gnt_idx_o(hist_gnt_idx),
-      .valid_o  (hist_gnt_valid)
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (hist_req),
+    .advance_i(hist_load),
+    .gnt_o    (hist_gnt),
+    .gnt_idx_o(hist_gnt_idx),
+    .valid_o  (hist_gnt_valid)
   );
 
   assign hist_grant = hist_load ? hist_gnt : '0;
@@ -422,46 +428,55 @@ module dpf_str
     assign rsp_here = rsp_q.valid && (rsp_stream == StreamIdWidth'(s));
 
     dpf_str_ctx #(
-        .Cfg(Cfg)
+      .Cfg(Cfg)
     ) u_ctx (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .kill_threshold_i(cfg_i.kill_threshold),
-        .alloc_i         (alloc[s]),
-        .alloc_start_i   (alloc_start[s]),
-        .alloc_entry_i   (alloc_entry[s]),
-        .alloc_issued_i  (alloc_issued[s]),
-        .kill_i          (maint_kill[s]),
-        .mismatch_i      (mismatch[C]),
-        .credit_i        (credit[s]),
-        .release_i       (release_count[s]),
-        .issue_i         (issue[s]),
-        .pop_i           (pop[s]),
-        .hist_grant_i    (hist_grant[s]),
-        .rsp_done_i      (rsp_here),
-        .rsp_apply_i     (rsp_here && rsp_ok),
-        .rsp_kill_i      (rsp_here && rsp_bad),
-        .rsp_complete_i  (rsp_complete),
-        .rsp_end_i       (rsp_end),
-        .rsp_next_slot_i (rsp_next_slot),
-        .rsp_push_count_i(rsp_push_count),
-        .rsp_push_mask_i (rsp_push_mask),
-        .rsp_push_data_i (rsp_push_data),
-        .active_o        (active[s]),
-        .gen_o           (gen[s]),
-        .asid_o          (asid[s]),
-        .vmid_o          (vmid[s]),
-        .ring_o          (ring[s]),
-        .seq_o           (seq[s]),
-        .slot_o          (slot[s]),
-        .tail_o          (tail[s]),
-        .qcount_o        (qcount[s]),
-        .front_o         (front[s]),
-        .issued_o        (issued[s]),
-        .hist_want_o     (hist_want[s]),
-        .kill_o          (kill[s])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .kill_threshold_i(cfg_i.kill_threshold),
+      .alloc_i         (alloc[s]),
+      .alloc_start_i   (alloc_start[s]),
+      .alloc_entry_i   (alloc_entry[s]),
+      .alloc_issued_i  (alloc_issued[s]),
+      .kill_i          (maint_kill[s]),
+      .mismatch_i      (mismatch[C]),
+      .credit_i        (credit[s]),
+      .release_i       (release_count[s]),
+      .issue_i         (issue[s]),
+      .pop_i           (pop[s]),
+      .confirm_i       (confirm[s]),
+      .refund_i        (refund[s]),
+      .advance_i       (advance[s]),
+      .hist_grant_i    (hist_grant[s]),
+      .rsp_done_i      (rsp_here),
+      .rsp_apply_i     (rsp_here && rsp_ok),
+      .rsp_kill_i      (rsp_here && rsp_bad),
+      .rsp_complete_i  (rsp_complete),
+      .rsp_end_i       (rsp_end),
+      .rsp_next_slot_i (rsp_next_slot),
+      .rsp_push_count_i(rsp_push_count),
+      .rsp_push_mask_i (rsp_push_mask),
+      .rsp_push_data_i (rsp_push_data),
+      .active_o        (active[s]),
+      .gen_o           (gen[s]),
+      .asid_o          (asid[s]),
+      .vmid_o          (vmid[s]),
+      .ring_o          (ring[s]),
+      .seq_o           (seq[s]),
+      .slot_o          (slot[s]),
+      .tail_o          (tail[s]),
+      .qcount_o        (qcount[s]),
+      .front_o         (front[s]),
+      .issued_o        (issued[s]),
+      .ahead_o         (ahead[s]),
+      .depth_o         (depth[s]),
+      .exempt_o        (exempt[s]),
+      .hist_want_o     (hist_want[s]),
+      .kill_o          (kill[s])
     );
   end
+
+  // Killed streams, whose candidates the arbiter drops
+  assign kill_o = kill;
 
   // ==========================================================================
   // Per-core trigger and issue
@@ -472,35 +487,41 @@ module dpf_str
     localparam int unsigned Hi = c * Spc + Spc - 1;
 
     dpf_str_core #(
-        .Cfg (Cfg),
-        .Core(c)
+      .Cfg (Cfg),
+      .Core(c)
     ) u_core (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .pf_active_i (pf_active_i[c]),
-        .lookahead_i (lookahead_i[c]),
-        .lookup_i    (lookup_i[c]),
-        .trig_o      (trig_o[c]),
-        .mismatch_o  (mismatch[c]),
-        .late_o      (late[c]),
-        .active_i    (active[Hi:Lo]),
-        .gen_i       (gen[Hi:Lo]),
-        .qcount_i    (qcount[Hi:Lo]),
-        .front_i     (front[Hi:Lo]),
-        .issued_i    (issued[Hi:Lo]),
-        .alloc_i     (alloc[Hi:Lo]),
-        .kill_i      (kill[Hi:Lo]),
-        .pop_o       (pop[Hi:Lo]),
-        .issue_o     (issue[Hi:Lo]),
-        .release_o   (release_count[Hi:Lo]),
-        .credit_o    (credit[Hi:Lo]),
-        .pick_valid_o(pick_valid[c]),
-        .pick_o      (pick[c]),
-        .cand_o      (cand_o[c]),
-        .cand_ready_i(cand_ready_i[c]),
-        .pbuf_event_i(pbuf_event_i[c]),
-        .cand_drop_i (cand_drop_i[c]),
-        .head_drop_i (head_drop_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .pf_active_i (pf_active_i[c]),
+      .lookahead_i (lookahead_i[c]),
+      .lookup_i    (lookup_i[c]),
+      .trig_o      (trig_o[c]),
+      .mismatch_o  (mismatch[c]),
+      .late_o      (late[c]),
+      .active_i    (active[Hi:Lo]),
+      .gen_i       (gen[Hi:Lo]),
+      .qcount_i    (qcount[Hi:Lo]),
+      .front_i     (front[Hi:Lo]),
+      .issued_i    (issued[Hi:Lo]),
+      .alloc_i     (alloc[Hi:Lo]),
+      .kill_i      (kill[Hi:Lo]),
+      .pop_o       (pop[Hi:Lo]),
+      .issue_o     (issue[Hi:Lo]),
+      .release_o   (release_count[Hi:Lo]),
+      .credit_o    (credit[Hi:Lo]),
+      .confirm_o   (confirm[Hi:Lo]),
+      .refund_o    (refund[Hi:Lo]),
+      .advance_o   (advance[Hi:Lo]),
+      .ahead_i     (ahead[Hi:Lo]),
+      .depth_i     (depth[Hi:Lo]),
+      .exempt_i    (exempt[Hi:Lo]),
+      .pick_valid_o(pick_valid[c]),
+      .pick_o      (pick[c]),
+      .cand_o      (cand_o[c]),
+      .cand_ready_i(cand_ready_i[c]),
+      .pbuf_event_i(pbuf_event_i[c]),
+      .cand_drop_i (cand_drop_i[c]),
+      .head_drop_i (head_drop_i)
     );
   end
 
@@ -508,23 +529,20 @@ module dpf_str
   // Counters
   // ==========================================================================
 
-  // Kills can exceed the per-cycle counter width, so they drain from a backlog
-  logic [NumCores-1:0][BacklogWidth-1:0] kill_backlog_q;
-  logic [NumCores-1:0]                   late_q;
-  logic [NumCores-1:0][             1:0] started_q;
+  logic [NumCores-1:0][StrKillCountWidth-1:0] killed_q;
+  logic [NumCores-1:0]                        late_q;
+  logic [NumCores-1:0][                  1:0] started_q;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_cnt
     localparam int unsigned Lo = c * Spc;
 
-    logic [BacklogWidth-1:0] kills_now;
-    logic [BacklogWidth-1:0] kill_emit;
-    logic [  BacklogWidth:0] backlog_next;
-    logic [             1:0] started_now;
+    logic [StrKillCountWidth-1:0] killed_now;
+    logic [                  1:0] started_now;
 
     always_comb begin
-      kills_now = '0;
+      killed_now = '0;
       for (int i = 0; i < Spc; i++) begin
-        kills_now = kills_now + BacklogWidth'(kill[Lo+i]);
+        killed_now = killed_now + StrKillCountWidth'(kill[Lo+i]);
       end
       started_now = '0;
       for (int l = 0; l < Lanes; l++) begin
@@ -534,25 +552,21 @@ module dpf_str
       end
     end
 
-    assign kill_emit    = (kill_backlog_q[c] > BacklogWidth'(KillCntMax)) ?
-                          BacklogWidth'(KillCntMax) : kill_backlog_q[c];
-    assign backlog_next = {1'b0, kill_backlog_q[c]} - {1'b0, kill_emit} + {1'b0, kills_now};
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        kill_backlog_q[c] <= '0;
-        late_q[c]         <= 1'b0;
-        started_q[c]      <= '0;
+        killed_q[c]  <= '0;
+        late_q[c]    <= 1'b0;
+        started_q[c] <= '0;
       end else begin
-        kill_backlog_q[c] <= backlog_next[BacklogWidth] ? '1 : backlog_next[BacklogWidth-1:0];
-        late_q[c]         <= late[c];
-        started_q[c]      <= started_now;
+        killed_q[c]  <= killed_now;
+        late_q[c]    <= late[c];
+        started_q[c] <= started_now;
       end
     end
 
     assign cnt_o[c].triggers = trig_o[c].valid;
     assign cnt_o[c].started  = started_q[c];
-    assign cnt_o[c].killed   = kill_emit[1:0];
+    assign cnt_o[c].killed   = killed_q[c];
     assign cnt_o[c].late     = late_q[c];
   end
 

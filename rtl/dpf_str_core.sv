@@ -5,51 +5,58 @@
 module dpf_str_core
   import dpf_pkg::*;
 #(
-    parameter  dpf_cfg_t    Cfg        = DefaultCfg,
-    parameter  int unsigned Core       = 0,
-    localparam int unsigned Spc        = Cfg.NumStreams / Cfg.NumCores,
-    localparam int unsigned QCntWidth  = $clog2(Cfg.StreamQueueDepth + 1),
-    localparam int unsigned IssueWidth = 5,
-    localparam int unsigned PopWidth   = 3,
-    localparam int unsigned RelWidth   = 4,
-    localparam int unsigned PickLanes  = StreamAllocLanes
+  parameter  dpf_cfg_t    Cfg        = DefaultCfg,
+  parameter  int unsigned Core       = 0,
+  localparam int unsigned Spc        = Cfg.NumStreams / Cfg.NumCores,
+  localparam int unsigned QCntWidth  = $clog2(Cfg.StreamQueueDepth + 1),
+  localparam int unsigned IssueWidth = 5,
+  localparam int unsigned PopWidth   = 3,
+  localparam int unsigned RelWidth   = 4,
+  localparam int unsigned OfferSlots = 2,
+  localparam int unsigned PickLanes  = StreamAllocLanes
 ) (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic       pf_active_i,
-    input lookahead_t lookahead_i,
+  input logic       clk_i,
+  input logic       rst_ni,
+  input logic       pf_active_i,
+  input lookahead_t lookahead_i,
 
-    // Trigger decision
-    input  pbuf_lookup_t lookup_i,
-    output trig_req_t    trig_o,
-    output logic         mismatch_o,
-    output logic         late_o,
+  // Trigger decision
+  input  pbuf_lookup_t lookup_i,
+  output trig_req_t    trig_o,
+  output logic         mismatch_o,
+  output logic         late_o,
 
-    // Contexts of this core
-    input  logic       [Spc-1:0]                       active_i,
-    input  gen_t       [Spc-1:0]                       gen_i,
-    input  logic       [Spc-1:0][       QCntWidth-1:0] qcount_i,
-    input  line_addr_t [Spc-1:0][StreamQueueMatch-1:0] front_i,
-    input  logic       [Spc-1:0][      IssueWidth-1:0] issued_i,
-    input  logic       [Spc-1:0]                       alloc_i,
-    input  logic       [Spc-1:0]                       kill_i,
-    output logic       [Spc-1:0][        PopWidth-1:0] pop_o,
-    output logic       [Spc-1:0]                       issue_o,
-    output logic       [Spc-1:0][        RelWidth-1:0] release_o,
-    output logic       [Spc-1:0]                       credit_o,
+  // Contexts of this core
+  input  logic       [Spc-1:0]                       active_i,
+  input  gen_t       [Spc-1:0]                       gen_i,
+  input  logic       [Spc-1:0][       QCntWidth-1:0] qcount_i,
+  input  line_addr_t [Spc-1:0][StreamQueueMatch-1:0] front_i,
+  input  logic       [Spc-1:0][      IssueWidth-1:0] issued_i,
+  input  logic       [Spc-1:0]                       alloc_i,
+  input  logic       [Spc-1:0]                       kill_i,
+  output logic       [Spc-1:0][        PopWidth-1:0] pop_o,
+  output logic       [Spc-1:0]                       issue_o,
+  output logic       [Spc-1:0][        RelWidth-1:0] release_o,
+  output logic       [Spc-1:0]                       credit_o,
+  output logic       [Spc-1:0][        RelWidth-1:0] confirm_o,
+  output logic       [Spc-1:0][        RelWidth-1:0] refund_o,
+  output logic       [Spc-1:0]                       advance_o,
+  input  logic       [Spc-1:0][      IssueWidth-1:0] ahead_i,
+  input  logic       [Spc-1:0][      IssueWidth-1:0] depth_i,
+  input  logic       [Spc-1:0][      OfferSlots-1:0] exempt_i,
 
-    // Replacement order for new streams
-    output logic [PickLanes-1:0]          pick_valid_o,
-    output logic [PickLanes-1:0][Spc-1:0] pick_o,
+  // Replacement order for new streams
+  output logic [PickLanes-1:0]          pick_valid_o,
+  output logic [PickLanes-1:0][Spc-1:0] pick_o,
 
-    // Ordinary candidates
-    output pf_cand_t cand_o,
-    input  logic     cand_ready_i,
+  // Ordinary candidates
+  output pf_cand_t cand_o,
+  input  logic     cand_ready_i,
 
-    // Events that end an issued line
-    input pf_event_t [PbufEventLanes-1:0] pbuf_event_i,
-    input pf_event_t                      cand_drop_i,
-    input pf_event_t [     TrigLanes-1:0] head_drop_i
+  // Events that end an issued line
+  input pf_event_t [PbufEventLanes-1:0] pbuf_event_i,
+  input pf_event_t                      cand_drop_i,
+  input pf_event_t [     TrigLanes-1:0] head_drop_i
 );
 
   localparam int unsigned LocalWidth = (Spc > 1) ? $clog2(Spc) : 1;
@@ -122,10 +129,18 @@ module dpf_str_core
     always_comb begin
       release_o[s] = '0;
       credit_o[s]  = 1'b0;
+      confirm_o[s] = '0;
+      refund_o[s]  = '0;
       for (int e = 0; e < EvLanes; e++) begin
         release_o[s] = release_o[s] + RelWidth'(hit[e]);
         if (hit[e] && (events[e].kind == EvUsed)) begin
           credit_o[s] = 1'b1;
+        end
+        if (hit[e] && ((events[e].kind == EvUsed) || (events[e].kind == EvLate))) begin
+          confirm_o[s] = confirm_o[s] + 1'b1;
+        end
+        if (hit[e] && (events[e].kind == EvDropped)) begin
+          refund_o[s] = refund_o[s] + 1'b1;
         end
       end
     end
@@ -204,6 +219,7 @@ module dpf_str_core
   logic                      staged_q;
   logic     [LocalWidth-1:0] cand_local;
   logic                      handshake;
+  logic                      cand_kill;
   logic                      load;
   logic     [       Spc-1:0] staged_pop;
   logic     [       Spc-1:0] eligible;
@@ -216,7 +232,10 @@ module dpf_str_core
 
   assign cand_local = LocalWidth'(cand_q.stream - StreamIdWidth'(StreamBase));
   assign handshake = cand_q.valid && cand_ready_i;
-  assign load = !cand_q.valid || handshake;
+  assign cand_kill = cand_q.valid && kill_i[cand_local];
+
+  // A candidate of a stream killed in this cycle is withdrawn unless taken
+  assign load = !cand_q.valid || handshake || cand_kill;
   assign limit      = (lookahead_i > lookahead_t'(LookaheadMax)) ? IssueWidth'(LookaheadMax) :
                       (lookahead_i == '0)                        ? IssueWidth'(1) :
                                                                    IssueWidth'(lookahead_i);
@@ -225,14 +244,25 @@ module dpf_str_core
     logic                  is_staged;
     logic [IssueWidth-1:0] issued_next;
     logic [ QCntWidth-1:0] qcount_next;
+    logic [IssueWidth-1:0] ahead_next;
+    logic                  within_limits;
+    logic                  exempt;
 
     assign is_staged = (cand_local == LocalWidth'(s));
     assign staged_pop[s] = handshake && staged_q && is_staged;
     assign issue_o[s] = handshake && is_staged && (cand_q.gen == gen_i[s]);
     assign issued_next = issued_i[s] + IssueWidth'(issue_o[s]);
     assign qcount_next = qcount_i[s] - QCntWidth'(staged_pop[s]);
-    assign eligible[s]   = active_i[s] && !alloc_i[s] && !addr_match_any[s] &&
-                           (qcount_next != '0) && (issued_next < limit);
+    assign ahead_next = ahead_i[s] + IssueWidth'(issue_o[s]);
+    assign within_limits = (issued_next < limit) && (ahead_next < limit) &&
+                           (ahead_next < depth_i[s]);
+
+    // The second stored successor goes whatever the counts
+    assign exempt = staged_pop[s] ? exempt_i[s][1] : exempt_i[s][0];
+
+    assign eligible[s] = active_i[s] && !alloc_i[s] && !kill_i[s] && !addr_match_any[s] &&
+                         (qcount_next != '0) && (within_limits || exempt);
+    assign advance_o[s] = late_hit[s];
 
     // A late match removes the staged address along with the ones behind it
     assign pop_o[s] = late_hit[s] ? late_pop[s] : PopWidth'(staged_pop[s]);
@@ -240,15 +270,15 @@ module dpf_str_core
 
   if (Spc > 1) begin : g_arb
     dpf_rr_arb #(
-        .N(Spc)
+      .N(Spc)
     ) u_cand_arb (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .req_i    (eligible),
-        .advance_i(load),
-        .gnt_o    (gnt),
-        .gnt_idx_o(gnt_idx),
-        .valid_o  (gnt_valid)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (eligible),
+      .advance_i(load),
+      .gnt_o    (gnt),
+      .gnt_idx_o(gnt_idx),
+      .valid_o  (gnt_valid)
     );
   end else begin : g_single
     assign gnt       = eligible;
@@ -274,7 +304,7 @@ module dpf_str_core
       if (load) begin
         cand_q.valid <= gnt_valid;
         if (gnt_valid) begin
-          cand_q.addr   <= front_i[gnt_idx][staged_pop[gnt_idx] ? 1 : 0];
+          cand_q.addr   <= front_i[gnt_idx][staged_pop[gnt_idx]?1 : 0];
           cand_q.stream <= StreamIdWidth'(StreamBase) + StreamIdWidth'(gnt_idx);
           cand_q.gen    <= gen_i[gnt_idx];
         end
@@ -291,7 +321,7 @@ module dpf_str_core
 `ifndef SYNTHESIS
   // verilog_format: off
   a_cand_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cand_q.valid && !cand_ready_i |=> cand_q.valid && $stable(cand_q))
+    cand_q.valid && !cand_ready_i && !cand_kill |=> cand_q.valid && $stable(cand_q))
     else $error("dpf_str_core: candidate changed before acceptance");
   a_cand_own: assert property (@(posedge clk_i) disable iff (!rst_ni)
     cand_q.valid |-> (32'(cand_q.stream) - StreamBase) < Spc)

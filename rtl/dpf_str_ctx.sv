@@ -5,62 +5,70 @@
 module dpf_str_ctx
   import dpf_pkg::*;
 #(
-    parameter dpf_cfg_t Cfg = DefaultCfg,
-    localparam int unsigned QueueDepth  = Cfg.StreamQueueDepth,
-    localparam int unsigned QIdxWidth   = $clog2(QueueDepth),
-    localparam int unsigned QCntWidth   = $clog2(QueueDepth + 1),
-    localparam int unsigned IssueWidth  = 5,
-    localparam int unsigned PopWidth    = 3,
-    localparam int unsigned RelWidth    = 4,
-    localparam int unsigned PushWidth   = 4
+  parameter  dpf_cfg_t    Cfg        = DefaultCfg,
+  localparam int unsigned QueueDepth = Cfg.StreamQueueDepth,
+  localparam int unsigned QIdxWidth  = $clog2(QueueDepth),
+  localparam int unsigned QCntWidth  = $clog2(QueueDepth + 1),
+  localparam int unsigned IssueWidth = 5,
+  localparam int unsigned PopWidth   = 3,
+  localparam int unsigned RelWidth   = 4,
+  localparam int unsigned OfferSlots = 2,
+  localparam int unsigned PushWidth  = 4
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input logic [KillThreshWidth-1:0] kill_threshold_i,
+  input logic                       clk_i,
+  input logic                       rst_ni,
+  input logic [KillThreshWidth-1:0] kill_threshold_i,
 
-    // Allocation
-    input logic                        alloc_i,
-    input logic                        alloc_start_i,
-    input idx_entry_t                  alloc_entry_i,
-    input logic       [IssueWidth-1:0] alloc_issued_i,
+  // Allocation
+  input logic                        alloc_i,
+  input logic                        alloc_start_i,
+  input idx_entry_t                  alloc_entry_i,
+  input logic       [IssueWidth-1:0] alloc_issued_i,
 
-    // Per-cycle control from the core logic
-    input logic                kill_i,
-    input logic                mismatch_i,
-    input logic                credit_i,
-    input logic [RelWidth-1:0] release_i,
-    input logic                issue_i,
-    input logic [PopWidth-1:0] pop_i,
+  // Per-cycle control from the core logic
+  input logic                kill_i,
+  input logic                mismatch_i,
+  input logic                credit_i,
+  input logic [RelWidth-1:0] release_i,
+  input logic                issue_i,
+  input logic [PopWidth-1:0] pop_i,
+  input logic [RelWidth-1:0] confirm_i,
+  input logic [RelWidth-1:0] refund_i,
+  input logic                advance_i,
 
-    // History reads
-    input logic                        hist_grant_i,
-    input logic                        rsp_done_i,
-    input logic                        rsp_apply_i,
-    input logic                        rsp_kill_i,
-    input logic                        rsp_complete_i,
-    input logic                        rsp_end_i,
-    input slot_t                       rsp_next_slot_i,
-    input logic       [ PushWidth-1:0] rsp_push_count_i,
-    input logic       [QueueDepth-1:0] rsp_push_mask_i,
-    input line_addr_t [QueueDepth-1:0] rsp_push_data_i,
+  // History reads
+  input logic                        hist_grant_i,
+  input logic                        rsp_done_i,
+  input logic                        rsp_apply_i,
+  input logic                        rsp_kill_i,
+  input logic                        rsp_complete_i,
+  input logic                        rsp_end_i,
+  input slot_t                       rsp_next_slot_i,
+  input logic       [ PushWidth-1:0] rsp_push_count_i,
+  input logic       [QueueDepth-1:0] rsp_push_mask_i,
+  input line_addr_t [QueueDepth-1:0] rsp_push_data_i,
 
-    // State
-    output logic                              active_o,
-    output gen_t                              gen_o,
-    output asid_t                             asid_o,
-    output vmid_t                             vmid_o,
-    output core_id_t                          ring_o,
-    output seq_t                              seq_o,
-    output slot_t                             slot_o,
-    output logic       [       QIdxWidth-1:0] tail_o,
-    output logic       [       QCntWidth-1:0] qcount_o,
-    output line_addr_t [StreamQueueMatch-1:0] front_o,
-    output logic       [      IssueWidth-1:0] issued_o,
-    output logic                              hist_want_o,
-    output logic                              kill_o
+  // State
+  output logic                              active_o,
+  output gen_t                              gen_o,
+  output asid_t                             asid_o,
+  output vmid_t                             vmid_o,
+  output core_id_t                          ring_o,
+  output seq_t                              seq_o,
+  output slot_t                             slot_o,
+  output logic       [       QIdxWidth-1:0] tail_o,
+  output logic       [       QCntWidth-1:0] qcount_o,
+  output line_addr_t [StreamQueueMatch-1:0] front_o,
+  output logic       [      IssueWidth-1:0] issued_o,
+  output logic       [      IssueWidth-1:0] ahead_o,
+  output logic       [      IssueWidth-1:0] depth_o,
+  output logic       [      OfferSlots-1:0] exempt_o,
+  output logic                              hist_want_o,
+  output logic                              kill_o
 );
 
   localparam int unsigned RefillLevel = 4;
+  localparam int unsigned DepthStart = 2;
 
   // ==========================================================================
   // State
@@ -79,6 +87,8 @@ module dpf_str_ctx
   logic                             end_q;
   logic       [KillThreshWidth-1:0] mismatch_q;
   logic       [     IssueWidth-1:0] issued_q;
+  logic       [     IssueWidth-1:0] ahead_q;
+  logic       [     IssueWidth-1:0] depth_q;
   logic       [      QIdxWidth-1:0] head_q;
   logic       [      QCntWidth-1:0] qcount_q;
   line_addr_t [     QueueDepth-1:0] queue_q;
@@ -207,6 +217,62 @@ module dpf_str_ctx
     end
   end
 
+  // Run-ahead count and depth
+  logic [IssueWidth:0] ahead_sum;
+  logic [IssueWidth:0] ahead_drop;
+  logic [IssueWidth:0] depth_sum;
+
+  assign ahead_sum  = {1'b0, ahead_q} + (IssueWidth + 1)'(issue_i);
+  assign ahead_drop = (IssueWidth + 1)'(confirm_i) + (IssueWidth + 1)'(refund_i);
+  assign depth_sum  = {1'b0, depth_q} + (IssueWidth + 1)'(confirm_i) + (IssueWidth + 1)'(advance_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q <= '0;
+      depth_q <= '0;
+    end else if (alloc_i) begin
+      ahead_q <= alloc_issued_i;
+      depth_q <= IssueWidth'(DepthStart);
+    end else if (kill) begin
+      ahead_q <= '0;
+      depth_q <= '0;
+    end else begin
+      if (advance_i || (ahead_drop >= ahead_sum)) begin
+        ahead_q <= '0;
+      end else begin
+        ahead_q <= IssueWidth'(ahead_sum - ahead_drop);
+      end
+      if (depth_sum > (IssueWidth + 1)'(LookaheadMax)) begin
+        depth_q <= IssueWidth'(LookaheadMax);
+      end else begin
+        depth_q <= IssueWidth'(depth_sum);
+      end
+    end
+  end
+
+  // Second stored successor, exempt from the lookahead and run-ahead limits
+  logic                 exempt_q;
+  logic [QIdxWidth-1:0] exempt_slot_q;
+  logic [  QIdxWidth:0] head_after_pop;
+
+  assign head_after_pop = {1'b0, head_q} + (QIdxWidth + 1)'(pop_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exempt_q      <= 1'b0;
+      exempt_slot_q <= '0;
+    end else if (alloc_i) begin
+      exempt_q      <= (succ_count == 2'd2);
+      exempt_slot_q <= alloc_start_i ? QIdxWidth'(1) : '0;
+    end else if (kill || (head_after_pop > {1'b0, exempt_slot_q})) begin
+      exempt_q <= 1'b0;
+    end
+  end
+
+  for (genvar k = 0; k < OfferSlots; k++) begin : g_exempt
+    assign exempt_o[k] = exempt_q && (head_q + QIdxWidth'(k) == exempt_slot_q);
+  end
+
   // ==========================================================================
   // Address queue
   // ==========================================================================
@@ -255,6 +321,8 @@ module dpf_str_ctx
   assign tail_o   = head_q + QIdxWidth'(qcount_q);
   assign qcount_o = qcount_q;
   assign issued_o = issued_q;
+  assign ahead_o  = ahead_q;
+  assign depth_o  = depth_q;
   assign kill_o   = kill;
 
   for (genvar k = 0; k < StreamQueueMatch; k++) begin : g_front
@@ -292,6 +360,15 @@ module dpf_str_ctx
   a_rsp_busy: assert property (@(posedge clk_i) disable iff (!rst_ni)
     rsp_done_i |-> rd_busy_q)
     else $error("dpf_str_ctx: history response without a request");
+  a_depth_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_q |-> (32'(depth_q) >= DepthStart) && (32'(depth_q) <= LookaheadMax))
+    else $error("dpf_str_ctx: depth %0d out of range", depth_q);
+  a_exempt_near_head: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    exempt_q |-> head_q <= exempt_slot_q)
+    else $error("dpf_str_ctx: exempt successor behind the queue head");
+  a_ahead_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(ahead_q) <= LookaheadMax)
+    else $error("dpf_str_ctx: run-ahead count %0d above the maximum lookahead", ahead_q);
   // verilog_format: on
 `endif
 

@@ -7,14 +7,14 @@ module dpf_thr
 #(
   parameter dpf_cfg_t Cfg = DefaultCfg
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  csr_cfg_t                          cfg_i,
-  input  pfq_core_cnt_t [Cfg.NumCores-1:0]  issued_i,
-  input  pbuf_cnt_t     [Cfg.NumCores-1:0]  pbuf_cnt_i,
-  input  str_cnt_t      [Cfg.NumCores-1:0]  str_cnt_i,
-  output lookahead_t    [Cfg.NumCores-1:0]  lookahead_o,
-  output sample_exp_t   [Cfg.NumCores-1:0]  sample_exp_o
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  csr_cfg_t                         cfg_i,
+  input  pfq_core_cnt_t [Cfg.NumCores-1:0] issued_i,
+  input  pbuf_cnt_t     [Cfg.NumCores-1:0] pbuf_cnt_i,
+  input  str_cnt_t      [Cfg.NumCores-1:0] str_cnt_i,
+  output lookahead_t    [Cfg.NumCores-1:0] lookahead_o,
+  output sample_exp_t   [Cfg.NumCores-1:0] sample_exp_o
 );
 
   localparam int unsigned NumCores = Cfg.NumCores;
@@ -38,19 +38,19 @@ module dpf_thr
   // ==========================================================================
 
   localparam int unsigned WindowIssues = 64;
-  localparam int unsigned CountWidth   = 7;
-  localparam int unsigned StepWidth    = 3;
+  localparam int unsigned CountWidth = 7;
+  localparam int unsigned StepWidth = 3;
 
   typedef logic [CountWidth-1:0] count_t;
-  typedef logic [StepWidth-1:0]  step_t;
+  typedef logic [StepWidth-1:0] step_t;
 
-  localparam count_t      WindowSize     = count_t'(WindowIssues);
-  localparam count_t      CountMax       = '1;
-  localparam lookahead_t  LookaheadReset = 5'd8;
-  localparam lookahead_t  LookaheadLow   = 5'd1;
-  localparam lookahead_t  LookaheadHigh  = 5'(LookaheadMax);
+  localparam count_t WindowSize = count_t'(WindowIssues);
+  localparam count_t CountMax = '1;
+  localparam lookahead_t LookaheadReset = 5'd8;
+  localparam lookahead_t LookaheadLow = 5'd1;
+  localparam lookahead_t LookaheadHigh = 5'(LookaheadMax);
   localparam sample_exp_t SampleExpReset = 3'd2;
-  localparam sample_exp_t SampleExpHigh  = '1;
+  localparam sample_exp_t SampleExpHigh = '1;
 
   // 64 >> shift, zero for shifts of 7 and more
   function automatic count_t window_fraction(logic [3:0] shift);
@@ -81,33 +81,34 @@ module dpf_thr
   // ==========================================================================
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core
-    step_t       issued_step_q;
-    step_t       used_step_q;
-    step_t       late_step_q;
-    step_t       evicted_step_q;
-    count_t      issued_q;
-    count_t      used_q;
-    count_t      late_q;
-    count_t      evicted_q;
-    logic        window_end_q;
-    count_t      end_used_q;
-    count_t      end_late_q;
-    count_t      end_evicted_q;
-    lookahead_t  lookahead_q;
-    sample_exp_t sample_exp_q;
+    step_t                      issued_step_q;
+    step_t                      used_step_q;
+    step_t                      late_step_q;
+    step_t                      evicted_step_q;
+    count_t                     issued_q;
+    count_t                     used_q;
+    count_t                     late_q;
+    count_t                     evicted_q;
+    logic                       window_end_q;
+    count_t                     end_used_q;
+    count_t                     end_late_q;
+    count_t                     end_evicted_q;
+    lookahead_t                 lookahead_q;
+    sample_exp_t                sample_exp_q;
 
-    logic [CountWidth:0] issued_sum;
-    logic                window_end;
-    count_t              used_next;
-    count_t              late_next;
-    count_t              evicted_next;
-    logic                inaccurate;
-    logic                thrashing;
-    logic                running_late;
-    lookahead_t          lookahead_down;
-    lookahead_t          lookahead_up;
-    sample_exp_t         sample_exp_down;
-    sample_exp_t         sample_exp_up;
+    logic        [CountWidth:0] issued_sum;
+    logic                       window_end;
+    count_t                     used_next;
+    count_t                     late_next;
+    count_t                     evicted_next;
+    logic        [CountWidth:0] wanted;
+    logic                       inaccurate;
+    logic                       thrashing;
+    logic                       running_late;
+    lookahead_t                 lookahead_down;
+    lookahead_t                 lookahead_up;
+    sample_exp_t                sample_exp_down;
+    sample_exp_t                sample_exp_up;
 
     // Event stage
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -160,10 +161,11 @@ module dpf_thr
       end
     end
 
-    // Window decision
-    assign inaccurate   = end_used_q < used_lo_limit;
-    assign thrashing    = end_evicted_q >= late_hi_limit;
-    assign running_late = end_used_q >= used_hi_limit && end_late_q >= late_hi_limit;
+    // Window decision, late lines count as wanted
+    assign wanted          = {1'b0, end_used_q} + {1'b0, end_late_q};
+    assign inaccurate      = wanted < {1'b0, used_lo_limit};
+    assign thrashing       = end_evicted_q >= late_hi_limit;
+    assign running_late    = wanted >= {1'b0, used_hi_limit} && end_late_q >= late_hi_limit;
 
     assign lookahead_down  = (lookahead_q > LookaheadLow) ? lookahead_q - 1'b1 : LookaheadLow;
     assign lookahead_up    = (lookahead_q < LookaheadHigh) ? lookahead_q + 1'b1 : LookaheadHigh;
@@ -206,17 +208,18 @@ module dpf_thr
     // Assertions
     // ========================================================================
 
-    a_lookahead_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    a_lookahead_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
       lookahead_o[c] >= LookaheadLow && lookahead_o[c] <= LookaheadHigh)
-      else $error("dpf_thr: lookahead out of range");
+    else $error("dpf_thr: lookahead out of range");
 
-    a_issued_below_window: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issued_q < WindowSize)
-      else $error("dpf_thr: window issue count not below the window size");
+    a_issued_below_window :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) issued_q < WindowSize)
+    else $error("dpf_thr: window issue count not below the window size");
 
-    a_issue_rate: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(issued_i[c].issued) <= NumLlcPorts)
-      else $error("dpf_thr: more issues than LLC ports in one cycle");
+    a_issue_rate :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(issued_i[c].issued) <= NumLlcPorts)
+    else $error("dpf_thr: more issues than LLC ports in one cycle");
 `endif
   end
 

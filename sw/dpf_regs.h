@@ -99,6 +99,7 @@ enum dpf_maint_op {
 #define DPF_MAINT_STATUS_DONE          0x00000002u
 #define DPF_MAINT_STATUS_REJECTED      0x00000004u
 #define DPF_MAINT_STATUS_INIT_DONE     0x00000008u
+#define DPF_MAINT_STATUS_WALK_FAILED   0x00000010u
 #define DPF_MAINT_STATUS_DRAINED_SHIFT 16u
 #define DPF_MAINT_STATUS_DRAINED_MASK  0xffff0000u
 #define DPF_MAINT_STATUS_DRAINED(core) (1u << (DPF_MAINT_STATUS_DRAINED_SHIFT + (unsigned)(core)))
@@ -110,6 +111,8 @@ enum dpf_maint_op {
 #define DPF_ERR_STATUS_KIND_MASK    0x00000070u
 #define DPF_ERR_STATUS_CORE_SHIFT   8u
 #define DPF_ERR_STATUS_CORE_MASK    0x00000f00u
+#define DPF_ERR_STATUS_SOURCE_SHIFT 12u
+#define DPF_ERR_STATUS_SOURCE_MASK  0x00003000u
 #define DPF_ERR_ADDR_HI_MASK        0x00003fffu
 
 enum dpf_err_kind {
@@ -121,6 +124,13 @@ enum dpf_err_kind {
   DPF_ERR_IDX_READ_DEC   = 5,
   DPF_ERR_IDX_WRITE_SLV  = 6,
   DPF_ERR_IDX_WRITE_DEC  = 7
+};
+
+enum dpf_err_source {
+  DPF_ERR_SRC_HISTORY = 0,
+  DPF_ERR_SRC_FILL    = 1,
+  DPF_ERR_SRC_VICTIM  = 2,
+  DPF_ERR_SRC_WALK    = 3
 };
 
 /* IRQ_ENABLE, IRQ_STATUS */

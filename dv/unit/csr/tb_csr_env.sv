@@ -65,6 +65,7 @@ module tb_csr_env
   logic                             port_ready;
   logic                             idx_walk_done;
   logic                             ifl_walk_done;
+  logic                             ifl_walk_failed;
   logic          [NumCores-1:0]     drain_done;
   mif_err_t                         err;
   lookahead_t    [NumCores-1:0]     lookahead;
@@ -94,6 +95,7 @@ module tb_csr_env
     .port_ready_o   (port_ready),
     .idx_walk_done_i(idx_walk_done),
     .ifl_walk_done_i(ifl_walk_done),
+    .ifl_walk_failed_i(ifl_walk_failed),
     .drain_done_i   (drain_done),
     .err_i          (err),
     .lookahead_i    (lookahead),
@@ -201,9 +203,10 @@ module tb_csr_env
   // ==========================================================================
 
   task automatic idle_inputs();
-    apb_req       = '0;
-    idx_walk_done = 1'b0;
-    ifl_walk_done = 1'b0;
+    apb_req         = '0;
+    idx_walk_done   = 1'b0;
+    ifl_walk_done   = 1'b0;
+    ifl_walk_failed = 1'b0;
     drain_done    = '0;
     err           = '0;
     rec_cnt       = '0;
@@ -350,20 +353,23 @@ module tb_csr_env
                     sample_exp_wide, irq, ring_reset_pulses);
   endtask
 
-  task automatic pulse_walk(bit idx, bit ifl);
-    idx_walk_done = idx;
-    ifl_walk_done = ifl;
+  task automatic pulse_walk(bit idx, bit ifl, bit failed = 1'b0);
+    idx_walk_done   = idx;
+    ifl_walk_done   = ifl;
+    ifl_walk_failed = ifl && failed;
     step();
-    idx_walk_done = 1'b0;
-    ifl_walk_done = 1'b0;
+    idx_walk_done   = 1'b0;
+    ifl_walk_done   = 1'b0;
+    ifl_walk_failed = 1'b0;
   endtask
 
-  task automatic inject_error(int core, logic [45:0] addr, logic [2:0] kind);
+  task automatic inject_error(int core, logic [45:0] addr, logic [2:0] kind, logic [1:0] src = 2'd0);
     err.valid = 1'b1;
     err.core  = 4'(core);
     err.addr  = addr;
     err.kind  = err_kind_e'(kind);
-    m.model_error(core, addr, kind);
+    err.src   = err_src_e'(src);
+    m.model_error(core, addr, kind, src);
     step();
     err = '0;
   endtask
@@ -412,7 +418,7 @@ module tb_csr_env
       rec_cnt[c]              = 4'($urandom);
       str_cnt[c].triggers     = 1'($urandom);
       str_cnt[c].started      = 2'(bounded(max_step, 3));
-      str_cnt[c].killed       = 2'(bounded(max_step, 3));
+      str_cnt[c].killed       = $bits(str_cnt[c].killed)'(bounded(max_step, (1 << $bits(str_cnt[c].killed)) - 1));
       str_cnt[c].late         = 1'($urandom);
       idx_core_cnt[c].refused = 2'(bounded(max_step, 3));
       idx_core_cnt[c].hits    = 2'(bounded(max_step, 3));
@@ -426,7 +432,7 @@ module tb_csr_env
     idx_cnt.upd_sampled = 3'(bounded(max_step, 4));
     idx_cnt.upd_dropped = 3'(bounded(max_step, 7));
     idx_cnt.merges      = 2'(bounded(max_step, 3));
-    ifl_cnt             = 4'($urandom);
+    ifl_cnt             = ifl_cnt_t'($bits(ifl_cnt_t)'($urandom));
     pfq_err_cnt.stray   = 2'(bounded(max_step, 3));
     mif_err_cnt.stray   = 2'(bounded(max_step, 3));
     account_and_step();
@@ -682,6 +688,9 @@ module tb_csr_env
     csr_write(AddrMaintCmd, 32'h0000_0f00);
     csr_check(AddrMaintStatus);
     pulse_walk(1'b1, 1'b0);
+    step(2);
+    csr_check(AddrMaintStatus);
+    pulse_walk(1'b0, 1'b1);
     m.model_finish();
     step(2);
     csr_check(AddrMaintStatus);
@@ -735,12 +744,12 @@ module tb_csr_env
       csr_write(AddrMaintArg, ~arg);
       m.check_eq("flush asid held", maint.flush_asid, arg[15:0]);
       m.check_eq("flush vmid held", maint.flush_vmid, arg[31:16]);
-      pulse_walk(1'b0, 1'b1);
+      pulse_walk(1'b0, 1'b1, n % 2 == 1);
       step(3);
       m.check_eq("flush after ifl walk", maint.flush, 1);
       csr_check(AddrMaintStatus);
       pulse_walk(1'b1, 1'b0);
-      m.model_finish();
+      m.model_finish(n % 2 == 1);
       m.check_eq("flush after idx walk", maint.flush, 0);
       step(2);
       csr_check(AddrMaintStatus);
@@ -901,6 +910,20 @@ module tb_csr_env
     check_outputs();
     csr_check(AddrErrStatus);
     csr_check(AddrErrAddrLo);
+
+    // A table-walk error is logged with its source and disables no core
+    csr_write(AddrErrStatus, 32'h3);
+    inject_error(cores[0], {14'h0abc, 32'($urandom)}, 3'(ErrIdxReadSlv), 2'd3);
+    step(2);
+    check_outputs();
+    csr_check(AddrErrStatus);
+    csr_check(AddrErrAddrLo);
+    csr_check(core_addr(cores[0], OffCoreCtrl));
+    csr_check(core_addr(cores[0], OffCoreStatus));
+    csr_write(AddrErrStatus, 32'h3);
+    inject_error(cores[1], 46'h40, 3'(ErrIdxWriteSlv), 2'd2);
+    step(2);
+    csr_check(AddrErrStatus);
 
     // Error of a core that the build does not have
     if (NumCores < 16) begin
@@ -1207,7 +1230,7 @@ module tb_csr_env
     // A finished flush leaves done set for the clear below
     csr_write(AddrMaintCmd, OpFlushBoth);
     step();
-    pulse_walk(1'b1, 1'b0);
+    pulse_walk(1'b1, 1'b1);
     m.model_finish();
 
     // Walk-done pulses in the cycle of the command write are not counted

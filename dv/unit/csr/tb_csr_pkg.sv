@@ -36,6 +36,8 @@ package tb_csr_pkg;
     bit          m_err_valid;
     bit          m_err_overflow;
     logic [2:0]  m_err_kind;
+    logic [1:0]  m_err_src;
+    bit          m_walk_failed;
     logic [3:0]  m_err_core;
     logic [45:0] m_err_addr;
     bit          m_busy;
@@ -101,6 +103,8 @@ package tb_csr_pkg;
       m_err_valid    = 0;
       m_err_overflow = 0;
       m_err_kind     = '0;
+      m_err_src      = '0;
+      m_walk_failed  = 0;
       m_err_core     = '0;
       m_err_addr     = '0;
       m_busy         = 0;
@@ -215,6 +219,7 @@ package tb_csr_pkg;
               value[1] = m_done;
               value[2] = m_rejected;
               value[3] = m_init_done;
+              value[4] = m_walk_failed;
               for (int c = 0; c < num_cores; c++) value[16+c] = m_drained[c];
             end
             'h040: begin
@@ -222,6 +227,7 @@ package tb_csr_pkg;
               value[1]    = m_err_overflow;
               value[6:4]  = m_err_kind;
               value[11:8] = m_err_core;
+              value[13:12] = m_err_src;
             end
             'h044: value = m_err_addr[31:0];
             'h048: value[13:0] = m_err_addr[45:32];
@@ -287,9 +293,10 @@ package tb_csr_pkg;
         m_rejected = 1;
         return;
       end
-      m_busy      = 1;
-      m_busy_op   = op;
-      m_busy_core = core;
+      m_busy        = 1;
+      m_walk_failed = 0;
+      m_busy_op     = op;
+      m_busy_core   = core;
       if (op == OpDrain) m_drain[core] = 1;
     endfunction
 
@@ -364,7 +371,8 @@ package tb_csr_pkg;
       end
     endfunction
 
-    function void model_finish();
+    function void model_finish(bit walk_failed = 0);
+      if (m_busy_op != OpDrain) m_walk_failed = walk_failed;
       if (m_busy_op == OpInvAll) m_init_done = 1;
       if (m_busy_op == OpDrain) m_drained[m_busy_core] = 1;
       m_busy          = 0;
@@ -372,7 +380,7 @@ package tb_csr_pkg;
       m_irq_status[1] = 1;
     endfunction
 
-    function void model_error(int core, logic [45:0] addr, logic [2:0] kind);
+    function void model_error(int core, logic [45:0] addr, logic [2:0] kind, logic [1:0] src = 0);
       if (m_err_valid) begin
         m_err_overflow = 1;
       end else begin
@@ -380,8 +388,10 @@ package tb_csr_pkg;
         m_err_core  = 4'(core);
         m_err_addr  = addr;
         m_err_kind  = kind;
+        m_err_src   = src;
       end
-      if (core < num_cores) begin
+      // A table-walk error disables no core
+      if (core < num_cores && src != 2'd3) begin
         m_rec_enable[core] = 0;
         m_rec_error[core]  = 1;
       end
@@ -422,9 +432,9 @@ package tb_csr_pkg;
       t_late[c]    = 0;
       t_evicted[c] = 0;
       t_windows[c]++;
-      inaccurate   = u < window_part(m_used_lo);
+      inaccurate   = u + l < window_part(m_used_lo);
       thrashing    = !inaccurate && e >= window_part(m_late_hi);
-      running_late = !inaccurate && !thrashing && u >= 64 - window_part(m_used_hi)
+      running_late = !inaccurate && !thrashing && u + l >= 64 - window_part(m_used_hi)
                   && l >= window_part(m_late_hi);
       if (inaccurate) t_branch[0]++;
       else if (thrashing) t_branch[1]++;

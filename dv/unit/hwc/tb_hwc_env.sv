@@ -16,46 +16,46 @@ module tb_hwc_env
   // Parameters and signals
   // ==========================================================================
 
-  localparam int unsigned NumCores   = Cfg.NumCores;
-  localparam int unsigned FifoDepth  = Cfg.RecFifoDepth;
-  localparam int unsigned ReadTags   = 24;
-  localparam int unsigned WriteTags  = 14;
+  localparam int unsigned NumCores = Cfg.NumCores;
+  localparam int unsigned FifoDepth = Cfg.RecFifoDepth;
+  localparam int unsigned ReadTags = 24;
+  localparam int unsigned WriteTags = 14;
   localparam longint unsigned SeqMask = (64'd1 << SeqWidth) - 1;
 
   typedef longint unsigned u64;
 
-  logic                                clk;
-  logic                                rst_n;
-  csr_cfg_t                            cfg;
-  maint_t                              maint;
-  logic       [NumCores-1:0]           rec_valid;
-  rec_entry_t [NumCores-1:0]           rec;
-  logic       [NumCores-1:0]           rec_ready;
-  logic       [NumCores-1:0]           rec_idle;
-  upd_cand_t  [UpdLanes-1:0]           upd;
-  hist_req_t                           hist_req;
-  logic                                hist_req_ready;
-  hist_rsp_t                           hist_rsp;
-  logic                                wr_req_valid;
-  mif_req_t                            wr_req;
-  logic                                wr_req_ready;
-  logic                                wdata_valid;
-  mif_wdata_t                          wdata;
-  logic                                wdata_ready;
-  logic                                wrsp_valid;
-  mif_wrsp_t                           wrsp;
-  logic                                rd_req_valid;
-  mif_req_t                            rd_req;
-  logic                                rd_req_ready;
-  logic                                rdata_valid;
-  mif_rdata_t                          rdata;
-  logic       [NumCores-1:0]           drain_done;
+  logic                       clk;
+  logic                       rst_n;
+  csr_cfg_t                   cfg;
+  maint_t                     maint;
+  logic        [NumCores-1:0] rec_valid;
+  rec_entry_t  [NumCores-1:0] rec;
+  logic        [NumCores-1:0] rec_ready;
+  logic        [NumCores-1:0] rec_idle;
+  upd_cand_t   [UpdLanes-1:0] upd;
+  hist_req_t                  hist_req;
+  logic                       hist_req_ready;
+  hist_rsp_t                  hist_rsp;
+  logic                       wr_req_valid;
+  mif_req_t                   wr_req;
+  logic                       wr_req_ready;
+  logic                       wdata_valid;
+  mif_wdata_t                 wdata;
+  logic                       wdata_ready;
+  logic                       wrsp_valid;
+  mif_wrsp_t                  wrsp;
+  logic                       rd_req_valid;
+  mif_req_t                   rd_req;
+  logic                       rd_req_ready;
+  logic                       rdata_valid;
+  mif_rdata_t                 rdata;
+  logic        [NumCores-1:0] drain_done;
 
-  string       test_name;
-  int unsigned seed;
-  int unsigned errors;
-  u64          now;
-  bit          passed;
+  string                      test_name;
+  int unsigned                seed;
+  int unsigned                errors;
+  u64                         now;
+  bit                         passed;
 
   // ==========================================================================
   // Device under test
@@ -101,7 +101,7 @@ module tb_hwc_env
   // Knobs set by the tests
   // ==========================================================================
 
-  int unsigned rec_rate[NumCores];   // percent chance of a new record per cycle
+  int unsigned rec_rate[NumCores];  // percent chance of a new record per cycle
   int unsigned aw_ready_pct;
   int unsigned w_ready_pct;
   int unsigned ar_ready_pct;
@@ -109,13 +109,13 @@ module tb_hwc_env
   int unsigned b_lat_max;
   int unsigned r_lat_min;
   int unsigned r_lat_max;
-  bit          b_hold;               // withhold every B response
-  bit          r_hold;               // withhold every read beat
-  bit          b_err_next;           // next B response carries an error
-  bit          b_drop_next;          // next burst is lost although B is okay
-  bit          r_err_next;           // next served read carries an error
-  bit          allow_tag_mismatch;
-  bit          rec_stop;
+  bit b_hold;  // withhold every B response
+  bit r_hold;  // withhold every read beat
+  bit b_err_next;  // next B response carries an error
+  bit b_drop_next;  // next burst is lost although B is okay
+  bit r_err_next;  // next served read carries an error
+  bit allow_tag_mismatch;
+  bit rec_stop;
   int unsigned addr_span;
 
   // ==========================================================================
@@ -144,7 +144,7 @@ module tb_hwc_env
   // Record sources, one 8-entry FIFO per core as in the recorder
   // ==========================================================================
 
-  rec_entry_t  src_q[NumCores][$];
+  rec_entry_t  src_q      [NumCores] [$];
   int unsigned src_drops;
   int unsigned src_made;
   u64          src_counter[NumCores];
@@ -181,19 +181,19 @@ module tb_hwc_env
   // Model of the open lines, updates and closed lines
   // ==========================================================================
 
-  u64          m_seq[NumCores];
-  int unsigned m_count[NumCores];
-  line_addr_t  m_slot[NumCores][SlotsPerLine];
-  int unsigned m_past_n[NumCores];
-  rec_entry_t  m_past_rec[NumCores][2];
-  hist_ptr_t   m_past_ptr[NumCores][2];
-  u64          m_first_valid[NumCores];
-  bit          m_failed[NumCores];
-  line_data_t  m_line[u64];            // closed lines by {core, seq}
-  u64          m_pending[phys_addr_t][$];
+  u64          m_seq        [   NumCores];
+  int unsigned m_count      [   NumCores];
+  line_addr_t  m_slot       [   NumCores]                                 [SlotsPerLine];
+  int unsigned m_past_n     [   NumCores];
+  rec_entry_t  m_past_rec   [   NumCores]                                 [           2];
+  hist_ptr_t   m_past_ptr   [   NumCores]                                 [           2];
+  u64          m_first_valid[   NumCores];
+  bit          m_failed     [   NumCores];
+  line_data_t  m_line       [        u64];  // closed lines by {core, seq}
+  u64          m_pending    [phys_addr_t]                                 [           $];
   int unsigned m_closed;
   int unsigned m_written;
-  upd_cand_t   exp_upd[$];
+  upd_cand_t   exp_upd      [          $];
   int unsigned upd_seen;
 
   function automatic line_data_t line_of(int unsigned c, u64 seq, int unsigned filled,
@@ -209,7 +209,7 @@ module tb_hwc_env
 
   function automatic void model_close(int unsigned c, line_data_t data);
     u64 key;
-    key = key_of(c, m_seq[c]);
+    key         = key_of(c, m_seq[c]);
     m_line[key] = data;
     m_pending[model_ring_addr(c, m_seq[c])].push_back(key);
     m_closed++;
@@ -285,12 +285,17 @@ module tb_hwc_env
     bit          lost;
   } wburst_t;
 
-  line_data_t  mem[phys_addr_t];
-  wburst_t     w_order[$];
-  wburst_t     b_wait[$];
-  bit          wtag_busy[WriteTags];
-  int unsigned bursts_by_lines[5];
+  line_data_t  mem             [phys_addr_t];
+  wburst_t     w_order         [          $];
+  wburst_t     b_wait          [          $];
+  bit          wtag_busy       [  WriteTags];
+  int unsigned bursts_by_lines [          5];
   int unsigned w_owed_beats;
+  int unsigned lines_requested;
+  bit          watch_on;
+  int unsigned watch_core;
+  phys_addr_t  watch_addr;
+  u64          watch_aw;
   int unsigned wr_errors_sent;
 
   function automatic void check_written_line(phys_addr_t a, line_data_t d);
@@ -304,8 +309,9 @@ module tb_hwc_env
       if ((found < 0) && (m_line[m_pending[a][i]] == d)) found = i;
     end
     if (found < 0) begin
-      fail($sformatf("line written at %h does not match a closed line (tag %h)", a,
-                     d[LineWidth-1 -: TagWidth]));
+      fail($sformatf(
+           "line written at %h does not match a closed line (tag %h)", a, d[LineWidth-1-:TagWidth]
+           ));
     end else begin
       m_pending[a].delete(found);
       if (m_pending[a].size() == 0) m_pending.delete(a);
@@ -314,7 +320,7 @@ module tb_hwc_env
   endfunction
 
   function automatic void accept_write(mif_req_t r);
-    wburst_t b;
+    wburst_t     b;
     int unsigned beats;
     beats = int'(r.len) + 1;
     if (r.addr[5:0] != 0) fail($sformatf("write address %h not line aligned", r.addr));
@@ -332,8 +338,14 @@ module tb_hwc_env
     b.beats = 0;
     b.err   = 1'b0;
     w_order.push_back(b);
+    lines_requested += beats / 2;
+    if (watch_on && (int'(r.core) == watch_core) && (watch_addr >= r.addr)
+        && (watch_addr < r.addr + phys_addr_t'(beats * 32))) begin
+      watch_on = 1'b0;
+      watch_aw = now;
+    end
     w_owed_beats += beats;
-    if (beats / 2 <= 4) bursts_by_lines[beats / 2]++;
+    if (beats / 2 <= 4) bursts_by_lines[beats/2]++;
   endfunction
 
   function automatic void accept_beat(mif_wdata_t w);
@@ -342,16 +354,16 @@ module tb_hwc_env
       fail("W beat with no accepted write");
       return;
     end
-    total = int'(w_order[0].req.len) + 1;
+    total                             = int'(w_order[0].req.len) + 1;
     w_order[0].data[w_order[0].beats] = w.data;
     w_order[0].beats++;
     w_owed_beats--;
     if (w.last != (w_order[0].beats == total)) fail("W last flag misplaced");
     if (w_order[0].beats == total) begin
       wburst_t b;
-      b     = w_order.pop_front();
-      b.due = now + u64'($urandom_range(b_lat_min, b_lat_max));
-      b.lost = b_drop_next;
+      b           = w_order.pop_front();
+      b.due       = now + u64'($urandom_range(b_lat_min, b_lat_max));
+      b.lost      = b_drop_next;
       b_drop_next = 1'b0;
       if (b_err_next) begin
         b.err      = 1'b1;
@@ -391,8 +403,8 @@ module tb_hwc_env
     bit          torn;
   } rread_t;
 
-  rread_t      r_out[$];
-  bit          rtag_busy[ReadTags];
+  rread_t      r_out     [       $];
+  bit          rtag_busy [ReadTags];
   int unsigned rd_reqs;
   int unsigned r_max_out;
 
@@ -408,12 +420,12 @@ module tb_hwc_env
     if (int'(r.tag) >= ReadTags) fail($sformatf("read tag %0d", r.tag));
     else if (rtag_busy[r.tag]) fail($sformatf("read tag %0d reused while outstanding", r.tag));
     else rtag_busy[r.tag] = 1'b1;
-    x.req  = r;
-    x.due  = now + u64'($urandom_range(r_lat_min, r_lat_max));
-    x.beat = 0;
-    x.data = mem.exists(r.addr) ? mem[r.addr] : {LineWidth{1'b1}};
-    x.err  = r_err_next;
-    x.torn = torn_next;
+    x.req      = r;
+    x.due      = now + u64'($urandom_range(r_lat_min, r_lat_max));
+    x.beat     = 0;
+    x.data     = mem.exists(r.addr) ? mem[r.addr] : {LineWidth{1'b1}};
+    x.err      = r_err_next;
+    x.torn     = torn_next;
     r_err_next = 1'b0;
     torn_next  = 1'b0;
     r_out.push_back(x);
@@ -444,11 +456,11 @@ module tb_hwc_env
     u64           cycle;
   } hrsp_t;
 
-  hreq_t       h_todo[$];
-  hreq_t       h_out[MaxStreams];
-  bit          h_busy[MaxStreams];
-  gen_t        h_gen[MaxStreams];
-  hrsp_t       h_log[int unsigned];
+  hreq_t       h_todo             [         $];
+  hreq_t       h_out              [MaxStreams];
+  bit          h_busy             [MaxStreams];
+  gen_t        h_gen              [MaxStreams];
+  hrsp_t       h_log              [int unsigned];
   int unsigned h_serial;
   int unsigned h_outstanding;
   int unsigned h_stale;
@@ -469,16 +481,16 @@ module tb_hwc_env
   endfunction
 
   function automatic void check_response(hreq_t r, hist_rsp_t p);
-    u64          cur_r;
-    u64          lines;
-    bit          stale_possible;
-    bit          stale_required;
-    u64          key;
-    hist_line_t  line;
-    hrsp_t       log;
+    u64         cur_r;
+    u64         lines;
+    bit         stale_possible;
+    bit         stale_required;
+    u64         key;
+    hist_line_t line;
+    hrsp_t      log;
     cur_r = m_seq[r.core];
     lines = ring_lines(r.core);
-    key   = key_of(r.core, r.seq);
+    key = key_of(r.core, r.seq);
     stale_possible = (r.seq > r.cur_accept)
                   || ((r.seq <= cur_r) && (cur_r - r.seq >= lines))
                   || (r.seq < m_first_valid[r.core]) || m_failed[r.core] || r.failed_accept;
@@ -487,19 +499,20 @@ module tb_hwc_env
                   || ((r.seq < r.fv_accept) && (r.seq < m_first_valid[r.core]))
                   || (r.failed_accept && m_failed[r.core]);
     line = hist_line_t'(p.line);
-    log.done     = 1'b1;
-    log.status   = p.status;
+    log.done = 1'b1;
+    log.status = p.status;
     log.from_mem = p.from_mem;
-    log.filled   = p.filled;
-    log.line     = line;
-    log.cycle    = now;
+    log.filled = p.filled;
+    log.line = line;
+    log.cycle = now;
     h_log[r.serial] = log;
     case (p.status)
       HistStale: begin
         h_stale++;
         if (!stale_possible) begin
-          fail($sformatf("core %0d seq %0h answered stale inside the window (cur %0h)", r.core,
-                         r.seq, cur_r));
+          fail($sformatf(
+               "core %0d seq %0h answered stale inside the window (cur %0h)", r.core, r.seq, cur_r
+               ));
         end
       end
       HistError: begin
@@ -509,8 +522,13 @@ module tb_hwc_env
       end
       HistOk: begin
         if (stale_required) begin
-          fail($sformatf("core %0d seq %0h answered ok outside the window (cur %0h accept %0h)",
-                         r.core, r.seq, cur_r, r.cur_accept));
+          fail($sformatf(
+               "core %0d seq %0h answered ok outside the window (cur %0h accept %0h)",
+               r.core,
+               r.seq,
+               cur_r,
+               r.cur_accept
+               ));
         end else if (line.tag != r.seq[31:0] && !p.from_mem) begin
           fail($sformatf("local answer for seq %0h has tag %0h", r.seq, line.tag));
         end else if (p.from_mem) begin
@@ -534,18 +552,18 @@ module tb_hwc_env
           h_open++;
           if (p.filled > 4'd11) fail($sformatf("open line filled %0d", p.filled));
           if ((r.seq == r.cur_accept) && (int'(p.filled) < r.count_accept)) begin
-            fail($sformatf("open line answer filled %0d below %0d at acceptance", p.filled,
-                           r.count_accept));
+            fail($sformatf(
+                 "open line answer filled %0d below %0d at acceptance", p.filled, r.count_accept));
           end
           for (int k = 0; k < SlotsPerLine; k++) begin
             line_addr_t want;
             if (k >= int'(p.filled)) want = EmptySlot;
-            else if (m_line.exists(key)) want = m_line[key][40*k +: 40];
+            else if (m_line.exists(key)) want = m_line[key][40*k+:40];
             else if (r.seq == cur_r && k < int'(m_count[r.core])) want = m_slot[r.core][k];
             else want = '0;
             if (line.slot[k] != want) begin
-              fail($sformatf("open line seq %0h slot %0d is %h, expected %h", r.seq, k,
-                             line.slot[k], want));
+              fail($sformatf(
+                   "open line seq %0h slot %0d is %h, expected %h", r.seq, k, line.slot[k], want));
             end
           end
         end
@@ -565,7 +583,7 @@ module tb_hwc_env
 
   always @(posedge clk) begin
     int unsigned placed;
-    upd_cand_t   seen[$];
+    upd_cand_t   seen   [$];
     if (enable_i) begin
       now++;
       if (!rst_n) begin
@@ -584,8 +602,9 @@ module tb_hwc_env
             hit = -1;
             foreach (seen[j]) if (seen[j] == exp_upd[i]) hit = j;
             if (hit < 0) begin
-              fail($sformatf("update candidate of core %0d for %h missing", exp_upd[i].core,
-                             exp_upd[i].addr));
+              fail($sformatf(
+                   "update candidate of core %0d for %h missing", exp_upd[i].core, exp_upd[i].addr
+                   ));
             end
           end
         end
@@ -604,7 +623,8 @@ module tb_hwc_env
         // Records
         placed = 0;
         for (int c = 0; c < NumCores; c++) begin
-          if (rec_ready[c] && !rec_valid[c]) fail($sformatf("rec_ready of core %0d without valid", c));
+          if (rec_ready[c] && !rec_valid[c])
+            fail($sformatf("rec_ready of core %0d without valid", c));
           if (rec_valid[c] && rec_ready[c]) begin
             model_place(c, src_q[c].pop_front());
             placed++;
@@ -615,12 +635,12 @@ module tb_hwc_env
         // History requests
         if (hist_req.valid && hist_req_ready) begin
           hreq_t r;
-          r = h_todo.pop_front();
-          r.cur_accept     = m_seq[r.core];
-          r.count_accept   = m_count[r.core];
-          r.fv_accept      = m_first_valid[r.core];
-          r.failed_accept  = m_failed[r.core];
-          r.rd_reqs_accept = rd_reqs;
+          r                      = h_todo.pop_front();
+          r.cur_accept           = m_seq[r.core];
+          r.count_accept         = m_count[r.core];
+          r.fv_accept            = m_first_valid[r.core];
+          r.failed_accept        = m_failed[r.core];
+          r.rd_reqs_accept       = rd_reqs;
           h_out[h_drive_stream]  = r;
           h_busy[h_drive_stream] = 1'b1;
           h_outstanding++;
@@ -725,7 +745,7 @@ module tb_hwc_env
         foreach (b_wait[i]) if (b_wait[i].due <= now) due.push_back(i);
         if (due.size() != 0) begin
           int pick;
-          pick = due[$urandom_range(0, due.size() - 1)];
+          pick = due[$urandom_range(0, due.size()-1)];
           wrsp_valid <= 1'b1;
           wrsp.tag   <= b_wait[pick].req.tag;
           wrsp.err   <= b_wait[pick].err;
@@ -740,19 +760,18 @@ module tb_hwc_env
         due.delete();
         foreach (r_out[i]) if (r_out[i].due <= now) due.push_back(i);
         if (due.size() != 0) begin
-          int pick;
+          int         pick;
           line_data_t d;
-          pick = due[$urandom_range(0, due.size() - 1)];
+          pick = due[$urandom_range(0, due.size()-1)];
           d    = r_out[pick].data;
           if (r_out[pick].torn && (r_out[pick].beat == 0)) begin
             d = mem.exists(r_out[pick].req.addr) ? mem[r_out[pick].req.addr] : d;
           end
           rdata_valid <= 1'b1;
-          rdata.tag   <= r_out[pick].req.tag;
-          rdata.data  <= (r_out[pick].beat == 0) ? d[AxiDataWidth-1:0] :
-                                                   d[LineWidth-1:AxiDataWidth];
-          rdata.last  <= (r_out[pick].beat == 1);
-          rdata.err   <= r_out[pick].err;
+          rdata.tag <= r_out[pick].req.tag;
+          rdata.data <= (r_out[pick].beat == 0) ? d[AxiDataWidth-1:0] : d[LineWidth-1:AxiDataWidth];
+          rdata.last <= (r_out[pick].beat == 1);
+          rdata.err <= r_out[pick].err;
           // Beats already chosen this cycle must not be chosen twice
           r_out[pick].due = now + 1;
         end
@@ -818,8 +837,10 @@ module tb_hwc_env
     if (drain_done != '1) fail("drain done dropped while drain is held");
     maint.drain <= '0;
     step(2);
-    if (m_pending.size() != 0) fail($sformatf("%0d ring addresses left unwritten", m_pending.size()));
-    if (m_written != m_closed) fail($sformatf("%0d lines written of %0d closed", m_written, m_closed));
+    if (m_pending.size() != 0)
+      fail($sformatf("%0d ring addresses left unwritten", m_pending.size()));
+    if (m_written != m_closed)
+      fail($sformatf("%0d lines written of %0d closed", m_written, m_closed));
   endtask
 
   // Records until core c has closed n more lines
@@ -851,8 +872,8 @@ module tb_hwc_env
       fail($sformatf("%s: no response", what));
     end else begin
       if (h_log[serial].status != status) begin
-        fail($sformatf("%s: status %s, expected %s", what, h_log[serial].status.name(),
-                       status.name()));
+        fail($sformatf(
+             "%s: status %s, expected %s", what, h_log[serial].status.name(), status.name()));
       end
       if ((status == HistOk) && (h_log[serial].from_mem != from_mem)) begin
         fail($sformatf("%s: from_mem %b, expected %b", what, h_log[serial].from_mem, from_mem));
@@ -904,35 +925,36 @@ module tb_hwc_env
   // Directed tests are lists of steps run by one interpreter, so that every
   // helper is expanded once by the simulator's compiler.
   typedef enum int {
-    OpStep,           // a cycles
-    OpPush,           // a records on core b
-    OpFill,           // a lines on core b
+    OpStep,          // a cycles
+    OpPush,          // a records on core b
+    OpFill,          // a lines on core b
     OpWaitWritten,
-    OpRead,           // core a, seq b, expect status c, from_mem d, filled e (-1 any)
-    OpIssue,          // issue a read of core a seq b, checked with OpExpectLast
+    OpRead,          // core a, seq b, expect status c, from_mem d, filled e (-1 any)
+    OpIssue,         // issue a read of core a seq b, checked with OpExpectLast
     OpWaitReads,
-    OpExpectLast,     // last issued read: status c, from_mem d, filled e
-    OpMark,           // remember the memory read count
-    OpNoMemory,       // no memory read since the mark
-    OpMemoryReads,    // exactly a memory reads since the mark
-    OpKnob,           // knob a set to b
-    OpRingLog2,       // every ring set to 2^a lines
-    OpRingReset,      // pulse ring_reset of core a
-    OpDrain,          // drain of core a set to b, model closes on set
-    OpExpectDrain,    // drain_done of core a equals b
+    OpExpectLast,    // last issued read: status c, from_mem d, filled e
+    OpMark,          // remember the memory read count
+    OpNoMemory,      // no memory read since the mark
+    OpMemoryReads,   // exactly a memory reads since the mark
+    OpKnob,          // knob a set to b
+    OpRingLog2,      // every ring set to 2^a lines
+    OpRingReset,     // pulse ring_reset of core a
+    OpDrain,         // drain of core a set to b, model closes on set
+    OpExpectDrain,   // drain_done of core a equals b
     OpInvAll,
-    OpExpectSeq,      // model seq of core a equals b
-    OpExpectBursts,   // bursts of 1..4 lines equal a, b, c, d
-    OpExpectFailed,   // model ring of core a marked failed
-    OpReset,          // reset with memory kept
-    OpDeposit,        // seq counter of core a set to b in the design and the model
-    OpPreload,        // memory at ring slot of core a seq b holds an old line
-    OpExpectOld,      // last read returned the preloaded line
-    OpWaitBurst,      // a burst has all its beats and waits for B
-    OpWaitReadOut,    // a memory read is outstanding
-    OpSameCycle,      // at least one lookup met the release of its line
-    OpRandom,         // a cycles of random traffic
-    OpSaturate,       // a cycles at four records per cycle, mean B latency b
+    OpExpectSeq,     // model seq of core a equals b
+    OpExpectBursts,  // bursts of 1..4 lines equal a, b, c, d
+    OpExpectFailed,  // model ring of core a marked failed
+    OpReset,         // reset with memory kept
+    OpDeposit,       // seq counter of core a set to b in the design and the model
+    OpPreload,       // memory at ring slot of core a seq b holds an old line
+    OpExpectOld,     // last read returned the preloaded line
+    OpWaitBurst,     // a burst has all its beats and waits for B
+    OpWaitReadOut,   // a memory read is outstanding
+    OpSameCycle,     // at least one lookup met the release of its line
+    OpRandom,        // a cycles of random traffic
+    OpSaturate,      // a cycles at four records per cycle, mean B latency b
+    OpDrainStarved,  // drain of core 0 under saturation at mean B latency a
     OpDrainAll
   } op_e;
 
@@ -959,7 +981,7 @@ module tb_hwc_env
     KnobBLatency
   } knob_e;
 
-  step_t       script[$];
+  step_t       script      [$];
   u64          mark_reads;
   int unsigned last_serial;
   line_data_t  preloaded;
@@ -977,8 +999,8 @@ module tb_hwc_env
     script.push_back(x);
   endfunction
 
-  function automatic void read_expect(int unsigned c, u64 seq, hist_status_e status,
-                                      logic from_mem, int filled, string what);
+  function automatic void read_expect(int unsigned c, u64 seq, hist_status_e status, logic from_mem,
+                                      int filled, string what);
     add(OpRead, c, seq, u64'(status), u64'(from_mem), filled, what);
   endfunction
 
@@ -999,8 +1021,10 @@ module tb_hwc_env
     w_order.delete();
     b_wait.delete();
     r_out.delete();
-    w_owed_beats   = 0;
-    w_expect_valid = 1'b0;
+    w_owed_beats    = 0;
+    lines_requested = 0;
+    watch_on        = 1'b0;
+    w_expect_valid  = 1'b0;
     for (int t = 0; t < WriteTags; t++) wtag_busy[t] = 1'b0;
     for (int t = 0; t < ReadTags; t++) rtag_busy[t] = 1'b0;
     update_rec_outputs();
@@ -1008,20 +1032,20 @@ module tb_hwc_env
 
   function automatic void set_knob(knob_e knob, u64 value);
     case (knob)
-      KnobBHold:       b_hold             = value[0];
-      KnobRHold:       r_hold             = value[0];
-      KnobBErr:        b_err_next         = value[0];
-      KnobRErr:        r_err_next         = value[0];
-      KnobBDrop:       b_drop_next        = value[0];
-      KnobTorn:        torn_next          = value[0];
+      KnobBHold:       b_hold = value[0];
+      KnobRHold:       r_hold = value[0];
+      KnobBErr:        b_err_next = value[0];
+      KnobRErr:        r_err_next = value[0];
+      KnobBDrop:       b_drop_next = value[0];
+      KnobTorn:        torn_next = value[0];
       KnobTagMismatch: allow_tag_mismatch = value[0];
       KnobReadErrors:  expect_read_errors = value[0];
-      KnobAwReady:     aw_ready_pct       = int'(value);
+      KnobAwReady:     aw_ready_pct = int'(value);
       KnobBLatency: begin
         b_lat_min = int'(value);
         b_lat_max = int'(value);
       end
-      default: fail("unknown knob");
+      default:         fail("unknown knob");
     endcase
   endfunction
 
@@ -1047,7 +1071,7 @@ module tb_hwc_env
     for (u64 i = 0; i < cycles; i++) begin
       random_reads(20);
       if ($urandom_range(0, 999) == 0) begin
-        maint.ring_reset[$urandom_range(0, NumCores - 1)] = 1'b1;
+        maint.ring_reset[$urandom_range(0, NumCores-1)] = 1'b1;
         step(1);
         maint.ring_reset = '0;
       end else begin
@@ -1086,6 +1110,72 @@ module tb_hwc_env
     end
   endtask
 
+  // A drained partial group under write-ID starvation. Cores other than 0
+  // keep recording at four records per cycle while B responses take about
+  // b_mean cycles, more than 14 IDs of four lines can carry, so complete
+  // groups always wait for IDs. Core 0 is drained
+  // with a line that does not end its group. Its line may wait for the rest
+  // of its group for at most QueueAgeCycles, and is then sent in queue order,
+  // after at most the lines queued at that moment. Those bursts pass at the
+  // slave's own W rate and B latency, which gives the bound checked here.
+  task automatic run_drain_starved(input int unsigned b_mean);
+    localparam int unsigned QueueAgeCycles = 192;
+    localparam int unsigned CloseSlack = 16;
+    localparam int unsigned BurstIds = 14;
+    u64          drain_at;
+    u64          aged_at;
+    u64          bound;
+    int unsigned ahead;
+    aw_ready_pct = 50;
+    w_ready_pct  = 85;
+    b_lat_min    = b_mean / 2;
+    b_lat_max    = b_mean + b_mean / 2;
+    for (int c = 0; c < NumCores; c++) rec_rate[c] = 100 * UpdLanes / NumCores;
+    step(3000);
+
+    // Core 0 stops with a partial line that does not end its group
+    rec_rate[0] = 0;
+    while (src_q[0].size() != 0) step(1);
+    while ((m_count[0] == 0) || ((m_seq[0] % 4) == 3)) begin
+      while (src_q[0].size() != 0) step(1);
+      src_q[0].push_back(make_record(0));
+      update_rec_outputs();
+      step(1);
+    end
+    while (src_q[0].size() != 0) step(1);
+    step(2);
+    watch_core = 0;
+    watch_addr = model_ring_addr(0, m_seq[0]);
+    watch_on   = 1'b1;
+    $display("drain_starved: core 0 drains seq %0d with %0d records, group position %0d", m_seq[0],
+             m_count[0], m_seq[0] % 4);
+    maint.drain[0] = 1'b1;
+    step(1);
+    model_drain_close(0);
+    drain_at = now;
+
+    // The bound is taken once the line has aged
+    while (now < drain_at + CloseSlack + QueueAgeCycles) step(1);
+    aged_at = now;
+    ahead = m_closed - lines_requested;
+    bound   = aged_at + u64'(2 * (ahead + 1) * 100 / w_ready_pct)
+            + u64'((ahead + BurstIds) / BurstIds) * u64'(b_lat_max + 16);
+    while (watch_on && (now < bound + 4000)) step(1);
+    if (watch_on) begin
+      fail("drained line not requested while the other cores record");
+    end else begin
+      $display(
+          "drain_starved: line requested %0d cycles after the drain, %0d lines queued ahead, bound %0d",
+          watch_aw - drain_at, ahead, bound - drain_at);
+      if (watch_aw > bound) fail("drained line requested after its bound");
+    end
+    while (!drain_done[0] && (now < bound + 4000)) step(1);
+    if (!drain_done[0]) fail("drain of core 0 did not complete under load");
+    maint.drain[0] = 1'b0;
+    for (int c = 0; c < NumCores; c++) rec_rate[c] = 0;
+    wait_until_reads_done(5000);
+  endtask
+
   // --------------------------------------------------------------------------
   // Interpreter
   // --------------------------------------------------------------------------
@@ -1095,35 +1185,35 @@ module tb_hwc_env
       step_t x;
       x = script[i];
       case (x.op)
-        OpStep: step(int'(x.a));
+        OpStep:         step(int'(x.a));
         OpPush: begin
           for (int n = 0; n < int'(x.a); n++) push_record(int'(x.b));
           wait_sources_empty(1000);
           step(2);
         end
-        OpFill:        fill_lines(int'(x.b), int'(x.a));
-        OpWaitWritten: wait_written(20000);
+        OpFill:         fill_lines(int'(x.b), int'(x.a));
+        OpWaitWritten:  wait_written(20000);
         OpRead: begin
           last_serial = issue_read(int'(x.a), x.b);
           wait_until_reads_done(5000);
           expect_rsp(last_serial, hist_status_e'(x.c), x.d[0], x.e, x.what);
         end
-        OpIssue:       last_serial = issue_read(int'(x.a), x.b);
-        OpWaitReads:   wait_until_reads_done(5000);
-        OpExpectLast:  expect_rsp(last_serial, hist_status_e'(x.c), x.d[0], x.e, x.what);
-        OpMark:        mark_reads = rd_reqs;
+        OpIssue:        last_serial = issue_read(int'(x.a), x.b);
+        OpWaitReads:    wait_until_reads_done(5000);
+        OpExpectLast:   expect_rsp(last_serial, hist_status_e'(x.c), x.d[0], x.e, x.what);
+        OpMark:         mark_reads = rd_reqs;
         OpNoMemory: begin
           if (rd_reqs != mark_reads) fail($sformatf("%s: memory was read", x.what));
         end
         OpMemoryReads: begin
           if (rd_reqs - mark_reads != x.a) begin
-            fail($sformatf("%s: %0d memory reads, expected %0d", x.what, rd_reqs - mark_reads,
-                           x.a));
+            fail($sformatf("%s: %0d memory reads, expected %0d", x.what, rd_reqs - mark_reads, x.a
+                 ));
           end
           if (hist_req.valid && hist_req_ready) fail($sformatf("%s: request accepted", x.what));
         end
-        OpKnob:     set_knob(knob_e'(x.a), x.b);
-        OpRingLog2: set_ring_log2(int'(x.a));
+        OpKnob:         set_knob(knob_e'(x.a), x.b);
+        OpRingLog2:     set_ring_log2(int'(x.a));
         OpRingReset: begin
           maint.ring_reset[x.a] = 1'b1;
           step(1);
@@ -1135,7 +1225,8 @@ module tb_hwc_env
           if (x.b[0]) model_drain_close(int'(x.a));
         end
         OpExpectDrain: begin
-          if (drain_done[x.a] != x.b[0]) fail($sformatf("%s: drain_done %b", x.what, drain_done[x.a]));
+          if (drain_done[x.a] != x.b[0])
+            fail($sformatf("%s: drain_done %b", x.what, drain_done[x.a]));
         end
         OpInvAll: begin
           maint.inv_all = 1'b1;
@@ -1148,9 +1239,18 @@ module tb_hwc_env
         OpExpectBursts: begin
           if (bursts_by_lines[1] != x.a || bursts_by_lines[2] != x.b
               || bursts_by_lines[3] != x.c || bursts_by_lines[4] != x.d) begin
-            fail($sformatf("%s: bursts %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d", x.what,
-                           bursts_by_lines[1], bursts_by_lines[2], bursts_by_lines[3],
-                           bursts_by_lines[4], x.a, x.b, x.c, x.d));
+            fail($sformatf(
+                 "%s: bursts %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
+                 x.what,
+                 bursts_by_lines[1],
+                 bursts_by_lines[2],
+                 bursts_by_lines[3],
+                 bursts_by_lines[4],
+                 x.a,
+                 x.b,
+                 x.c,
+                 x.d
+                 ));
           end
         end
         OpExpectFailed: begin
@@ -1172,7 +1272,7 @@ module tb_hwc_env
           hist_line_t old;
           old.tag = 32'hdead_0000;
           for (int k = 0; k < SlotsPerLine; k++) old.slot[k] = line_addr_t'(k + 77);
-          preloaded = line_data_t'(old);
+          preloaded                            = line_data_t'(old);
           mem[model_ring_addr(int'(x.a), x.b)] = preloaded;
         end
         OpExpectOld: begin
@@ -1189,10 +1289,11 @@ module tb_hwc_env
           if (b_lookup_same_cycle == 0) fail("no lookup met the release of its line");
           if (h_queue == 0 || h_mem == 0) fail("sweep did not reach both the queue and memory");
         end
-        OpRandom:   run_random(x.a);
-        OpSaturate: run_saturation(x.a, int'(x.b));
-        OpDrainAll: drain_all(20000);
-        default:    fail("unknown step");
+        OpRandom:       run_random(x.a);
+        OpSaturate:     run_saturation(x.a, int'(x.b));
+        OpDrainStarved: run_drain_starved(int'(x.a));
+        OpDrainAll:     drain_all(20000);
+        default:        fail("unknown step");
       endcase
     end
   endtask
@@ -1460,8 +1561,9 @@ module tb_hwc_env
       name = name.substr(0, name.len() - 5);
     end
     suffix = $sformatf("_q%0d", Cfg.WriteQueueLines);
-    if ((name.len() > suffix.len())
-        && (name.substr(name.len() - suffix.len(), name.len() - 1) == suffix)) begin
+    if ((name.len() > suffix.len()) && (name.substr(
+            name.len() - suffix.len(), name.len() - 1
+        ) == suffix)) begin
       name = name.substr(0, name.len() - suffix.len() - 1);
     end
     script.delete();
@@ -1486,11 +1588,15 @@ module tb_hwc_env
         add(OpSaturate, 30000, 60);
         add(OpDrainAll);
       end
+      "drain_starved": begin
+        add(OpDrainStarved, 240);
+        add(OpDrainAll);
+      end
       "saturation_b120": begin
         add(OpSaturate, 30000, 120);
         add(OpDrainAll);
       end
-      default: fail($sformatf("unknown test %s", name));
+      default:                  fail($sformatf("unknown test %s", name));
     endcase
     run_script();
   endtask
@@ -1520,13 +1626,13 @@ module tb_hwc_env
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_hwc: %s build, test %s, seed %0d", EnvName, test_name, seed);
-    errors   = 0;
-    now      = 0;
-    cfg      = '0;
-    maint    = '0;
-    hist_req = '0;
-    wrsp     = '0;
-    rdata    = '0;
+    errors       = 0;
+    now          = 0;
+    cfg          = '0;
+    maint        = '0;
+    hist_req     = '0;
+    wrsp         = '0;
+    rdata        = '0;
     wr_req_ready = 1'b0;
     wdata_ready  = 1'b0;
     wrsp_valid   = 1'b0;

@@ -10,10 +10,10 @@ module tb_idx;
   // Configuration
   // ==========================================================================
 
-  localparam dpf_cfg_t    Cfg      = DefaultCfg;
+  localparam dpf_cfg_t Cfg = DefaultCfg;
   localparam int unsigned NumCores = Cfg.NumCores;
-  localparam int unsigned Sets     = index_sets(Cfg);
-  localparam int unsigned Rows     = index_rows(Cfg);
+  localparam int unsigned Sets = index_sets(Cfg);
+  localparam int unsigned Rows = index_rows(Cfg);
   localparam int unsigned SetWidth = index_set_width(Cfg);
 
   // ==========================================================================
@@ -41,24 +41,24 @@ module tb_idx;
   // Device under test
   // ==========================================================================
 
-  csr_cfg_t                          cfg;
-  maint_t                            maint;
-  logic          [NumCores-1:0]      rec_active;
-  logic          [NumCores-1:0]      pf_active;
-  sample_exp_t   [NumCores-1:0]      sample_exp;
-  upd_cand_t     [UpdLanes-1:0]      upd;
-  trig_req_t     [NumCores-1:0]      trig;
-  rsv_req_t      [TrigLanes-1:0]     rsv_req;
-  logic          [TrigLanes-1:0]     rsv_gnt;
-  trig_rsp_t     [TrigLanes-1:0]     trig_rsp;
-  fill_req_t     [TrigLanes-1:0]     fill_req;
-  idx_install_t                      install;
-  logic                              install_ready;
-  stream_start_t                     start;
-  idx_victim_t                       victim;
-  logic                              walk_done;
-  idx_core_cnt_t [NumCores-1:0]      core_cnt;
-  idx_cnt_t                          cnt;
+  csr_cfg_t                      cfg;
+  maint_t                        maint;
+  logic          [ NumCores-1:0] rec_active;
+  logic          [ NumCores-1:0] pf_active;
+  sample_exp_t   [ NumCores-1:0] sample_exp;
+  upd_cand_t     [ UpdLanes-1:0] upd;
+  trig_req_t     [ NumCores-1:0] trig;
+  rsv_req_t      [TrigLanes-1:0] rsv_req;
+  logic          [TrigLanes-1:0] rsv_gnt;
+  trig_rsp_t     [TrigLanes-1:0] trig_rsp;
+  fill_req_t     [TrigLanes-1:0] fill_req;
+  idx_install_t                  install;
+  logic                          install_ready;
+  stream_start_t                 start;
+  idx_victim_t                   victim;
+  logic                          walk_done;
+  idx_core_cnt_t [ NumCores-1:0] core_cnt;
+  idx_cnt_t                      cnt;
 
   dpf_idx #(
     .Cfg(Cfg)
@@ -90,7 +90,7 @@ module tb_idx;
   // ==========================================================================
 
   logic [TrigLanes-1:0] gnt_block;
-  logic [NumCores-1:0]  core_block;
+  logic [ NumCores-1:0] core_block;
 
   always_comb begin
     for (int l = 0; l < TrigLanes; l++) begin
@@ -124,35 +124,35 @@ module tb_idx;
     idx_entry_t entry;
   } start_rec_t;
 
-  idx_model #(.Sets(Sets)) model;
+  idx_model #(.Sets(Sets))                model;
 
-  trig_rec_t  trig_log[$];
-  int         open_trig[NumCores][$];
-  start_rec_t exp_starts[$];
-  idx_entry_t seen_victims[$];
+  trig_rec_t                              trig_log        [       $];
+  int                                     open_trig       [NumCores] [$];
+  start_rec_t                             exp_starts      [       $];
+  idx_entry_t                             seen_victims    [       $];
 
-  int     errors;
-  bit     passed;
-  int     trace_set;
-  bit     check_lookups;
-  bit     track_victims;
-  bit     track_starts;
-  bit     expect_no_drops;
-  longint presented[NumCores];
-  longint responded[NumCores];
-  longint resp_hits[NumCores];
-  longint timed_out[NumCores];
-  longint refused_cnt[NumCores];
-  longint hits_cnt[NumCores];
-  longint sampled_total;
-  longint dropped_total;
-  longint dropped_base;
-  longint merges_total;
-  longint walk_done_count;
-  longint victim_count;
-  longint start_count;
-  logic [NumCores-1:0] rec_active_prev;
-  bit     install_taken;
+  int                                     errors;
+  bit                                     passed;
+  int                                     trace_set;
+  bit                                     check_lookups;
+  bit                                     track_victims;
+  bit                                     track_starts;
+  bit                                     expect_no_drops;
+  longint                                 presented       [NumCores];
+  longint                                 responded       [NumCores];
+  longint                                 resp_hits       [NumCores];
+  longint                                 timed_out       [NumCores];
+  longint                                 refused_cnt     [NumCores];
+  longint                                 hits_cnt        [NumCores];
+  longint                                 sampled_total;
+  longint                                 dropped_total;
+  longint                                 dropped_base;
+  longint                                 merges_total;
+  longint                                 walk_done_count;
+  longint                                 victim_count;
+  longint                                 start_count;
+  logic                    [NumCores-1:0] rec_active_prev;
+  bit                                     install_taken;
 
   task automatic fail(string msg);
     errors++;
@@ -195,8 +195,8 @@ module tb_idx;
 
     for (int l = 0; l < TrigLanes; l++) begin
       if (rsv_req[l].valid) begin
-        if (rsv_req[l].port != 1'(l)) fail($sformatf("rsv_req lane %0d carries port %0d", l,
-                                                     rsv_req[l].port));
+        if (rsv_req[l].port != 1'(l))
+          fail($sformatf("rsv_req lane %0d carries port %0d", l, rsv_req[l].port));
         if (!pf_active[rsv_req[l].core]) fail("reservation for a core with prefetching off");
       end
     end
@@ -242,8 +242,12 @@ module tb_idx;
         end
         if (trig_rsp[l].hit && !trig_rsp[l].entry.valid) fail("hit on an invalid entry");
         if (!trig_rsp[l].hit && rec_active_prev[c] != fill_req[l].valid) begin
-          fail($sformatf("miss of core %0d: fill request %0d, recording %0d", c,
-                         fill_req[l].valid, rec_active_prev[c]));
+          fail($sformatf(
+               "miss of core %0d: fill request %0d, recording %0d",
+               c,
+               fill_req[l].valid,
+               rec_active_prev[c]
+               ));
         end
         foreach (open_trig[c][k]) begin
           trig_rec_t r;
@@ -253,14 +257,19 @@ module tb_idx;
             if (r.addr == trig_rsp[l].entry.addr && r.vmid == trig_rsp[l].entry.vmid) pick = k;
           end else if (fill_req[l].valid) begin
             if (r.addr == fill_req[l].addr && r.vmid == fill_req[l].vmid &&
-                r.asid == fill_req[l].asid) pick = k;
+                r.asid == fill_req[l].asid)
+              pick = k;
           end else if (!r.check || !r.exp_hit) begin
             pick = k;
           end
         end
         if (pick < 0) begin
-          fail($sformatf("response on lane %0d for core %0d matches no trigger (hit %0d)", l, c,
-                         trig_rsp[l].hit));
+          fail($sformatf(
+               "response on lane %0d for core %0d matches no trigger (hit %0d)",
+               l,
+               c,
+               trig_rsp[l].hit
+               ));
         end else begin
           int idx;
           idx = open_trig[c][pick];
@@ -274,16 +283,26 @@ module tb_idx;
           if (trig_rsp[l].hit) resp_hits[c]++;
           if (trig_log[idx].check) begin
             if (trig_rsp[l].hit != trig_log[idx].exp_hit) begin
-              fail($sformatf("trigger core %0d addr %h: hit %0d, model %0d", c,
-                             trig_log[idx].addr, trig_rsp[l].hit, trig_log[idx].exp_hit));
+              fail($sformatf(
+                   "trigger core %0d addr %h: hit %0d, model %0d",
+                   c,
+                   trig_log[idx].addr,
+                   trig_rsp[l].hit,
+                   trig_log[idx].exp_hit
+                   ));
             end else if (trig_rsp[l].hit && trig_rsp[l].entry != trig_log[idx].exp_entry) begin
-              fail($sformatf("trigger core %0d addr %h: entry %h, model %h", c,
-                             trig_log[idx].addr, trig_rsp[l].entry, trig_log[idx].exp_entry));
+              fail($sformatf(
+                   "trigger core %0d addr %h: entry %h, model %h",
+                   c,
+                   trig_log[idx].addr,
+                   trig_rsp[l].entry,
+                   trig_log[idx].exp_entry
+                   ));
             end
           end
           if (model.set_of(trig_log[idx].addr) == trace_set) begin
-            $display("trace @%0d trigger from @%0d core %0d addr %h hit %0d", cyc,
-                     trig_log[idx].t, c, trig_log[idx].addr, trig_rsp[l].hit);
+            $display("trace @%0d trigger from @%0d core %0d addr %h hit %0d", cyc, trig_log[idx].t,
+                     c, trig_log[idx].addr, trig_rsp[l].hit);
           end
           if (trig_rsp[l].hit) model.touch(trig_log[idx].addr, trig_log[idx].vmid);
         end
@@ -298,7 +317,7 @@ module tb_idx;
         void'(open_trig[c].pop_front());
       end
       refused_cnt[c] += core_cnt[c].refused;
-      hits_cnt[c]    += core_cnt[c].hits;
+      hits_cnt[c] += core_cnt[c].hits;
     end
 
     // Victims and starts
@@ -328,15 +347,15 @@ module tb_idx;
           found = k;
       end
       if (track_starts) begin
-        if (found < 0) fail($sformatf("unexpected start core %0d addr %h", start.core,
-                                      start.entry.addr));
+        if (found < 0)
+          fail($sformatf("unexpected start core %0d addr %h", start.core, start.entry.addr));
         else exp_starts.delete(found);
       end
     end
 
-    sampled_total   += cnt.upd_sampled;
-    dropped_total   += cnt.upd_dropped;
-    merges_total    += cnt.merges;
+    sampled_total += cnt.upd_sampled;
+    dropped_total += cnt.upd_dropped;
+    merges_total += cnt.merges;
     walk_done_count += walk_done;
   endtask
 
@@ -361,15 +380,15 @@ module tb_idx;
   endtask
 
   function automatic line_addr_t make_addr(int unsigned set);
-    logic [15:0]       hi;
+    logic       [15:0] hi;
     hash_t             h;
-    logic [23:0]       low;
+    logic       [23:0] low;
     line_addr_t        addr;
-    hi   = 16'($urandom);
-    h    = hash_t'($urandom);
+    hi              = 16'($urandom);
+    h               = hash_t'($urandom);
     h[SetWidth-1:0] = SetWidth'(set);
-    low  = h ^ {hi, hi[15:8]};
-    addr = {hi, low};
+    low             = h ^ {hi, hi[15:8]};
+    addr            = {hi, low};
     if (model.set_of(addr) != set) $fatal(1, "make_addr: hash mismatch");
     return addr;
   endfunction
@@ -466,7 +485,7 @@ module tb_idx;
     longint start_count_walk;
     int     waited;
     start_count_walk = walk_done_count;
-    waited = 0;
+    waited           = 0;
     while (walk_done_count == start_count_walk) begin
       tick();
       waited++;
@@ -502,17 +521,17 @@ module tb_idx;
   endtask
 
   task automatic do_reset();
-    rst_n = 1'b0;
-    cfg        = '0;
-    maint      = '0;
-    rec_active = '1;
-    pf_active  = '1;
-    sample_exp = '0;
-    upd        = '0;
-    trig       = '0;
-    install    = '0;
-    gnt_block  = '0;
-    core_block = '0;
+    rst_n         = 1'b0;
+    cfg           = '0;
+    maint         = '0;
+    rec_active    = '1;
+    pf_active     = '1;
+    sample_exp    = '0;
+    upd           = '0;
+    trig          = '0;
+    install       = '0;
+    gnt_block     = '0;
+    core_block    = '0;
     install_taken = 0;
     repeat (4) @(posedge clk);
     #1;
@@ -526,25 +545,43 @@ module tb_idx;
     for (int c = 0; c < NumCores; c++) begin
       if (open_trig[c].size() != 0) fail($sformatf("%s: core %0d has open triggers", label, c));
       if (presented[c] != responded[c] + refused_cnt[c]) begin
-        fail($sformatf("%s: core %0d presented %0d, admitted %0d, refused %0d", label, c,
-                       presented[c], responded[c], refused_cnt[c]));
+        fail($sformatf(
+             "%s: core %0d presented %0d, admitted %0d, refused %0d",
+             label,
+             c,
+             presented[c],
+             responded[c],
+             refused_cnt[c]
+             ));
       end
       if (timed_out[c] != refused_cnt[c]) begin
-        fail($sformatf("%s: core %0d unanswered %0d, refused counter %0d", label, c,
-                       timed_out[c], refused_cnt[c]));
+        fail($sformatf(
+             "%s: core %0d unanswered %0d, refused counter %0d",
+             label,
+             c,
+             timed_out[c],
+             refused_cnt[c]
+             ));
       end
       if (hits_cnt[c] != resp_hits[c]) begin
-        fail($sformatf("%s: core %0d hit counter %0d, hits seen %0d", label, c, hits_cnt[c],
-                       resp_hits[c]));
+        fail($sformatf(
+             "%s: core %0d hit counter %0d, hits seen %0d", label, c, hits_cnt[c], resp_hits[c]));
       end
     end
     if (track_victims && model.victims.size() != 0) begin
-      fail($sformatf("%s: %0d expected victims never seen, first addr %h", label,
-                     model.victims.size(), model.victims[0].addr));
+      fail($sformatf(
+           "%s: %0d expected victims never seen, first addr %h",
+           label,
+           model.victims.size(),
+           model.victims[0].addr
+           ));
     end
     if (expect_no_drops && dropped_total != dropped_base) begin
-      fail($sformatf("%s: %0d updates dropped, the model cannot follow them", label,
-                     dropped_total - dropped_base));
+      fail($sformatf(
+           "%s: %0d updates dropped, the model cannot follow them",
+           label,
+           dropped_total - dropped_base
+           ));
     end
     if (exp_starts.size() != 0) begin
       fail($sformatf("%s: %0d expected starts never seen", label, exp_starts.size()));
@@ -565,22 +602,22 @@ module tb_idx;
   // ==========================================================================
 
   initial begin
-    string  name;
-    int     seed;
-    cyc           = 0;
-    dropped_total = 0;
-    sampled_total = 0;
-    merges_total  = 0;
+    string name;
+    int    seed;
+    cyc             = 0;
+    dropped_total   = 0;
+    sampled_total   = 0;
+    merges_total    = 0;
     walk_done_count = 0;
-    victim_count  = 0;
-    start_count   = 0;
-    errors        = 0;
-    passed        = 0;
-    check_lookups = 1;
-    track_victims = 1;
-    track_starts  = 1;
+    victim_count    = 0;
+    start_count     = 0;
+    errors          = 0;
+    passed          = 0;
+    check_lookups   = 1;
+    track_victims   = 1;
+    track_starts    = 1;
     expect_no_drops = 1;
-    model         = new();
+    model           = new();
     if (!$value$plusargs("TEST=%s", name)) name = "hit_miss";
     if (!$value$plusargs("TRACE_SET=%d", trace_set)) trace_set = -1;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -590,27 +627,29 @@ module tb_idx;
     do_reset();
 
     case (name)
-      "hit_miss":       test_hit_miss();
-      "refresh":        test_refresh();
-      "lru":            test_lru();
-      "merge":          test_merge();
-      "conflict":       test_conflict();
-      "admission":      test_admission();
-      "forward":        test_forward();
-      "victims":        test_victims();
-      "install":        test_install();
-      "walk_inv":       test_walk_inv();
-      "flush":          test_flush();
-      "sampling":       test_sampling();
-      "uninit":         test_uninit();
-      "reset_mid":      test_reset_mid();
-      "random":         test_random();
-      "random_long":    test_random();
-      "random_maint":   test_random();
+      "hit_miss":           test_hit_miss();
+      "refresh":            test_refresh();
+      "lru":                test_lru();
+      "merge":              test_merge();
+      "conflict":           test_conflict();
+      "admission":          test_admission();
+      "forward":            test_forward();
+      "victims":            test_victims();
+      "install":            test_install();
+      "walk_inv":           test_walk_inv();
+      "flush":              test_flush();
+      "sampling":           test_sampling();
+      "uninit":             test_uninit();
+      "reset_mid":          test_reset_mid();
+      "random":             test_random();
+      "random_long":        test_random();
+      "random_maint":       test_random();
       "saturation_quarter": test_saturation(0, 0);
       "saturation_half":    test_saturation(1, 1);
       "saturation":         test_saturation(0, 1);
-      default:          $fatal(1, "unknown test %s", name);
+      "hold":               test_hold();
+      "hold_retry":         test_hold_retry();
+      default:              $fatal(1, "unknown test %s", name);
     endcase
 
     if (errors != 0) $fatal(1, "TEST FAILED: %0d errors", errors);

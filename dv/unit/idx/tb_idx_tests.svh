@@ -95,7 +95,8 @@ task automatic test_hit_miss();
   end
   drain_and_check("hit_miss");
 
-  if (sum_hits() != addrs.size()) fail($sformatf("hits %0d, expected %0d", sum_hits(), addrs.size()));
+  if (sum_hits() != addrs.size())
+    fail($sformatf("hits %0d, expected %0d", sum_hits(), addrs.size()));
   if (sum_responded() != 3 * addrs.size()) fail("not every trigger was admitted");
   if (sum_refused() != 0) fail("refusals without a reason");
 endtask
@@ -112,8 +113,8 @@ task automatic test_refresh();
   int          idx;
   longint      t;
   inv_all();
-  set  = $urandom % Sets;
-  addr = make_addr(set);
+  set   = $urandom % Sets;
+  addr  = make_addr(set);
 
   first = make_cand(1, addr, 16'd5, 16'd9);
   present_update(first);
@@ -171,7 +172,7 @@ task automatic test_lru();
   expect_hit(3, addr[0], 16'd2, "lru");
   expect_hit(4, addr[IndexWays], 16'd2, "lru");
 
-  present_update(make_cand(10, addr[IndexWays + 1], 16'd1, 16'd2));
+  present_update(make_cand(10, addr[IndexWays+1], 16'd1, 16'd2));
   tick(20);
   if (count_victims(addr[3]) != 1 || victim_count != 2) fail("second LRU victim is wrong");
 
@@ -195,10 +196,10 @@ task automatic test_merge();
   line_addr_t  x;
   line_addr_t  y;
   line_addr_t  z;
-  line_addr_t  quad[4];
+  line_addr_t  quad         [4];
   upd_cand_t   hi_core;
   upd_cand_t   lo_core;
-  upd_cand_t   cands[$];
+  upd_cand_t   cands        [$];
   int unsigned set;
   int          idx;
   longint      t;
@@ -206,10 +207,10 @@ task automatic test_merge();
   merges_start = merges_total;
 
   // One address from cores 5 and 2 in one cycle, core 5 on lane 0
-  x       = make_addr($urandom % Sets);
-  hi_core = make_cand(5, x, 16'd1, 16'd3);
-  lo_core = make_cand(2, x, 16'd2, 16'd3);
-  cands   = '{hi_core, lo_core};
+  x            = make_addr($urandom % Sets);
+  hi_core      = make_cand(5, x, 16'd1, 16'd3);
+  lo_core      = make_cand(2, x, 16'd2, 16'd3);
+  cands        = '{hi_core, lo_core};
   present_updates(cands);
   tick(20);
   if (merges_total - merges_start != 1) fail("same-address pair was not merged");
@@ -248,8 +249,12 @@ task automatic test_merge();
   // Four candidates of one set form two pairs
   set = $urandom % Sets;
   foreach (quad[i]) quad[i] = make_addr(set);
-  cands = '{make_cand(7, quad[0], 16'd1, 16'd3), make_cand(4, quad[1], 16'd1, 16'd3),
-            make_cand(6, quad[2], 16'd1, 16'd3), make_cand(0, quad[3], 16'd1, 16'd3)};
+  cands = '{
+      make_cand(7, quad[0], 16'd1, 16'd3),
+      make_cand(4, quad[1], 16'd1, 16'd3),
+      make_cand(6, quad[2], 16'd1, 16'd3),
+      make_cand(0, quad[3], 16'd1, 16'd3)
+  };
   present_updates(cands);
   tick(20);
   foreach (quad[i]) expect_hit(i, quad[i], 16'd3, "merge");
@@ -300,8 +305,8 @@ task automatic test_conflict();
     fail("conflicting triggers were not both admitted");
   end else if (!((trig_log[ia].t_rsp == t + 2 && trig_log[ib].t_rsp == t + 3) ||
                  (trig_log[ia].t_rsp == t + 3 && trig_log[ib].t_rsp == t + 2))) begin
-    fail($sformatf("conflict responses at +%0d and +%0d", trig_log[ia].t_rsp - t,
-                   trig_log[ib].t_rsp - t));
+    fail($sformatf(
+         "conflict responses at +%0d and +%0d", trig_log[ia].t_rsp - t, trig_log[ib].t_rsp - t));
   end
 
   // A new trigger on the retried array loses to the retry and is delayed once
@@ -330,7 +335,7 @@ task automatic test_conflict();
 
   // A retry that gets no reservation is refused
   refused_start = sum_refused();
-  t = cyc;
+  t             = cyc;
   present_trig(4, a, 16'h0, 16'd1);
   present_trig(5, b, 16'h0, 16'd1);
   tick();
@@ -347,7 +352,7 @@ task automatic test_conflict();
 
   // A retry whose core stopped prefetching is refused
   refused_start = sum_refused();
-  t = cyc;
+  t             = cyc;
   present_trig(4, a, 16'h0, 16'd1);
   present_trig(5, b, 16'h0, 16'd1);
   tick();
@@ -369,7 +374,7 @@ endtask
 // ============================================================================
 
 task automatic test_admission();
-  line_addr_t addr[NumCores];
+  line_addr_t addr           [NumCores];
   longint     refused_start;
   longint     responded_start[NumCores];
   inv_all();
@@ -384,8 +389,8 @@ task automatic test_admission();
   tick(8);
   for (int c = 0; c < 4; c++) begin
     if (responded[c] - responded_start[c] != 4) begin
-      fail($sformatf("core %0d admitted %0d of 8 under round robin", c,
-                     responded[c] - responded_start[c]));
+      fail($sformatf(
+           "core %0d admitted %0d of 8 under round robin", c, responded[c] - responded_start[c]));
     end
   end
 
@@ -425,7 +430,7 @@ endtask
 task automatic test_forward();
   line_addr_t  x;
   line_addr_t  y;
-  line_addr_t  other[8];
+  line_addr_t  other [8];
   upd_cand_t   cand;
   int unsigned set;
   int          idx;
@@ -449,8 +454,10 @@ task automatic test_forward();
       fail($sformatf("lookup %0d cycles after the update was not answered", d));
     end else begin
       $display("update to lookup distance %0d: hit %0d", d, trig_log[idx].hit);
-      if (d >= 2 && !trig_log[idx].hit) fail($sformatf("lookup %0d cycles after its update missed", d));
-      if (trig_log[idx].hit && trig_log[idx].entry.ptr != cand.ptr) fail("forwarded entry is wrong");
+      if (d >= 2 && !trig_log[idx].hit)
+        fail($sformatf("lookup %0d cycles after its update missed", d));
+      if (trig_log[idx].hit && trig_log[idx].entry.ptr != cand.ptr)
+        fail("forwarded entry is wrong");
     end
   end
   check_lookups = 1;
@@ -499,7 +506,7 @@ endtask
 
 task automatic test_victims();
   int unsigned set;
-  int unsigned sets[8];
+  int unsigned sets          [8];
   longint      victims_start;
   inv_all();
 
@@ -525,7 +532,7 @@ task automatic test_victims();
   for (int i = 0; i < 16; i++) begin
     upd_cand_t cands[$];
     for (int k = 0; k < UpdLanes; k++) begin
-      cands.push_back(make_cand(k, make_addr(sets[(i * UpdLanes + k) % 8]), 16'd1, 16'd1));
+      cands.push_back(make_cand(k, make_addr(sets[(i*UpdLanes+k)%8]), 16'd1, 16'd1));
     end
     present_updates(cands);
     tick(2);
@@ -539,8 +546,10 @@ task automatic test_victims();
   victims_start = victim_count;
   begin
     upd_cand_t cands[$];
-    cands = '{make_cand(0, make_addr(sets[2]), 16'd1, 16'd1),
-              make_cand(1, make_addr(sets[2]), 16'd1, 16'd1)};
+    cands = '{
+        make_cand(0, make_addr(sets[2]), 16'd1, 16'd1),
+        make_cand(1, make_addr(sets[2]), 16'd1, 16'd1)
+    };
     present_updates(cands);
   end
   tick(20);
@@ -564,9 +573,9 @@ task automatic test_install();
   inv_all();
 
   // Absent address: written clean, stream started
-  a     = make_addr($urandom % Sets);
-  entry = make_entry(a, 16'd1, 16'd2);
-  entry.dirty = 1'b1;
+  a             = make_addr($urandom % Sets);
+  entry         = make_entry(a, 16'd1, 16'd2);
+  entry.dirty   = 1'b1;
   starts_before = start_count;
   do_install(3, entry);
   tick();
@@ -637,7 +646,7 @@ endtask
 // ============================================================================
 
 task automatic test_walk_inv();
-  line_addr_t addrs[$];
+  line_addr_t addrs       [$];
   longint     t;
   longint     done_before;
   inv_all();
@@ -735,8 +744,9 @@ task automatic flush_round(bit use_asid, bit use_vmid);
   // During the walk: hits on matching entries are misses, matching updates drop
   for (int i = 0; i < 20; i++) begin
     present_trig(i % NumCores, addrs[i], 16'h0, vmids[i]);
-    present_update(make_cand(i % NumCores, make_addr($urandom % Sets), asid_t'(1 + i % 2),
-                             vmid_t'(10 + (i / 2) % 2)));
+    present_update(
+        make_cand(
+        i % NumCores, make_addr($urandom % Sets), asid_t'(1 + i % 2), vmid_t'(10 + (i / 2) % 2)));
     tick();
   end
   wait_walk(4 * Rows + 64);
@@ -757,7 +767,8 @@ task automatic test_flush();
   flush_round(1'b0, 1'b1);
   flush_round(1'b1, 1'b1);
   drain_and_check("flush");
-  if (sum_hits() == 0 || sum_hits() == sum_responded()) fail("flush test saw no mix of hits and misses");
+  if (sum_hits() == 0 || sum_hits() == sum_responded())
+    fail("flush test saw no mix of hits and misses");
 endtask
 
 // ============================================================================
@@ -780,7 +791,8 @@ task automatic test_sampling();
     for (int i = 0; i < 4000; i++) begin
       upd_cand_t cands[$];
       for (int k = 0; k < UpdLanes; k++) begin
-        cands.push_back(make_cand((i + k * 4) % NumCores, make_addr($urandom % Sets), 16'd1, 16'd1));
+        cands.push_back(make_cand((i + k * 4) % NumCores, make_addr($urandom % Sets), 16'd1, 16'd1
+                        ));
         offered++;
       end
       present_updates(cands, 0);
@@ -789,8 +801,8 @@ task automatic test_sampling();
     tick(2);
     expected = real'(offered) / real'(1 << s);
     bound    = 5.0 * $sqrt(expected) + 2.0;
-    $display("sample_exp %0d: sampled %0d of %0d, expected %0.1f", s, sampled_total - sampled_start,
-             offered, expected);
+    $display("sample_exp %0d: sampled %0d of %0d, expected %0.1f", s,
+             sampled_total - sampled_start, offered, expected);
     if (real'(sampled_total - sampled_start) - expected > bound ||
         expected - real'(sampled_total - sampled_start) > bound) begin
       fail($sformatf("sample_exp %0d: rate off", s));
@@ -846,7 +858,8 @@ task automatic test_reset_mid();
   track_starts  = 0;
   for (int i = 0; i < 200; i++) begin
     upd_cand_t cands[$];
-    for (int k = 0; k < UpdLanes; k++) cands.push_back(make_cand(k, make_addr($urandom % Sets), 16'd1, 16'd0));
+    for (int k = 0; k < UpdLanes; k++)
+    cands.push_back(make_cand(k, make_addr($urandom % Sets), 16'd1, 16'd0));
     present_updates(cands, 0);
     present_trig(4 + i % 4, make_addr($urandom % Sets), 16'h0, 16'd0);
     present_trig(8 + i % 4, make_addr($urandom % Sets), 16'h0, 16'd0);
@@ -868,12 +881,13 @@ task automatic test_reset_mid();
   track_starts   = 1;
 
   // First cycle after reset: a trigger and an update
-  addr = make_addr($urandom % Sets);
+  addr           = make_addr($urandom % Sets);
   present_trig(0, make_addr($urandom % Sets), 16'h0, 16'd0);
   present_update(make_cand(1, addr, 16'd1, 16'd0));
   tick(20);
   expect_hit(2, addr, 16'd0, "reset_mid");
-  for (int i = 0; i < 20; i++) expect_miss(i % NumCores, make_addr($urandom % Sets), 16'd0, "reset_mid");
+  for (int i = 0; i < 20; i++)
+    expect_miss(i % NumCores, make_addr($urandom % Sets), 16'd0, "reset_mid");
   drain_and_check("reset_mid");
   if (victim_count != victims_before || start_count != starts_before) begin
     fail("output after reset from traffic before it");
@@ -885,16 +899,16 @@ endtask
 // ============================================================================
 
 task automatic test_random();
-  localparam int HotSets   = 24;
-  localparam int PoolSize  = 12;
-  localparam int Quiet     = 32;
-  int unsigned hot[HotSets];
-  line_addr_t  pool[HotSets][PoolSize];
-  longint      last_upd[HotSets];
-  longint      last_trig[HotSets];
-  longint      last_inst[HotSets];
-  longint      addr_time[line_addr_t];
-  int          addr_core[line_addr_t];
+  localparam int HotSets = 24;
+  localparam int PoolSize = 12;
+  localparam int Quiet = 32;
+  int unsigned hot         [    HotSets];
+  line_addr_t  pool        [    HotSets] [PoolSize];
+  longint      last_upd    [    HotSets];
+  longint      last_trig   [    HotSets];
+  longint      last_inst   [    HotSets];
+  longint      addr_time   [line_addr_t];
+  int          addr_core   [line_addr_t];
   int          cycles;
   int          upd_pct;
   int          trig_pct;
@@ -913,8 +927,8 @@ task automatic test_random();
   maint_done  = 0;
   flushes     = 0;
   invalidates = 0;
-  upd_pct  = 30;
-  trig_pct = 4;
+  upd_pct     = 30;
+  trig_pct    = 4;
   inv_all();
 
   // Distinct sets, except that sets 0 and 1 are one set and set 3 shares the
@@ -941,8 +955,8 @@ task automatic test_random();
   end
 
   for (int n = 0; n < cycles; n++) begin
-    upd_cand_t cands[$];
-    int        used_core[NumCores];
+    upd_cand_t cands      [       $];
+    int        used_core  [NumCores];
     bit        allow_upd;
     bit        allow_trig;
     foreach (used_core[c]) used_core[c] = 0;
@@ -969,9 +983,15 @@ task automatic test_random();
           model.flush.use_asid = 1;
           model.flush_walk();
         end
-        if (trace_set >= 0) $display("trace @%0d flush asid %0d/%0d vmid %0d/%0d", cyc,
-                                     maint.flush_use_asid, maint.flush_asid,
-                                     maint.flush_use_vmid, maint.flush_vmid);
+        if (trace_set >= 0)
+          $display(
+              "trace @%0d flush asid %0d/%0d vmid %0d/%0d",
+              cyc,
+              maint.flush_use_asid,
+              maint.flush_asid,
+              maint.flush_use_vmid,
+              maint.flush_vmid
+          );
         flushes++;
         maint_phase = 2;
       end
@@ -988,23 +1008,26 @@ task automatic test_random();
 
     // Updates, at most one per core
     for (int k = 0; k < UpdLanes; k++) begin
-      int          s;
-      int          core;
-      line_addr_t  addr;
+      int         s;
+      int         core;
+      line_addr_t addr;
       if (!allow_upd || $urandom % 100 >= upd_pct) continue;
       s    = $urandom % HotSets;
       core = $urandom % NumCores;
-      addr = pool[s][$urandom % PoolSize];
+      addr = pool[s][$urandom%PoolSize];
       if (used_core[core]) continue;
       if (last_trig[s] > cyc - Quiet || last_inst[s] > cyc - Quiet) continue;
-      if (hot[s] == hot[s ^ 1] && (last_trig[s ^ 1] > cyc - Quiet || last_inst[s ^ 1] > cyc - Quiet)) continue;
-      if (addr_time.exists(addr) && addr_core[addr] != core && addr_time[addr] != cyc &&
-          addr_time[addr] > cyc - Quiet) continue;
+      if (hot[s] == hot[s^1] && (last_trig[s^1] > cyc - Quiet || last_inst[s^1] > cyc - Quiet))
+        continue;
+      if (addr_time.exists(
+              addr
+          ) && addr_core[addr] != core && addr_time[addr] != cyc && addr_time[addr] > cyc - Quiet)
+        continue;
       used_core[core] = 1;
       addr_time[addr] = cyc;
       addr_core[addr] = core;
       last_upd[s]     = cyc;
-      if (hot[s] == hot[s ^ 1]) last_upd[s ^ 1] = cyc;
+      if (hot[s] == hot[s^1]) last_upd[s^1] = cyc;
       cands.push_back(make_cand(core, addr, asid_t'($urandom % 3), vmid_t'(addr[0])));
     end
     present_updates(cands);
@@ -1016,11 +1039,11 @@ task automatic test_random();
       s = $urandom % HotSets;
       if (last_upd[s] > cyc - Quiet || last_inst[s] > cyc - Quiet) continue;
       last_trig[s] = cyc;
-      if (hot[s] == hot[s ^ 1]) last_trig[s ^ 1] = cyc;
+      if (hot[s] == hot[s^1]) last_trig[s^1] = cyc;
       if ($urandom % 8 == 0) present_trig(c, make_addr(hot[s]), 16'h0, 16'h0);
       else begin
         line_addr_t addr;
-        addr = pool[s][$urandom % PoolSize];
+        addr = pool[s][$urandom%PoolSize];
         present_trig(c, addr, 16'h0, ($urandom % 16 == 0) ? vmid_t'(!addr[0]) : vmid_t'(addr[0]));
       end
     end
@@ -1032,18 +1055,18 @@ task automatic test_random();
       if (last_upd[s] <= cyc - Quiet && last_trig[s] <= cyc - Quiet && last_inst[s] <= cyc - Quiet &&
           !(hot[s] == hot[s ^ 1] && (last_upd[s ^ 1] > cyc - Quiet || last_trig[s ^ 1] > cyc - Quiet))) begin
         line_addr_t addr;
-        addr = pool[s][$urandom % PoolSize];
+        addr         = pool[s][$urandom%PoolSize];
         last_inst[s] = cyc;
-        if (hot[s] == hot[s ^ 1]) last_inst[s ^ 1] = cyc;
+        if (hot[s] == hot[s^1]) last_inst[s^1] = cyc;
         do_install($urandom % NumCores, make_entry(addr, asid_t'($urandom % 3), vmid_t'(addr[0])));
       end
     end
 
     // Reservation, prefetch and recording enables
     gnt_block = ($urandom % 100 < 5) ? TrigLanes'($urandom) : '0;
-    if ($urandom % 200 == 0) pf_active[$urandom % NumCores] = 1'b0;
+    if ($urandom % 200 == 0) pf_active[$urandom%NumCores] = 1'b0;
     if ($urandom % 50 == 0) pf_active = '1;
-    if ($urandom % 100 == 0) rec_active[$urandom % NumCores] ^= 1'b1;
+    if ($urandom % 100 == 0) rec_active[$urandom%NumCores] ^= 1'b1;
     tick();
   end
   gnt_block = '0;
@@ -1079,7 +1102,7 @@ endtask
 // 1/4, phase 1 at 1/2.
 task automatic test_saturation(int first_phase, int last_phase);
   localparam int ChainLen = 1024;
-  line_addr_t chain[4][ChainLen];
+  line_addr_t chain           [4][ChainLen];
   int         pos;
   int         phase_cycles;
   longint     dropped_start;
@@ -1105,33 +1128,238 @@ task automatic test_saturation(int first_phase, int last_phase);
     responded_start = sum_responded();
     refused_start   = sum_refused();
     for (int n = 0; n < phase_cycles; n++) begin
-      upd_cand_t cands[$];
+      upd_cand_t cands  [$];
       int        first;
       int        second;
       for (int c = 0; c < 4; c++) begin
         upd_cand_t cand;
-        cand       = make_cand(c, chain[c][pos % ChainLen], 16'd1, 16'd1);
-        cand.succ0 = chain[c][(pos + 1) % ChainLen];
-        cand.succ1 = chain[c][(pos + 2) % ChainLen];
+        cand       = make_cand(c, chain[c][pos%ChainLen], 16'd1, 16'd1);
+        cand.succ0 = chain[c][(pos+1)%ChainLen];
+        cand.succ1 = chain[c][(pos+2)%ChainLen];
         cands.push_back(cand);
       end
       present_updates(cands, 0);
       first  = 4 + $urandom % 12;
       second = 4 + (first - 4 + 1 + $urandom % 11) % 12;
-      present_trig(first, chain[$urandom % 4][$urandom % (pos < ChainLen ? pos + 1 : ChainLen)], 16'h0, 16'd1);
-      present_trig(second, chain[$urandom % 4][$urandom % (pos < ChainLen ? pos + 1 : ChainLen)], 16'h0, 16'd1);
+      present_trig(first, chain[$urandom%4][$urandom%(pos<ChainLen?pos+1 : ChainLen)], 16'h0,
+                   16'd1);
+      present_trig(second, chain[$urandom%4][$urandom%(pos<ChainLen?pos+1 : ChainLen)], 16'h0,
+                   16'd1);
       pos++;
       tick();
     end
     tick(20);
-    $display("sampling 1/%0d: %0d cycles, %0d sampled, %0d dropped, %0d admitted, %0d hits, %0d refused",
-             1 << s, phase_cycles, sampled_total - sampled_start, dropped_total - dropped_start,
-             sum_responded() - responded_start, sum_hits() - hits_start, sum_refused() - refused_start);
-    if (dropped_total != dropped_start) fail($sformatf("updates dropped at 1/%0d sampling", 1 << s));
+    $display(
+        "sampling 1/%0d: %0d cycles, %0d sampled, %0d dropped, %0d admitted, %0d hits, %0d refused",
+        1 << s, phase_cycles, sampled_total - sampled_start, dropped_total - dropped_start,
+        sum_responded() - responded_start, sum_hits() - hits_start, sum_refused() - refused_start);
+    if (dropped_total != dropped_start)
+      fail($sformatf("updates dropped at 1/%0d sampling", 1 << s));
     if ((sum_hits() - hits_start) * 2 < (sum_responded() - responded_start)) begin
       fail("saturation triggers mostly missed");
     end
   end
   sample_exp = '0;
   drain_and_check("saturation");
+endtask
+
+// ============================================================================
+// Trigger storm on one array: bounded wait of the other accesses
+// ============================================================================
+
+// Every cycle one trigger reads the same array, so only the hold rule gives
+// the queued updates, an install and the walker their slots. Each access
+// needs at most two slots (read and write), and the rule grants a waiting
+// access a slot within HoldCycles + 1 cycles, so the k-th access to finish
+// does so within 2 * (k + 1) * (HoldCycles + 1) cycles plus the pipeline.
+task automatic storm_tick(int unsigned array, line_addr_t probe, bit use_probe,
+                          ref line_addr_t pool[$]);
+  int core;
+  core = 4 + int'(cyc % 8);
+  present_trig(core, use_probe ? probe : pool[$urandom%pool.size()], 16'h0, 16'd1);
+  tick();
+endtask
+
+task automatic test_hold();
+  localparam int NumUpd = 6;
+  localparam int Slot = IndexHoldCycles + 1;
+  localparam int Pipeline = 8;
+  int unsigned array;
+  line_addr_t  pool          [     $];
+  line_addr_t  upd_addr      [NumUpd];
+  longint      upd_seen      [NumUpd];
+  longint      done_sorted   [     $];
+  longint      t0;
+  longint      storm_start;
+  longint      refused_start;
+  longint      starts_before;
+  longint      done_before;
+  int          log_start;
+  int          probe;
+  int          seen;
+  idx_entry_t  entry;
+  inv_all();
+  array = $urandom % 8;
+  for (int i = 0; i < 16; i++) begin
+    pool.push_back(addr_on_array(array));
+    present_update(make_cand(i % NumCores, pool[i], 16'd1, 16'd1));
+    tick();
+  end
+  tick(30);
+  check_lookups = 0;
+  track_victims = 0;
+  track_starts  = 0;
+  storm_start   = cyc;
+  refused_start = sum_refused();
+
+  // Warm-up: the array is held by triggers alone, nothing waits, no refusal
+  for (int i = 0; i < 40; i++) storm_tick(array, '0, 0, pool);
+  if (sum_refused() != refused_start) fail("trigger refused while no other access waited");
+
+  // Updates on six rows of the array, probed by the storm itself
+  for (int k = 0; k < NumUpd; k++) begin
+    int unsigned set;
+    set         = ((k * 19 + $urandom % 16) % Rows) * 8 + array;
+    upd_addr[k] = make_addr(set);
+    upd_seen[k] = -1;
+  end
+  log_start = trig_log.size();
+  for (int k = 0; k < NumUpd; k += 2) begin
+    upd_cand_t cands[$];
+    cands = '{
+        make_cand(k, upd_addr[k], 16'd1, 16'd1),
+        make_cand(k + 1, upd_addr[k+1], 16'd1, 16'd1)
+    };
+    present_updates(cands);
+    if (k == 0) t0 = cyc;
+    storm_tick(array, '0, 0, pool);
+  end
+  probe = 0;
+  seen  = 0;
+  while (seen < NumUpd && cyc < t0 + 2 * (NumUpd + 2) * Slot + 4 * Pipeline) begin
+    while (upd_seen[probe] >= 0) probe = (probe + 1) % NumUpd;
+    storm_tick(array, upd_addr[probe], 1, pool);
+    probe = (probe + 1) % NumUpd;
+    for (int n = log_start; n < trig_log.size(); n++) begin
+      if (!trig_log[n].done || !trig_log[n].hit) continue;
+      for (int k = 0; k < NumUpd; k++) begin
+        if (upd_seen[k] < 0 && trig_log[n].addr == upd_addr[k]) begin
+          upd_seen[k] = trig_log[n].t;
+          seen++;
+        end
+      end
+    end
+  end
+  for (int k = 0; k < NumUpd; k++) begin
+    if (upd_seen[k] < 0) fail($sformatf("update %0d never seen under the storm", k));
+    else done_sorted.push_back(upd_seen[k] - t0);
+  end
+  done_sorted.sort();
+  foreach (done_sorted[k]) begin
+    $display("hold: update %0d seen %0d cycles after it was presented, bound %0d", k,
+             done_sorted[k], 2 * (k + 1) * Slot + Pipeline);
+    if (done_sorted[k] > 2 * (k + 1) * Slot + Pipeline) fail("update waited past its bound");
+  end
+
+  // Install of an absent address on the array
+  entry         = make_entry(addr_on_array(array), 16'd1, 16'd1);
+  starts_before = start_count;
+  install.valid = 1'b1;
+  install.core  = 4'd2;
+  install.entry = entry;
+  t0            = cyc;
+  while (start_count == starts_before && cyc < t0 + 8 * Slot) storm_tick(array, '0, 0, pool);
+  $display("hold: install started %0d cycles after it was presented, bound %0d", cyc - t0,
+           2 * Slot + Pipeline);
+  if (start_count == starts_before || cyc - t0 > 2 * Slot + Pipeline)
+    fail("install waited past its bound");
+  while (install.valid && cyc < t0 + 16 * Slot) storm_tick(array, '0, 0, pool);
+  if (install.valid) begin
+    fail("install never taken under the storm");
+    install = '0;
+  end
+
+  // Invalidate-all walk: two slots per row on the stormed array
+  done_before   = walk_done_count;
+  maint.inv_all = 1'b1;
+  model.clear_all();
+  t0 = cyc;
+  storm_tick(array, '0, 0, pool);
+  while (walk_done_count == done_before && cyc < t0 + 4 * Rows * Slot)
+    storm_tick(array, '0, 0, pool);
+  $display("hold: walk finished in %0d cycles, bound %0d", cyc - t0, 2 * Rows * Slot + Pipeline);
+  if (walk_done_count == done_before || cyc - t0 > 2 * Rows * Slot + Pipeline) begin
+    fail("walker waited past its bound");
+  end
+
+  // Refusals only where the rule allows them
+  tick(10);
+  $display("hold: %0d storm cycles, %0d refused, at most %0d allowed", cyc - storm_start,
+           sum_refused() - refused_start, (cyc - storm_start) / Slot + 1);
+  if (sum_refused() - refused_start > (cyc - storm_start) / Slot + 1) fail("too many refusals");
+  if (sum_refused() == refused_start) fail("the storm never met the hold rule");
+
+  // Back to normal operation against a fresh model
+  model.victims.delete();
+  check_lookups = 1;
+  track_victims = 1;
+  track_starts  = 1;
+  for (int i = 0; i < 8; i++) begin
+    line_addr_t addr;
+    addr = addr_on_array(array);
+    present_update(make_cand(i, addr, 16'd1, 16'd1));
+    tick(10);
+    expect_hit(i, addr, 16'd1, "hold");
+  end
+  drain_and_check("hold");
+endtask
+
+// ============================================================================
+// Retry on a held array
+// ============================================================================
+
+// Two triggers on one array every cycle leave a retry pending in every cycle,
+// so the hold cycle meets a retry. The retry is refused and counted like a new
+// trigger (interface section 5.1), and nothing is lost.
+task automatic test_hold_retry();
+  localparam int NumUpd = 6;
+  localparam int StormCycles = 200;
+  int unsigned array;
+  line_addr_t  pool          [$];
+  longint      refused_start;
+  int          held_retries;
+  inv_all();
+  array = $urandom % 8;
+  for (int i = 0; i < 16; i++) begin
+    pool.push_back(addr_on_array(array));
+    present_update(make_cand(i % NumCores, pool[i], 16'd1, 16'd1));
+    tick();
+  end
+  tick(30);
+  check_lookups = 0;
+  track_victims = 0;
+  track_starts  = 0;
+  refused_start = sum_refused();
+  held_retries  = 0;
+  for (int k = 0; k < NumUpd; k++) begin
+    present_update(make_cand(k, addr_on_array(array), 16'd1, 16'd1));
+    present_trig(4 + 2 * (k % 4), pool[$urandom%pool.size()], 16'h0, 16'd1);
+    present_trig(5 + 2 * (k % 4), pool[$urandom%pool.size()], 16'h0, 16'd1);
+    tick();
+  end
+  for (int i = 0; i < StormCycles; i++) begin
+    present_trig(4 + 2 * (i % 4), pool[$urandom%pool.size()], 16'h0, 16'd1);
+    present_trig(5 + 2 * (i % 4), pool[$urandom%pool.size()], 16'h0, 16'd1);
+    if (dut.u_admit.retry_ok && dut.u_admit.lane_hold[0]) held_retries++;
+    tick();
+  end
+  tick(10);
+  $display("hold_retry: %0d retries met a held array, %0d refused", held_retries,
+           sum_refused() - refused_start);
+  if (held_retries == 0) fail("no retry met a held array");
+  model.victims.delete();
+  check_lookups = 1;
+  track_victims = 1;
+  track_starts  = 1;
+  drain_and_check("hold_retry");
 endtask

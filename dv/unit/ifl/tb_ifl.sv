@@ -8,7 +8,9 @@ module tb_ifl;
 
   localparam dpf_cfg_t        Cfg       = SmallCfg;
   localparam longint unsigned TableBase = 64'h0000_0ABC_D000;
-  localparam int unsigned     WalkTag   = 8;
+  localparam int unsigned     SrcFill   = 1;
+  localparam int unsigned     SrcVictim = 2;
+  localparam int unsigned     SrcWalk   = 3;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -39,6 +41,7 @@ module tb_ifl;
   logic                         wrsp_valid;
   mif_wrsp_t                    wrsp;
   logic                         walk_done;
+  logic                         walk_failed;
   ifl_cnt_t                     cnt;
   axi_req_t                     axi_req;
   axi_rsp_t                     axi_rsp;
@@ -77,6 +80,7 @@ module tb_ifl;
     .wrsp_valid_i   (wrsp_valid),
     .wrsp_i         (wrsp),
     .walk_done_o    (walk_done),
+    .walk_failed_o  (walk_failed),
     .cnt_o          (cnt)
   );
 
@@ -148,11 +152,13 @@ module tb_ifl;
     int unsigned     core;
     longint unsigned addr;
     int unsigned     kind;
+    int unsigned     src;
   } exp_err_t;
 
   idx_mem_entry_t tbl[int unsigned];
   op_t            ops[int unsigned][$];
   exp_install_t   exp_install[$];
+  exp_install_t   maybe_install[$];
   exp_err_t       exp_err[$];
   int unsigned    install_hold[int unsigned];
   int unsigned    rd_out[int unsigned];
@@ -166,6 +172,16 @@ module tb_ifl;
   int unsigned exp_fills, exp_fills_dropped, exp_victims_written, exp_victims_dropped;
   int unsigned fills_seen, fills_dropped_seen, victims_written_seen, victims_dropped_seen;
   int unsigned walk_done_seen;
+  int unsigned walk_failed_seen;
+
+  // Table walk model: 0 none, 1 invalidate-all, 2 flush
+  int unsigned walk_mode = 0;
+  int unsigned walk_reads[int unsigned];
+  int unsigned walk_writes[int unsigned];
+  bit          walk_write_due[int unsigned];
+  bit          walk_clear[int unsigned][8];
+  bit          victim_open[int unsigned];
+  int unsigned walk_errors;
   int unsigned installs_seen;
   int unsigned errors_seen;
   int unsigned idx_writes_out;
@@ -314,6 +330,18 @@ module tb_ifl;
     return 1'b1;
   endfunction
 
+  function automatic int unsigned tag_src(mif_tag_t tag);
+    return int'(tag[4:3]);
+  endfunction
+
+  // Entry of the in-memory table cleared by the running flush walk
+  function automatic bit walk_match(idx_mem_entry_t mem);
+    if (!mem.valid || !(maint_q.flush_use_asid || maint_q.flush_use_vmid)) return 1'b0;
+    if (maint_q.flush_use_asid && (mem.asid != maint_q.flush_asid)) return 1'b0;
+    if (maint_q.flush_use_vmid && (mem.vmid != maint_q.flush_vmid)) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // Memory against the model, whole table
   task automatic check_table(string what);
     for (int unsigned b = 0; b < table_buckets(); b++) begin
@@ -333,11 +361,13 @@ module tb_ifl;
   fill_req_t    [TrigLanes-1:0] fill_next;
   idx_victim_t                  victim_next;
   logic                         inv_all_next;
+  logic                         flush_start_next;
 
   task automatic clear_next();
-    fill_next    = '0;
-    victim_next  = '0;
-    inv_all_next = 1'b0;
+    fill_next        = '0;
+    victim_next      = '0;
+    inv_all_next     = 1'b0;
+    flush_start_next = 1'b0;
   endtask
 
   // Queued for the next clock edge
@@ -355,6 +385,11 @@ module tb_ifl;
     end else begin
       exp_fills_dropped++;
     end
+  endtask
+
+  // A victim that matches the running flush is discarded without a count
+  task automatic send_victim_flushed(idx_entry_t entry);
+    victim_next = '{valid: 1'b1, entry: entry};
   endtask
 
   task automatic send_victim(idx_entry_t entry, bit starts);
@@ -408,9 +443,10 @@ module tb_ifl;
       // Stimulus queued during reset is presented in the first cycle after it
       fill_q          <= fill_next;
       victim_q        <= victim_next;
-      install_ready_q <= 1'b0;
-      maint_q.inv_all <= 1'b0;
-      w_mid_burst     = 1'b0;
+      install_ready_q     <= 1'b0;
+      maint_q.inv_all     <= 1'b0;
+      maint_q.flush_start <= 1'b0;
+      w_mid_burst         = 1'b0;
       clear_next();
     end else begin
       cycle++;
@@ -419,10 +455,30 @@ module tb_ifl;
       // Stimulus, one-cycle pulses
       fill_q          <= fill_next;
       victim_q        <= victim_next;
-      maint_q.inv_all <= inv_all_next;
+      maint_q.inv_all     <= inv_all_next;
+      maint_q.flush_start <= flush_start_next;
       if (inv_all_next) begin
         foreach (ops[b]) begin
           foreach (ops[b][i]) ops[b][i].killed = 1'b1;
+        end
+      end
+      if (inv_all_next || flush_start_next) begin
+        walk_mode = inv_all_next ? 1 : 2;
+        walk_reads.delete();
+        walk_writes.delete();
+        walk_write_due.delete();
+        walk_errors = 0;
+      end
+      if (flush_start_next) begin
+        maint_q.flush = 1'b1;
+        // An install already decided may still appear, or be filtered
+        for (int i = exp_install.size() - 1; i >= 0; i--) begin
+          if (flush_match(exp_install[i].entry)) begin
+            maybe_install.push_back(exp_install[i]);
+            install_hold[exp_install[i].bucket]--;
+            if (install_hold[exp_install[i].bucket] == 0) install_hold.delete(exp_install[i].bucket);
+            exp_install.delete(i);
+          end
         end
       end
       clear_next();
@@ -435,9 +491,19 @@ module tb_ifl;
         if ((64'(rd_req.addr) != bucket_addr(b)) || (rd_req.len != 7))
           $fatal(1, "ifl: read %h/%0d is not a bucket", rd_req.addr, rd_req.len);
         if ((rd_out[b] != 0) || (wr_out[b] != 0)) $fatal(1, "ifl: bucket %0d read while busy", b);
-        if (ops[b].size() == 0) $fatal(1, "ifl: read of bucket %0d without an operation", b);
-        if (rd_req.core != core_id_t'(ops[b][0].core))
-          $fatal(1, "ifl: read core %0d, operation core %0d", rd_req.core, ops[b][0].core);
+        if (tag_src(rd_req.tag) == SrcWalk) begin
+          if (walk_mode != 2) $fatal(1, "ifl: walk read of bucket %0d outside a flush walk", b);
+          if (victim_open.exists(b)) $fatal(1, "ifl: walk read of bucket %0d inside a victim write-back", b);
+          if (rd_req.core != 0) $fatal(1, "ifl: walk read with core %0d", rd_req.core);
+          if (walk_reads.exists(b)) walk_reads[b]++;
+          else walk_reads[b] = 1;
+        end else begin
+          if (ops[b].size() == 0) $fatal(1, "ifl: read of bucket %0d without an operation", b);
+          if (rd_req.core != core_id_t'(ops[b][0].core))
+            $fatal(1, "ifl: read core %0d, operation core %0d", rd_req.core, ops[b][0].core);
+          if (tag_src(rd_req.tag) != (ops[b][0].is_victim ? SrcVictim : SrcFill))
+            $fatal(1, "ifl: read tag %h of the wrong source", rd_req.tag);
+        end
         rd_out[b]++;
         rd_tag_bucket[rd_req.tag] = b;
         rd_tag_err[rd_req.tag]    = 1'b0;
@@ -448,14 +514,29 @@ module tb_ifl;
         b = rd_tag_bucket[rdata.tag];
         rd_tag_err[rdata.tag] |= rdata.err;
         rd_tag_beats[rdata.tag]++;
-        if (rdata.last) begin
+        if (rdata.last && (tag_src(rdata.tag) == SrcWalk)) begin
+          rd_out[b]--;
+          if (rd_tag_err[rdata.tag]) begin
+            exp_err.push_back('{core: 0, addr: bucket_addr(b), src: SrcWalk,
+                                kind: 4 + ((err_region(err_en && !u_mem.err_wr_only, bucket_addr(b)) == ErrDec) ? 1 : 0)});
+            walk_errors++;
+          end else begin
+            bit any;
+            any = 1'b0;
+            for (int k = 0; k < 8; k++) begin
+              walk_clear[b][k] = walk_match(tbl[b * 8 + k]);
+              any |= walk_clear[b][k];
+            end
+            if (any) walk_write_due[b] = 1'b1;
+          end
+        end else if (rdata.last) begin
           op_t op;
           rd_out[b]--;
           op = ops[b][0];
           if (rd_tag_err[rdata.tag]) begin
             int unsigned region;
             region = err_region(err_en && !u_mem.err_wr_only, bucket_addr(b));
-            exp_err.push_back('{core: op.core, addr: bucket_addr(b),
+            exp_err.push_back('{core: op.core, addr: bucket_addr(b), src: op.is_victim ? SrcVictim : SrcFill,
                                 kind: 4 + ((region == ErrDec) ? 1 : 0)});
             void'(ops[b].pop_front());
           end else if (!op.is_victim) begin
@@ -468,6 +549,8 @@ module tb_ifl;
               install_hold[b]++;
             end
             void'(ops[b].pop_front());
+          end else begin
+            victim_open[b] = 1'b1;
           end
         end
       end
@@ -479,33 +562,50 @@ module tb_ifl;
         if ((64'(wr_req.addr) != bucket_addr(b)) || (wr_req.len != 7))
           $fatal(1, "ifl: write %h/%0d is not a bucket", wr_req.addr, wr_req.len);
         if ((rd_out[b] != 0) || (wr_out[b] != 0)) $fatal(1, "ifl: bucket %0d written while busy", b);
-        if (wr_req.tag < WalkTag) begin
+        if (tag_src(wr_req.tag) == SrcWalk) begin
+          if (wr_req.core != 0) $fatal(1, "ifl: walk write with core %0d", wr_req.core);
+          if (walk_mode == 2) begin
+            if (!walk_write_due.exists(b)) $fatal(1, "ifl: walk wrote bucket %0d without a matching entry", b);
+            walk_write_due.delete(b);
+          end else if (walk_mode != 1) begin
+            $fatal(1, "ifl: walk write of bucket %0d outside a walk", b);
+          end
+          if (walk_writes.exists(b)) walk_writes[b]++;
+          else walk_writes[b] = 1;
+        end else begin
           if ((ops[b].size() == 0) || !ops[b][0].is_victim) $fatal(1, "ifl: write of bucket %0d without a victim", b);
           if (wr_req.core != core_id_t'(ops[b][0].core))
             $fatal(1, "ifl: write core %0d, victim core %0d", wr_req.core, ops[b][0].core);
+          if (tag_src(wr_req.tag) != SrcVictim) $fatal(1, "ifl: victim write tag %h", wr_req.tag);
         end
         wr_out[b]++;
         wr_tag_bucket[wr_req.tag] = b;
       end
       if (wrsp_valid) begin
         int unsigned b;
-        b = wr_tag_bucket[wrsp.tag];
+        bit          walk;
+        b    = wr_tag_bucket[wrsp.tag];
+        walk = (tag_src(wrsp.tag) == SrcWalk);
         wr_out[b]--;
         if (wrsp.err) begin
           int unsigned region;
           region = err_region(err_en, bucket_addr(b));
-          exp_err.push_back('{core: (wrsp.tag >= WalkTag) ? 0 : ops[b][0].core, addr: bucket_addr(b),
-                              kind: 6 + ((region == ErrDec) ? 1 : 0)});
+          exp_err.push_back('{core: walk ? 0 : ops[b][0].core, addr: bucket_addr(b),
+                              src: walk ? SrcWalk : SrcVictim, kind: 6 + ((region == ErrDec) ? 1 : 0)});
+          if (walk) walk_errors++;
         end
-        if (wrsp.tag >= WalkTag) begin
+        if (walk) begin
           if (!wrsp.err) begin
-            for (int k = 0; k < 8; k++) tbl[b * 8 + k] = '0;
+            for (int k = 0; k < 8; k++) begin
+              if ((walk_mode == 1) || walk_clear[b][k]) tbl[b * 8 + k] = '0;
+            end
           end
         end else begin
           if (!wrsp.err) begin
             model_merge(ops[b][0].entry);
             exp_victims_written++;
           end
+          victim_open.delete(b);
           void'(ops[b].pop_front());
         end
       end
@@ -534,6 +634,12 @@ module tb_ifl;
             break;
           end
         end
+        foreach (maybe_install[i]) begin
+          if (!found && (maybe_install[i].core == install.core) && (maybe_install[i].entry == install.entry)) begin
+            maybe_install.delete(i);
+            found = 1'b1;
+          end
+        end
         if (!found) $fatal(1, "ifl: unexpected install of %h for core %0d", install.entry.addr, install.core);
         installs_seen++;
       end
@@ -544,13 +650,14 @@ module tb_ifl;
         found = 1'b0;
         foreach (exp_err[i]) begin
           if ((exp_err[i].core == err.core) && (exp_err[i].addr == 64'(err.addr))
-              && (exp_err[i].kind == int'(err.kind))) begin
+              && (exp_err[i].kind == int'(err.kind)) && (exp_err[i].src == int'(err.src))) begin
             exp_err.delete(i);
             found = 1'b1;
             break;
           end
         end
-        if (!found) $fatal(1, "unexpected err_o core %0d addr %h kind %0d", err.core, err.addr, err.kind);
+        if (!found)
+          $fatal(1, "unexpected err_o core %0d addr %h kind %0d source %0d", err.core, err.addr, err.kind, err.src);
         errors_seen++;
       end
       if (hist_rdata_valid || hist_wrsp_valid || (err_cnt.stray != 0)) $fatal(1, "traffic on the history side");
@@ -561,6 +668,25 @@ module tb_ifl;
       victims_written_seen += cnt.victims_written;
       victims_dropped_seen += cnt.victims_dropped;
       walk_done_seen       += walk_done;
+      walk_failed_seen     += walk_done && walk_failed;
+      if (walk_done) begin
+        if (walk_mode == 0) $fatal(1, "ifl: walk done without a walk");
+        if (walk_failed != (walk_errors != 0))
+          $fatal(1, "ifl: walk failed flag %0d after %0d failed transactions", walk_failed, walk_errors);
+        if (walk_mode == 2) begin
+          if (walk_write_due.size() != 0) $fatal(1, "ifl: %0d walk writes missing", walk_write_due.size());
+          for (int unsigned b = 0; b < table_buckets(); b++) begin
+            if (!walk_reads.exists(b) || (walk_reads[b] != 1)) $fatal(1, "ifl: bucket %0d not read once by the walk", b);
+          end
+          maint_q.flush = 1'b0;
+        end else begin
+          for (int unsigned b = 0; b < table_buckets(); b++) begin
+            if (!walk_writes.exists(b) || (walk_writes[b] != 1))
+              $fatal(1, "ifl: bucket %0d not written once by the walk", b);
+          end
+        end
+        walk_mode = 0;
+      end
     end
   end
 
@@ -832,6 +958,145 @@ module tb_ifl;
     check_counts("flush");
   endtask
 
+  // Entries with one of two ASIDs and one of two VMIDs in random slots
+  task automatic preload_tenants(int unsigned valid_pct);
+    for (int unsigned b = 0; b < table_buckets(); b++) begin
+      for (int unsigned k = 0; k < 8; k++) begin
+        if (($urandom % 100) < valid_pct) begin
+          idx_entry_t entry;
+          entry      = random_entry(addr_in_bucket(b), 1 + $urandom % 2);
+          entry.asid = ($urandom % 3 == 0) ? 16'h77 : 16'h12;
+          put_slot(b, k, mem_of(entry, $urandom % 8));
+        end else begin
+          put_slot(b, k, '0);
+        end
+      end
+    end
+  endtask
+
+  // No entry of the memory matches the flush, except in buckets whose walk failed
+  task automatic check_flushed(string what, bit allow_failed);
+    for (int unsigned b = 0; b < table_buckets(); b++) begin
+      bit failed_bucket;
+      failed_bucket = allow_failed && (err_region(1'b1, bucket_addr(b)) != ErrNone);
+      for (int unsigned k = 0; k < 8; k++) begin
+        if (!failed_bucket && walk_match(idx_mem_entry_t'(u_mem.read_beat((bucket_addr(b) >> 5) + k))))
+          $fatal(1, "%s: bucket %0d slot %0d still matches the flush", what, b, k);
+      end
+    end
+  endtask
+
+  task automatic start_flush(bit use_asid, bit use_vmid, asid_t asid, vmid_t vmid);
+    maint_q.flush_use_asid = use_asid;
+    maint_q.flush_use_vmid = use_vmid;
+    maint_q.flush_asid     = asid;
+    maint_q.flush_vmid     = vmid;
+    flush_start_next       = 1'b1;
+  endtask
+
+  task automatic wait_walk(string what, int unsigned done_before);
+    int guard;
+    guard = 0;
+    while (walk_done_seen == done_before) begin
+      step();
+      guard++;
+      if (guard > 100000) $fatal(1, "%s: walk did not finish", what);
+    end
+  endtask
+
+  // Flush walks of a small table
+  task automatic test_walk_flush();
+    int unsigned b0;
+    int          k0;
+    idx_entry_t  entry;
+    int unsigned done_before;
+    int unsigned errors_before;
+    cfg.table_log2 = 6;
+    preload_tenants(60);
+
+    // A fill of a matching bucket is in flight when the walk starts
+    b0 = 5 + $urandom % 8;
+    k0 = $urandom % 8;
+    entry      = random_entry(addr_in_bucket(b0), 1);
+    entry.asid = 16'h77;
+    put_slot(b0, k0, mem_of(entry, 2));
+    u_mem.r_lat_min = 40;
+    u_mem.r_lat_max = 40;
+    send_fill(0, entry.addr, 16'h77, entry.vmid, 2, 1'b1);
+    step();
+    step();
+    done_before = walk_done_seen;
+    start_flush(1'b1, 1'b0, 16'h77, '0);
+    step();
+    u_mem.r_lat_min = 1;
+    u_mem.r_lat_max = 20;
+
+    // Fills are dropped during the walk, victims are written or discarded
+    for (int n = 0; n < 60; n++) begin
+      if (n % 3 == 0) send_fill(n % 2, addr_in_bucket($urandom % table_buckets()), 16'h12, 1, 1, 1'b0);
+      if (n % 7 == 0) begin
+        entry      = random_entry(addr_in_bucket($urandom % table_buckets()), 1);
+        entry.asid = (n % 14 == 0) ? 16'h77 : 16'h12;
+        if (entry.asid == 16'h77) send_victim_flushed(entry);
+        else if (live_ops() < 2) send_victim(entry, 1'b1);
+      end
+      step();
+    end
+    wait_walk("walk asid", done_before);
+    wait_idle("walk asid");
+    check_table("walk asid");
+    maint_q.flush_use_asid = 1'b1;
+    maint_q.flush_asid     = 16'h77;
+    check_flushed("walk asid", 1'b0);
+    if (walk_failed_seen != 0) $fatal(1, "walk asid: failure reported without an error");
+
+    // VMID walk under backpressure with an error on one beat
+    preload_tenants(50);
+    err_en             = 1'b1;
+    u_mem.err_en       = 1'b1;
+    u_mem.ar_ready_pct = 30;
+    u_mem.aw_ready_pct = 30;
+    u_mem.w_ready_pct  = 40;
+    u_mem.b_lat_min    = 5;
+    u_mem.b_lat_max    = 60;
+    errors_before      = errors_seen;
+    done_before        = walk_done_seen;
+    start_flush(1'b0, 1'b1, '0, 16'h2);
+    step();
+    wait_walk("walk vmid", done_before);
+    wait_idle("walk vmid");
+    check_table("walk vmid");
+    maint_q.flush_use_asid = 1'b0;
+    maint_q.flush_use_vmid = 1'b1;
+    maint_q.flush_vmid     = 16'h2;
+    check_flushed("walk vmid", 1'b1);
+    if (walk_failed_seen != 1) $fatal(1, "walk vmid: %0d failed walks, 1 expected", walk_failed_seen);
+    if (errors_seen - errors_before != 8) $fatal(1, "walk vmid: %0d errors, 8 expected", errors_seen - errors_before);
+
+    // Both fields, with write errors only
+    preload_tenants(70);
+    u_mem.err_wr_only = 1'b1;
+    done_before       = walk_done_seen;
+    start_flush(1'b1, 1'b1, 16'h12, 16'h1);
+    step();
+    wait_walk("walk both", done_before);
+    wait_idle("walk both");
+    check_table("walk both");
+    maint_q.flush_use_asid = 1'b1;
+    maint_q.flush_use_vmid = 1'b1;
+    maint_q.flush_asid     = 16'h12;
+    maint_q.flush_vmid     = 16'h1;
+    check_flushed("walk both", 1'b1);
+
+    // Fills run again afterwards
+    u_mem.err_en = 1'b0;
+    err_en       = 1'b0;
+    send_fill(0, addr_in_bucket(3), 0, 1, 1, 1'b1);
+    step();
+    wait_idle("walk after");
+    check_counts("walk flush");
+  endtask
+
   // Random fills and victims inside the limits where nothing is dropped
   task automatic test_random();
     line_addr_t pool[$];
@@ -943,6 +1208,8 @@ module tb_ifl;
     victims_written_seen = 0;
     victims_dropped_seen = 0;
     walk_done_seen = 0;
+    walk_failed_seen = 0;
+    walk_errors = 0;
     installs_seen = 0;
     errors_seen = 0;
     idx_writes_out = 0;
@@ -968,6 +1235,7 @@ module tb_ifl;
       "full":   test_full();
       "errors": test_errors();
       "walk":   test_walk();
+      "walk_flush", "walk_flush_seed_two": test_walk_flush();
       "flush":  test_flush();
       "random": test_random();
       "reset":  test_reset();

@@ -114,6 +114,7 @@ module tb_mif;
     int unsigned     core;
     longint unsigned addr;
     int unsigned     kind;
+    int unsigned     src;
   } exp_err_t;
 
   typedef struct {
@@ -188,6 +189,11 @@ module tb_mif;
     b_first = b_addr >> 6;
     b_last  = (b_addr + 64'(b_len) * 32) >> 6;
     return (a_first <= b_last) && (b_first <= a_last);
+  endfunction
+
+  // Error source: history, or the index tag's top bits
+  function automatic int unsigned src_of(int client, mif_tag_t tag);
+    return (client == Idx) ? int'(tag[4:3]) : 0;
   endfunction
 
   function automatic int unsigned kind_of(int client, bit is_write, int unsigned region);
@@ -401,7 +407,8 @@ module tb_mif;
           pend_ar[c].push_back(s);
           if (reqs[s].region != ErrNone)
             exp_err.push_back('{core: reqs[s].core, addr: reqs[s].addr,
-                              kind: kind_of(c, 1'b0, reqs[s].region)});
+                              kind: kind_of(c, 1'b0, reqs[s].region),
+                              src: src_of(c, mif_tag_t'(reqs[s].tag))});
           cur_rd[c] = -1;
         end
         if (wr_valid_q[c] && wr_ready[c]) begin
@@ -415,7 +422,8 @@ module tb_mif;
           open_wr.push_back(s);
           if (reqs[s].region != ErrNone)
             exp_err.push_back('{core: reqs[s].core, addr: reqs[s].addr,
-                              kind: kind_of(c, 1'b1, reqs[s].region)});
+                              kind: kind_of(c, 1'b1, reqs[s].region),
+                              src: src_of(c, mif_tag_t'(reqs[s].tag))});
           cur_wr[c] = -1;
         end
         if (wdata_valid_q[c] && wdata_ready[c]) begin
@@ -554,7 +562,7 @@ module tb_mif;
         found = 1'b0;
         foreach (exp_err[i]) begin
           if ((exp_err[i].core == err.core) && (exp_err[i].addr == 64'(err.addr))
-              && (exp_err[i].kind == int'(err.kind))) begin
+              && (exp_err[i].kind == int'(err.kind)) && (exp_err[i].src == int'(err.src))) begin
             exp_err.delete(i);
             found = 1'b1;
             break;

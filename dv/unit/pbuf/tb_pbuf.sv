@@ -267,13 +267,16 @@ module tb_pbuf;
       if (probe_hit_o[k] !== expect_hit) fail($sformatf("probe %0d", k));
     end
 
-    // victim legality: invalid, else oldest unmatched valid, else a matched valid line
+    // victim legality: invalid, else the oldest unmatched valid line of a
+    // reallocated stream, else the oldest unmatched valid line, else a
+    // matched valid line
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
       victim[b] = -1;
       if (alloc_i[b].valid) begin
         int          chosen = alloc_line_o[b];
         bit          any_invalid = 1'b0;
         int          oldest = -1;
+        int          oldest_unlinked = -1;
         bit          any_free = 1'b0;
         if (bank_of(chosen) != b) fail($sformatf("victim %0d outside bank %0d", chosen, b));
         for (int unsigned i = b * BankLines; i < (b + 1) * BankLines; i++) begin
@@ -283,7 +286,11 @@ module tb_pbuf;
         foreach (m_order[b][n]) begin
           int i = m_order[b][n];
           if (oldest < 0 && m_state[i] == StValid && i != lk && i != sn) oldest = i;
+          if (oldest_unlinked < 0 && m_state[i] == StValid && i != lk && i != sn && !m_linked[i]) begin
+            oldest_unlinked = i;
+          end
         end
+        if (oldest_unlinked >= 0) oldest = oldest_unlinked;
         if (!any_free) fail("test error: allocation without a non-pending line");
         if (any_invalid) begin
           if (m_state[chosen] != StInvalid) fail($sformatf("victim %0d is not an invalid line", chosen));
@@ -883,6 +890,43 @@ module tb_pbuf;
     for (int unsigned n = 80; n <= 84; n++) expect_state(addr_of(n), StInvalid);
   endtask
 
+  // Lines of a reallocated stream are evicted first, oldest first
+  task automatic test_replace_unlinked();
+    fill_bank(0, 100);
+    realloc_i[0].valid  = 1'b1;
+    realloc_i[0].stream = stream_id_t'(2);
+    realloc_i[1].valid  = 1'b1;
+    realloc_i[1].stream = stream_id_t'(3);
+    tick();
+    request(0, addr_of(130), 0, 0, 5);
+    tick();
+    expect_state(addr_of(100), StValid);
+    expect_state(addr_of(102), StInvalid);
+    request(0, addr_of(131), 0, 0, 5);
+    tick();
+    expect_state(addr_of(103), StInvalid);
+    // the oldest unlinked line is hit in the allocation cycle, the next one goes
+    lookup(addr_of(106), 1);
+    tick();
+    request(0, addr_of(132), 0, 0, 5);
+    tick();
+    expect_state(addr_of(106), StInvalid);
+    expect_state(addr_of(107), StInvalid);
+    expect_state(addr_of(100), StValid);
+    // a line allocated in its stream's reallocation cycle is unlinked at once
+    request(0, addr_of(133), 0, now + 2, 6);
+    realloc_i[1].valid  = 1'b1;
+    realloc_i[1].stream = stream_id_t'(6);
+    tick();
+    run(4);
+    expect_state(addr_of(133), StValid);
+    request(0, addr_of(134), 0, 0, 5);
+    tick();
+    expect_state(addr_of(133), StInvalid);
+    expect_state(addr_of(100), StValid);
+    run(12);
+  endtask
+
   task automatic test_realloc();
     make_valid(0, addr_of(85), 9);
     make_valid(1, addr_of(86), 9);
@@ -1032,6 +1076,7 @@ module tb_pbuf;
       "poison":            test_poison();
       "late":              test_late();
       "replace":           test_replace();
+      "replace_unlinked":  test_replace_unlinked();
       "r1_lookup":         test_r1(1'b0, offset);
       "r1_snoop":          test_r1(1'b1, offset);
       "own_upgrade":       test_own_upgrade();

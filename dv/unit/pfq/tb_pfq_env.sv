@@ -9,59 +9,60 @@ module tb_pfq_env
   parameter string    EnvName = "default"
 ) ();
 
-  localparam int NumCores    = Cfg.NumCores;
-  localparam int BankLines   = Cfg.PbufLines / 2;
-  localparam int Entries     = Cfg.InflightMax;
-  localparam int Credits     = Cfg.LlcCredits;
-  localparam int FltSets     = Cfg.FilterSets;
-  localparam int FltWays     = Cfg.FilterWays;
-  localparam int FltSetBits  = $clog2(Cfg.FilterSets);
-  localparam int FltFold     = FltSetBits + Cfg.FilterTagWidth;
+  localparam int NumCores = Cfg.NumCores;
+  localparam int BankLines = Cfg.PbufLines / 2;
+  localparam int Entries = Cfg.InflightMax;
+  localparam int Credits = Cfg.LlcCredits;
+  localparam int FltSets = Cfg.FilterSets;
+  localparam int FltWays = Cfg.FilterWays;
+  localparam int FltSetBits = $clog2(Cfg.FilterSets);
+  localparam int FltFold = FltSetBits + Cfg.FilterTagWidth;
   localparam int ClockPeriod = 10;
 
   // Resource rules of the arbiter, from the unit specification
   localparam int InflightSpare = 4;
-  localparam int LineSpare     = 1;
-  localparam int CreditSpare   = 1;
-  localparam int MatchFold     = 16;
+  localparam int LineSpare = 1;
+  localparam int CreditSpare = 1;
+  localparam int MatchFold = 16;
 
   // Buffer line states of the model
-  localparam int LineInvalid     = 0;
-  localparam int LinePending     = 1;
-  localparam int LineValid       = 2;
-  localparam int LineBlocked     = 3;
+  localparam int LineInvalid = 0;
+  localparam int LinePending = 1;
+  localparam int LineValid = 2;
+  localparam int LineBlocked = 3;
   localparam int LinePendingDrop = 4;
 
   // ==========================================================================
   // Clock, reset and DUT
   // ==========================================================================
 
-  bit   active;
-  logic clk;
-  logic rst_ni;
+  bit                                                      active;
+  logic                                                    clk;
+  logic                                                    rst_ni;
 
-  maint_t                                              maint;
-  head_cand_t      [TrigLanes-1:0]                     head;
-  pf_cand_t        [NumCores-1:0]                      cand;
-  logic            [NumCores-1:0]                      cand_ready;
-  pf_event_t       [NumCores-1:0]                      cand_drop;
-  pf_event_t       [TrigLanes-1:0]                     head_drop;
-  rsv_req_t        [TrigLanes-1:0]                     rsv_req;
-  logic            [TrigLanes-1:0]                     rsv_gnt;
-  lookup_req_t     [NumCores-1:0]                      lookup_req;
-  logic                                                port_ready;
-  pbuf_lookup_t    [NumCores-1:0]                      lookup;
-  line_addr_t      [NumCores-1:0][PbufProbes-1:0]      probe_addr;
-  logic            [NumCores-1:0][PbufProbes-1:0]      probe_hit;
-  pbuf_idx_t       [NumCores-1:0][NumLlcPorts-1:0]     pbuf_free;
-  pbuf_alloc_t     [NumCores-1:0][NumLlcPorts-1:0]     alloc;
-  pbuf_idx_t       [NumCores-1:0][NumLlcPorts-1:0]     alloc_line;
-  pbuf_fill_t      [NumCores-1:0][NumLlcPorts-1:0]     fill;
-  stream_realloc_t [StreamAllocLanes-1:0]              realloc;
-  llc_req_t        [NumLlcPorts-1:0]                   llc_req;
-  llc_rsp_t        [NumLlcPorts-1:0]                   llc_rsp;
-  pfq_core_cnt_t   [NumCores-1:0]                      cnt;
-  err_cnt_t                                            err_cnt;
+  maint_t                                                  maint;
+  head_cand_t      [       TrigLanes-1:0]                  head;
+  pf_cand_t        [        NumCores-1:0]                  cand;
+  logic            [        NumCores-1:0]                  cand_ready;
+  pf_event_t       [        NumCores-1:0]                  cand_drop;
+  pf_event_t       [       TrigLanes-1:0]                  head_drop;
+  rsv_req_t        [       TrigLanes-1:0]                  rsv_req;
+  logic            [       TrigLanes-1:0]                  rsv_gnt;
+  lookup_req_t     [        NumCores-1:0]                  lookup_req;
+  logic                                                    port_ready;
+  pbuf_lookup_t    [        NumCores-1:0]                  lookup;
+  line_addr_t      [        NumCores-1:0][ PbufProbes-1:0] probe_addr;
+  logic            [        NumCores-1:0][ PbufProbes-1:0] probe_hit;
+  pbuf_idx_t       [        NumCores-1:0][NumLlcPorts-1:0] pbuf_free;
+  pbuf_alloc_t     [        NumCores-1:0][NumLlcPorts-1:0] alloc;
+  pbuf_idx_t       [        NumCores-1:0][NumLlcPorts-1:0] alloc_line;
+  pbuf_fill_t      [        NumCores-1:0][NumLlcPorts-1:0] fill;
+  stream_realloc_t [StreamAllocLanes-1:0]                  realloc;
+  logic            [  Cfg.NumStreams-1:0]                  stream_kill;
+  llc_req_t        [     NumLlcPorts-1:0]                  llc_req;
+  llc_rsp_t        [     NumLlcPorts-1:0]                  llc_rsp;
+  pfq_core_cnt_t   [        NumCores-1:0]                  cnt;
+  err_cnt_t                                                err_cnt;
 
   dpf_pfq #(
     .Cfg(Cfg)
@@ -86,6 +87,7 @@ module tb_pfq_env
     .alloc_line_i(alloc_line),
     .fill_o      (fill),
     .realloc_i   (realloc),
+    .kill_i      (stream_kill),
     .llc_req_o   (llc_req),
     .llc_rsp_i   (llc_rsp),
     .cnt_o       (cnt),
@@ -109,10 +111,10 @@ module tb_pfq_env
   // Bookkeeping
   // ==========================================================================
 
-  int  cyc;
-  bit  debug;
-  int  errors;
-  int  max_cycles;
+  int cyc;
+  bit debug;
+  int errors;
+  int max_cycles;
 
   function automatic void fail(string msg);
     errors++;
@@ -139,15 +141,15 @@ module tb_pfq_env
   } issue_log_t;
 
   typedef struct {
-    int  cyc;
-    bit  head;
-    int  who;
-    int  stream;
-    int  gen;
+    int cyc;
+    bit head;
+    int who;
+    int stream;
+    int gen;
   } drop_log_t;
 
-  issue_log_t issue_log[$];
-  drop_log_t  drop_log[$];
+  issue_log_t issue_log         [       $];
+  drop_log_t  drop_log          [       $];
   int         n_grant;
   int         n_refuse;
   int         n_refuse_inflight;
@@ -155,7 +157,7 @@ module tb_pfq_env
   int         n_refuse_bank;
   int         n_fill;
   int         n_stray;
-  int         n_issued_core[NumCores];
+  int         n_issued_core     [NumCores];
   int         n_cand_drop;
   int         n_head_drop;
 
@@ -163,12 +165,12 @@ module tb_pfq_env
   // Buffer model
   // ==========================================================================
 
-  int         pb_state[NumCores][2*BankLines];
-  line_addr_t pb_addr[NumCores][2*BankLines];
-  int         pb_id[NumCores][2*BankLines];
-  int         pb_age[NumCores][2*BankLines];
-  int         pb_free[NumCores][2];
-  int         pb_pick[NumCores][2];
+  int         pb_state          [NumCores] [2*BankLines];
+  line_addr_t pb_addr           [NumCores] [2*BankLines];
+  int         pb_id             [NumCores] [2*BankLines];
+  int         pb_age            [NumCores] [2*BankLines];
+  int         pb_free           [NumCores] [          2];
+  int         pb_pick           [NumCores] [          2];
 
   function automatic bit pb_probe(int core, line_addr_t addr);
     for (int i = 0; i < 2 * BankLines; i++) begin
@@ -245,7 +247,7 @@ module tb_pfq_env
 
   function automatic void pb_preload(int core, int bank, line_addr_t addr);
     int line;
-    line = pb_choose(core, bank);
+    line                 = pb_choose(core, bank);
     pb_state[core][line] = LineValid;
     pb_addr[core][line]  = addr;
     pb_age[core][line]   = cyc;
@@ -261,17 +263,17 @@ module tb_pfq_env
     int         due;
   } llc_entry_t;
 
-  llc_entry_t llc_queue[2][$];
+  llc_entry_t llc_queue        [2] [$];
   int         llc_lat_min;
   int         llc_lat_max;
-  bit         llc_hold[2];
+  bit         llc_hold         [2];
   bit         llc_credit_apart;
   bit         llc_credit_early;
-  bit         llc_credit_hold[2];
-  int         llc_credit_owed[2];
+  bit         llc_credit_hold  [2];
+  int         llc_credit_owed  [2];
   int         llc_poison_pct;
-  int         llc_outstanding[2];
-  int         stray_id[2];
+  int         llc_outstanding  [2];
+  int         stray_id         [2];
 
   function automatic line_data_t line_data(line_addr_t addr, int id);
     line_data_t data;
@@ -285,45 +287,48 @@ module tb_pfq_env
   // Reference model state
   // ==========================================================================
 
-  int         m_credit[2];
-  int         m_rsv_lane[2];
-  int         m_rsv_bank[NumCores][2];
-  bit         m_if_valid[Entries];
-  int         m_if_core[Entries];
-  int         m_if_line[Entries];
-  line_addr_t m_if_addr[Entries];
-  bit         m_flt_valid[FltSets][FltWays];
-  int         m_flt_tag[FltSets][FltWays];
-  int         m_flt_next[FltSets];
-  bit         m_main_valid[NumCores];
-  pf_cand_t   m_main[NumCores];
-  bit         m_skid_valid[NumCores];
-  pf_cand_t   m_skid[NumCores];
-  bit         m_ready[NumCores];
+  int         m_credit      [       2];
+  int         m_rsv_lane    [       2];
+  int         m_rsv_bank    [NumCores] [      2];
+  bit         m_if_valid    [ Entries];
+  int         m_if_core     [ Entries];
+  int         m_if_line     [ Entries];
+  line_addr_t m_if_addr     [ Entries];
+  bit         m_flt_valid   [ FltSets] [FltWays];
+  int         m_flt_tag     [ FltSets] [FltWays];
+  int         m_flt_next    [ FltSets];
+  bit         m_main_valid  [NumCores];
+  pf_cand_t   m_main        [NumCores];
+  bit         m_skid_valid  [NumCores];
+  pf_cand_t   m_skid        [NumCores];
+  bit         m_ready       [NumCores];
+  bit         m_slot_valid  [       2];
+  pf_cand_t   m_slot        [       2];
+  int         m_slot_core   [       2];
   int         m_rr_next;
-  bit         m_miss_valid[NumCores];
-  line_addr_t m_miss_addr[NumCores];
-  bit         m_iss_valid[2];
-  line_addr_t m_iss_addr[2];
-  int         m_iss_core[2];
-  int         m_iss_id[2];
-  int         m_iss_stream[2];
-  int         m_iss_gen[2];
-  bit         m_iss_head[2];
-  bit         m_cdrop_valid[NumCores];
+  bit         m_miss_valid  [NumCores];
+  line_addr_t m_miss_addr   [NumCores];
+  bit         m_iss_valid   [       2];
+  line_addr_t m_iss_addr    [       2];
+  int         m_iss_core    [       2];
+  int         m_iss_id      [       2];
+  int         m_iss_stream  [       2];
+  int         m_iss_gen     [       2];
+  bit         m_iss_head    [       2];
+  bit         m_cdrop_valid [NumCores];
   int         m_cdrop_stream[NumCores];
-  int         m_cdrop_gen[NumCores];
-  bit         m_hdrop_valid[2];
-  int         m_hdrop_stream[2];
-  int         m_hdrop_gen[2];
-  bit         m_fill_valid[2];
-  int         m_fill_core[2];
-  int         m_fill_line[2];
-  int         m_fill_id[2];
-  bit         m_fill_poison[2];
-  line_addr_t m_fill_addr[2];
+  int         m_cdrop_gen   [NumCores];
+  bit         m_hdrop_valid [       2];
+  int         m_hdrop_stream[       2];
+  int         m_hdrop_gen   [       2];
+  bit         m_fill_valid  [       2];
+  int         m_fill_core   [       2];
+  int         m_fill_line   [       2];
+  int         m_fill_id     [       2];
+  bit         m_fill_poison [       2];
+  line_addr_t m_fill_addr   [       2];
   int         m_stray;
-  bit         m_gnt[2];
+  bit         m_gnt         [       2];
 
   function automatic int m_free_count();
     int n;
@@ -340,6 +345,16 @@ module tb_pfq_env
 
   function automatic int m_issuing(int core, int port);
     return (m_iss_valid[port] && m_iss_core[port] == core) ? 1 : 0;
+  endfunction
+
+  // A selected ordinary candidate in its port slot owns a credit, an entry
+  // and a line of its bank until it is issued or dropped
+  function automatic int m_slots();
+    return (m_slot_valid[0] ? 1 : 0) + (m_slot_valid[1] ? 1 : 0);
+  endfunction
+
+  function automatic int m_slot_here(int core, int port);
+    return (m_slot_valid[port] && m_slot_core[port] == core) ? 1 : 0;
   endfunction
 
   // Filter index: XOR fold of the line, core in the top four bits
@@ -397,11 +412,12 @@ module tb_pfq_env
            (m_miss_valid[core] && m_miss_addr[core] == addr);
   endfunction
 
-  // A reallocation names the stream of an ordinary candidate
+  // A reallocation or a kill names the stream of an ordinary candidate
   function automatic bit m_realloc(stream_id_t stream);
     for (int k = 0; k < StreamAllocLanes; k++) begin
       if (realloc[k].valid && realloc[k].stream == stream) return 1;
     end
+    if (int'(stream) < Cfg.NumStreams && stream_kill[stream]) return 1;
     return 0;
   endfunction
 
@@ -412,15 +428,16 @@ module tb_pfq_env
       m_iss_valid[p]   = 0;
       m_hdrop_valid[p] = 0;
       m_fill_valid[p]  = 0;
+      m_slot_valid[p]  = 0;
     end
     for (int c = 0; c < NumCores; c++) begin
-      m_rsv_bank[c][0]  = 0;
-      m_rsv_bank[c][1]  = 0;
-      m_main_valid[c]   = 0;
-      m_skid_valid[c]   = 0;
-      m_ready[c]        = 0;
-      m_miss_valid[c]   = 0;
-      m_cdrop_valid[c]  = 0;
+      m_rsv_bank[c][0] = 0;
+      m_rsv_bank[c][1] = 0;
+      m_main_valid[c]  = 0;
+      m_skid_valid[c]  = 0;
+      m_ready[c]       = 0;
+      m_miss_valid[c]  = 0;
+      m_cdrop_valid[c] = 0;
     end
     for (int e = 0; e < Entries; e++) begin
       m_if_valid[e] = 0;
@@ -440,16 +457,16 @@ module tb_pfq_env
     int taken;
     taken = 0;
     for (int l = 0; l < 2; l++) begin
-      int  core;
-      bit  room_inflight;
-      bit  room_credit;
-      bit  room_bank;
-      core          = int'(rsv_req[l].core);
-      room_inflight = m_free_count() > m_held() + taken;
-      room_credit   = m_credit[l] > m_rsv_lane[l];
-      room_bank     = core < NumCores &&
-                      pb_free[core][l] > m_rsv_bank[core][l] + m_issuing(core, l);
-      m_gnt[l]      = rsv_req[l].valid && room_inflight && room_credit && room_bank;
+      int core;
+      bit room_inflight;
+      bit room_credit;
+      bit room_bank;
+      core = int'(rsv_req[l].core);
+      room_inflight = m_free_count() > m_held() + m_slots() + taken;
+      room_credit = m_credit[l] > m_rsv_lane[l] + (m_slot_valid[l] ? 1 : 0);
+      room_bank = core < NumCores &&
+          pb_free[core][l] > m_rsv_bank[core][l] + m_issuing(core, l) + m_slot_here(core, l);
+      m_gnt[l] = rsv_req[l].valid && room_inflight && room_credit && room_bank;
       taken += m_gnt[l] ? 1 : 0;
       if (rsv_req[l].valid && !m_gnt[l]) begin
         if (!room_inflight) n_refuse_inflight++;
@@ -472,108 +489,108 @@ module tb_pfq_env
   endfunction
 
   function automatic void m_step();
-    bit         head_issue[2];
-    bit         head_drop[2];
-    bit         head_select[2];
-    bit         head_core[NumCores];
-    bit         local_drop[NumCores];
-    bit         local_kill[NumCores];
-    bit         port_open[2];
+    bit         head_issue     [       2];
+    bit         head_drop      [       2];
+    bit         head_select    [       2];
+    bit         slot_kill      [       2];
+    bit         slot_hold      [       2];
+    bit         slot_drop      [       2];
+    bit         slot_select    [       2];
+    bit         port_open      [       2];
     bit         one_ok;
     bit         two_ok;
-    bit         req[NumCores];
-    int         win[2];
-    bit         win_drop[2];
-    bit         win_select[2];
-    bit         iss_valid[2];
-    line_addr_t iss_addr[2];
-    int         iss_core[2];
-    int         iss_stream[2];
-    int         iss_gen[2];
-    bit         iss_head[2];
+    bit         req            [NumCores];
+    int         win            [       2];
+    bit         take           [       2];
+    bit         iss_valid      [       2];
+    line_addr_t iss_addr       [       2];
+    int         iss_core       [       2];
+    int         iss_stream     [       2];
+    int         iss_gen        [       2];
+    bit         iss_head       [       2];
     int         free_low;
     int         free_high;
     int         free_now;
     int         held;
-    bit         leave[NumCores];
-    bit         drop_now[NumCores];
-    bit         rsp_hit[2];
+    bit         leave          [NumCores];
+    bit         rsp_hit        [       2];
+    bit         next_slot_valid[       2];
+    pf_cand_t   next_slot      [       2];
+    int         next_slot_core [       2];
 
     free_now = m_free_count();
     held     = m_held();
 
     // Heads
-    for (int c = 0; c < NumCores; c++) begin
-      head_core[c] = 0;
-    end
     for (int l = 0; l < 2; l++) begin
       int core;
-      core          = int'(head[l].core);
+      core = int'(head[l].core);
       head_issue[l] = head[l].valid && head[l].issue;
-      if (head_issue[l]) begin
-        head_core[core] = 1;
-      end
       head_drop[l] = head_issue[l] &&
-                     (m_flt_hit(core, head[l].addr) || m_inflight_hit(head[l].addr) ||
-                      pb_probe(core, head[l].addr) || m_demand(core, head[l].addr) ||
-                      (l == 1 && head_select[0] && head[0].addr == head[1].addr));
+          (m_flt_hit(core, head[l].addr) || m_inflight_hit(head[l].addr) ||
+           pb_probe(core, head[l].addr) || m_demand(core, head[l].addr) ||
+           (l == 1 && head_select[0] && head[0].addr == head[1].addr));
       head_select[l] = head_issue[l] && !head_drop[l];
       if (debug && head[l].valid) begin
-        $display("[%0d] head %0d core %0d issue %0b addr %h: filter %0b inflight %0b probe %0b demand %0b drop %0b",
-                 cyc, l, core, head[l].issue, head[l].addr, m_flt_hit(core, head[l].addr),
-                 m_inflight_hit(head[l].addr), pb_probe(core, head[l].addr), m_demand(core, head[l].addr),
-                 head_drop[l]);
+        $display(
+            "[%0d] head %0d core %0d issue %0b addr %h: filter %0b inflight %0b probe %0b demand %0b drop %0b",
+            cyc, l, core, head[l].issue, head[l].addr, m_flt_hit(core, head[l].addr),
+            m_inflight_hit(head[l].addr), pb_probe(core, head[l].addr), m_demand(core, head[l].addr
+            ), head_drop[l]);
       end
     end
 
-    // Checks on every waiting candidate
-    for (int c = 0; c < NumCores; c++) begin
-      local_kill[c] = m_main_valid[c] && m_realloc(m_main[c].stream);
-      local_drop[c] = m_main_valid[c] && !local_kill[c] &&
-                      (pb_probe(c, m_main[c].addr) || m_demand(c, m_main[c].addr));
+    // Slots: wait behind a head of the port or of the same core, else judged
+    for (int p = 0; p < 2; p++) begin
+      int core;
+      core = m_slot_core[p];
+      slot_kill[p] = m_slot_valid[p] && m_realloc(m_slot[p].stream);
+      slot_hold[p]   = m_slot_valid[p] && !slot_kill[p] &&
+                       (head_issue[p] || (head_issue[0] && int'(head[0].core) == core) ||
+                        (head_issue[1] && int'(head[1].core) == core));
+      slot_drop[p] = 0;
+      slot_select[p] = 0;
+      if (m_slot_valid[p] && !slot_kill[p] && !slot_hold[p]) begin
+        line_addr_t addr;
+        addr = m_slot[p].addr;
+        slot_drop[p] = m_flt_hit(core, addr) || m_inflight_hit(addr) || pb_probe(core, addr) ||
+            m_demand(core, addr) || (head_select[0] && head[0].addr == addr) ||
+            (head_select[1] && head[1].addr == addr) ||
+            (p == 1 && slot_select[0] && m_slot[0].addr == addr);
+        slot_select[p] = !slot_drop[p];
+        if (debug) begin
+          $display(
+              "[%0d] slot %0d core %0d addr %h: filter %0b inflight %0b probe %0b demand %0b drop %0b",
+              cyc, p, core, addr, m_flt_hit(core, addr), m_inflight_hit(addr), pb_probe(core, addr
+              ), m_demand(core, addr), slot_drop[p]);
+        end
+      end
     end
 
-    // Ordinary winners, port 0 then port 1
+    // Ordinary winners into the slots, port 0 then port 1, on this cycle's
+    // resources with the slots counted as taken
     for (int p = 0; p < 2; p++) begin
-      port_open[p] = !head_issue[p] && m_credit[p] >= m_rsv_lane[p] + CreditSpare + 1;
+      port_open[p] = m_credit[p] >= m_rsv_lane[p] + (m_slot_valid[p] ? 1 : 0) + CreditSpare + 1;
     end
-    one_ok = free_now >= held + InflightSpare + 1;
-    two_ok = free_now >= held + InflightSpare + 2;
+    one_ok = free_now >= held + m_slots() + InflightSpare + 1;
+    two_ok = free_now >= held + m_slots() + InflightSpare + 2;
     win[0] = -1;
     win[1] = -1;
     for (int p = 0; p < 2; p++) begin
       bit open;
       open = port_open[p] && (p == 0 ? one_ok : (win[0] >= 0 ? two_ok : one_ok));
       for (int c = 0; c < NumCores; c++) begin
-        req[c] = open && m_main_valid[c] && !head_core[c] && c != win[0] &&
-                 pb_free[c][p] >= LineSpare + 1 + m_rsv_bank[c][p] + m_issuing(c, p);
+        req[c] = open && m_main_valid[c] && c != win[0] && m_slot_here(c, 1 - p) == 0 &&
+            pb_free[c][p] >= LineSpare + 1 + m_rsv_bank[c][p] + m_issuing(c, p) + m_slot_here(c, p);
       end
       win[p] = m_rr_pick(req);
-    end
-    for (int p = 0; p < 2; p++) begin
-      win_drop[p]   = 0;
-      win_select[p] = 0;
-      if (win[p] >= 0 && !local_kill[win[p]]) begin
-        line_addr_t addr;
-        addr        = m_main[win[p]].addr;
-        win_drop[p] = m_flt_hit(win[p], addr) || m_inflight_hit(addr) || local_drop[win[p]] ||
-                      (head_select[0] && head[0].addr == addr) ||
-                      (head_select[1] && head[1].addr == addr) ||
-                      (p == 1 && win_select[0] && m_main[win[0]].addr == addr);
-        win_select[p] = !win_drop[p];
-        if (debug) begin
-          $display("[%0d] port %0d winner core %0d addr %h: filter %0b inflight %0b local %0b drop %0b",
-                   cyc, p, win[p], addr, m_flt_hit(win[p], addr), m_inflight_hit(addr),
-                   local_drop[win[p]], win_drop[p]);
-        end
-      end
+      take[p] = win[p] >= 0 && !m_realloc(m_main[win[p]].stream) &&
+          !(m_slot_valid[p] && slot_hold[p]);
     end
     if (debug) begin
-      for (int c = 0; c < NumCores; c++) begin
-        if (local_drop[c]) $display("[%0d] core %0d candidate %h dropped locally", cyc, c, m_main[c].addr);
-      end
-      $display("[%0d] credits %0d %0d held %0d %0d free %0d gnt %0b%0b", cyc, m_credit[0], m_credit[1],
-               m_rsv_lane[0], m_rsv_lane[1], free_now, m_gnt[1], m_gnt[0]);
+      $display("[%0d] credits %0d %0d held %0d %0d free %0d gnt %0b%0b win %0d %0d take %0b%0b",
+               cyc, m_credit[0], m_credit[1], m_rsv_lane[0], m_rsv_lane[1], free_now, m_gnt[1],
+               m_gnt[0], win[0], win[1], take[0], take[1]);
     end
 
     // Entries for this cycle's selections
@@ -586,25 +603,25 @@ module tb_pfq_env
       end
     end
     for (int p = 0; p < 2; p++) begin
-      iss_valid[p] = head_select[p] || win_select[p];
+      iss_valid[p] = head_select[p] || slot_select[p];
       iss_head[p]  = head_select[p];
       if (head_select[p]) begin
         iss_addr[p]   = head[p].addr;
         iss_core[p]   = int'(head[p].core);
         iss_stream[p] = int'(head[p].stream);
         iss_gen[p]    = int'(head[p].gen);
-      end else if (win_select[p]) begin
-        iss_addr[p]   = m_main[win[p]].addr;
-        iss_core[p]   = win[p];
-        iss_stream[p] = int'(m_main[win[p]].stream);
-        iss_gen[p]    = int'(m_main[win[p]].gen);
+      end else if (slot_select[p]) begin
+        iss_addr[p]   = m_slot[p].addr;
+        iss_core[p]   = m_slot_core[p];
+        iss_stream[p] = int'(m_slot[p].stream);
+        iss_gen[p]    = int'(m_slot[p].gen);
       end
     end
 
     // Responses against the table before this cycle's allocations
     for (int p = 0; p < 2; p++) begin
       int id;
-      id         = int'(llc_rsp[p].id);
+      id = int'(llc_rsp[p].id);
       rsp_hit[p] = llc_rsp[p].valid && id < Entries && m_if_valid[id] &&
                    !(p == 1 && rsp_hit[0] && int'(llc_rsp[0].id) == id);
     end
@@ -648,8 +665,8 @@ module tb_pfq_env
         if (m_iss_valid[p]) begin
           int fold;
           int set;
-          fold = m_flt_fold(m_iss_core[p], m_iss_addr[p]);
-          set  = fold % FltSets;
+          fold                              = m_flt_fold(m_iss_core[p], m_iss_addr[p]);
+          set                               = fold % FltSets;
           m_flt_valid[set][m_flt_next[set]] = 1;
           m_flt_tag[set][m_flt_next[set]]   = fold / FltSets;
           m_flt_next[set]                   = (m_flt_next[set] + 1) % FltWays;
@@ -672,15 +689,20 @@ module tb_pfq_env
       end
     end
 
-    // Drop events
+    // Drop events, at most one slot per core
     for (int c = 0; c < NumCores; c++) begin
-      drop_now[c] = local_drop[c] || (win[0] == c && win_drop[0]) || (win[1] == c && win_drop[1]);
-      m_cdrop_valid[c] = m_main_valid[c] && drop_now[c];
-      if (m_main_valid[c]) begin
-        m_cdrop_stream[c] = int'(m_main[c].stream);
-        m_cdrop_gen[c]    = int'(m_main[c].gen);
+      m_cdrop_valid[c] = 0;
+      leave[c]         = m_main_valid[c] && m_realloc(m_main[c].stream);
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (slot_drop[p]) begin
+        m_cdrop_valid[m_slot_core[p]]  = 1;
+        m_cdrop_stream[m_slot_core[p]] = int'(m_slot[p].stream);
+        m_cdrop_gen[m_slot_core[p]]    = int'(m_slot[p].gen);
       end
-      leave[c] = drop_now[c] || local_kill[c] || (win[0] == c && win_select[0]) || (win[1] == c && win_select[1]);
+      if (take[p]) begin
+        leave[win[p]] = 1;
+      end
     end
     for (int l = 0; l < 2; l++) begin
       m_hdrop_valid[l]  = head_drop[l];
@@ -693,18 +715,28 @@ module tb_pfq_env
       m_iss_valid[p] = iss_valid[p];
       if (iss_valid[p]) begin
         int id;
-        id               = (p == 0) ? free_low : free_high;
-        m_iss_addr[p]    = iss_addr[p];
-        m_iss_core[p]    = iss_core[p];
-        m_iss_id[p]      = id;
-        m_iss_stream[p]  = iss_stream[p];
-        m_iss_gen[p]     = iss_gen[p];
-        m_iss_head[p]    = iss_head[p];
-        m_if_valid[id]   = 1;
-        m_if_core[id]    = iss_core[p];
-        m_if_addr[id]    = iss_addr[p];
+        id              = (p == 0) ? free_low : free_high;
+        m_iss_addr[p]   = iss_addr[p];
+        m_iss_core[p]   = iss_core[p];
+        m_iss_id[p]     = id;
+        m_iss_stream[p] = iss_stream[p];
+        m_iss_gen[p]    = iss_gen[p];
+        m_iss_head[p]   = iss_head[p];
+        m_if_valid[id]  = 1;
+        m_if_core[id]   = iss_core[p];
+        m_if_addr[id]   = iss_addr[p];
       end
     end
+
+    // Slots
+    for (int p = 0; p < 2; p++) begin
+      next_slot_valid[p] = take[p] || (m_slot_valid[p] && slot_hold[p]);
+      next_slot[p]       = take[p] ? m_main[win[p]] : m_slot[p];
+      next_slot_core[p]  = take[p] ? win[p] : m_slot_core[p];
+    end
+    m_slot_valid = next_slot_valid;
+    m_slot       = next_slot;
+    m_slot_core  = next_slot_core;
 
     // Input stage
     for (int c = 0; c < NumCores; c++) begin
@@ -728,9 +760,9 @@ module tb_pfq_env
       m_ready[c] = !m_skid_valid[c];
     end
 
-    if (win[1] >= 0) begin
+    if (take[1]) begin
       m_rr_next = (win[1] + 1) % NumCores;
-    end else if (win[0] >= 0) begin
+    end else if (take[0]) begin
       m_rr_next = (win[0] + 1) % NumCores;
     end
 
@@ -750,9 +782,16 @@ module tb_pfq_env
         fail($sformatf("llc_req[%0d].valid %0b, model %0b", p, llc_req[p].valid, m_iss_valid[p]));
       end else if (m_iss_valid[p] && (llc_req[p].addr !== m_iss_addr[p] ||
                    int'(llc_req[p].core) != m_iss_core[p] || int'(llc_req[p].id) != m_iss_id[p])) begin
-        fail($sformatf("llc_req[%0d] addr %h core %0d id %0d, model %h %0d %0d", p,
-                       llc_req[p].addr, llc_req[p].core, llc_req[p].id,
-                       m_iss_addr[p], m_iss_core[p], m_iss_id[p]));
+        fail($sformatf(
+             "llc_req[%0d] addr %h core %0d id %0d, model %h %0d %0d",
+             p,
+             llc_req[p].addr,
+             llc_req[p].core,
+             llc_req[p].id,
+             m_iss_addr[p],
+             m_iss_core[p],
+             m_iss_id[p]
+             ));
       end
     end
     for (int c = 0; c < NumCores; c++) begin
@@ -763,8 +802,9 @@ module tb_pfq_env
         if (llc_req[p].valid === 1'b1 && int'(llc_req[p].core) == c) on_port++;
       end
       if (int'(cnt[c].issued) != on_port) begin
-        fail($sformatf("cnt[%0d].issued %0d, %0d requests of the core on llc_req", c, cnt[c].issued,
-                       on_port));
+        fail($sformatf(
+             "cnt[%0d].issued %0d, %0d requests of the core on llc_req", c, cnt[c].issued, on_port
+             ));
       end
       issued = m_issuing(c, 0) + m_issuing(c, 1);
       if (int'(cnt[c].issued) != issued) begin
@@ -774,7 +814,8 @@ module tb_pfq_env
         fail($sformatf("cand_ready[%0d] %0b, model %0b", c, cand_ready[c], m_ready[c]));
       end
       if (cand_drop[c].valid !== m_cdrop_valid[c]) begin
-        fail($sformatf("cand_drop[%0d].valid %0b, model %0b", c, cand_drop[c].valid, m_cdrop_valid[c]));
+        fail($sformatf(
+             "cand_drop[%0d].valid %0b, model %0b", c, cand_drop[c].valid, m_cdrop_valid[c]));
       end else if (m_cdrop_valid[c] && (cand_drop[c].kind != EvDropped ||
                    int'(cand_drop[c].stream) != m_cdrop_stream[c] ||
                    int'(cand_drop[c].gen) != m_cdrop_gen[c])) begin
@@ -784,7 +825,8 @@ module tb_pfq_env
         bit exp_valid;
         exp_valid = m_iss_valid[p] && m_iss_core[p] == c;
         if (alloc[c][p].valid !== exp_valid) begin
-          fail($sformatf("alloc[%0d][%0d].valid %0b, model %0b", c, p, alloc[c][p].valid, exp_valid));
+          fail($sformatf("alloc[%0d][%0d].valid %0b, model %0b", c, p, alloc[c][p].valid, exp_valid
+               ));
         end else if (exp_valid && (alloc[c][p].addr !== m_iss_addr[p] ||
                      int'(alloc[c][p].inflight) != m_iss_id[p] ||
                      int'(alloc[c][p].stream) != m_iss_stream[p] ||
@@ -792,19 +834,30 @@ module tb_pfq_env
           fail($sformatf("alloc[%0d][%0d] fields differ from the model", c, p));
         end
         if (fill[c][p].valid !== (m_fill_valid[p] && m_fill_core[p] == c)) begin
-          fail($sformatf("fill[%0d][%0d].valid %0b differs from the model", c, p, fill[c][p].valid));
+          fail($sformatf("fill[%0d][%0d].valid %0b differs from the model", c, p, fill[c][p].valid
+               ));
         end else if (fill[c][p].valid && (int'(fill[c][p].line) != m_fill_line[p] ||
                      int'(fill[c][p].inflight) != m_fill_id[p] ||
                      fill[c][p].poison !== m_fill_poison[p] ||
-                     fill[c][p].data !== line_data(m_fill_addr[p], m_fill_id[p]))) begin
-          fail($sformatf("fill[%0d][%0d] line %0d id %0d, model line %0d id %0d (or data)", c, p,
-                         fill[c][p].line, fill[c][p].inflight, m_fill_line[p], m_fill_id[p]));
+                     fill[c][p].data !== line_data(
+                m_fill_addr[p], m_fill_id[p]
+            ))) begin
+          fail($sformatf(
+               "fill[%0d][%0d] line %0d id %0d, model line %0d id %0d (or data)",
+               c,
+               p,
+               fill[c][p].line,
+               fill[c][p].inflight,
+               m_fill_line[p],
+               m_fill_id[p]
+               ));
         end
       end
     end
     for (int l = 0; l < 2; l++) begin
       if (head_drop[l].valid !== m_hdrop_valid[l]) begin
-        fail($sformatf("head_drop[%0d].valid %0b, model %0b", l, head_drop[l].valid, m_hdrop_valid[l]));
+        fail($sformatf(
+             "head_drop[%0d].valid %0b, model %0b", l, head_drop[l].valid, m_hdrop_valid[l]));
       end else if (m_hdrop_valid[l] && (head_drop[l].kind != EvDropped ||
                    int'(head_drop[l].stream) != m_hdrop_stream[l] ||
                    int'(head_drop[l].gen) != m_hdrop_gen[l])) begin
@@ -819,15 +872,17 @@ module tb_pfq_env
   function automatic void check_comb();
     for (int l = 0; l < 2; l++) begin
       if (rsv_gnt[l] !== m_gnt[l]) begin
-        fail($sformatf("rsv_gnt[%0d] %0b, model %0b (core %0d)", l, rsv_gnt[l], m_gnt[l], rsv_req[l].core));
+        fail($sformatf(
+             "rsv_gnt[%0d] %0b, model %0b (core %0d)", l, rsv_gnt[l], m_gnt[l], rsv_req[l].core));
       end
       if (head[l].valid && head[l].issue && probe_addr[head[l].core][l] !== head[l].addr) begin
         fail($sformatf("probe lane %0d does not carry the head address", l));
       end
     end
-    for (int c = 0; c < NumCores; c++) begin
-      if (m_main_valid[c] && probe_addr[c][PbufProbes-1] !== m_main[c].addr) begin
-        fail($sformatf("probe lane 2 of core %0d does not carry its candidate", c));
+    for (int p = 0; p < 2; p++) begin
+      if (m_slot_valid[p] && probe_addr[m_slot_core[p]][PbufProbes-1] !== m_slot[p].addr) begin
+        fail($sformatf("probe lane 2 of core %0d does not carry its slot candidate", m_slot_core[p]
+             ));
       end
     end
   endfunction
@@ -849,18 +904,19 @@ module tb_pfq_env
     bit         hit;
   } look_t;
 
-  trig_t    trig_queue[2][$];
-  trig_t    head_pipe[2][4];
-  bit       head_pipe_valid[2][4];
-  pf_cand_t cand_queue[NumCores][$];
-  look_t    look_queue[NumCores][$];
-  bit       inv_all_now;
-  int       realloc_now;
-  bit       look_reg_valid[NumCores];
-  look_t    look_reg[NumCores];
-  bit       cand_taken[NumCores];
-  bit       iss_head_now[2];
-  int       stray_now[2];
+  trig_t      trig_queue      [       2] [$];
+  trig_t      head_pipe       [       2] [4];
+  bit         head_pipe_valid [       2] [4];
+  pf_cand_t   cand_queue      [NumCores] [$];
+  look_t      look_queue      [NumCores] [$];
+  bit         inv_all_now;
+  int         realloc_now;
+  int         kill_now;
+  bit         look_reg_valid  [NumCores];
+  look_t      look_reg        [NumCores];
+  bit         cand_taken      [NumCores];
+  bit         iss_head_now    [       2];
+  int         stray_now       [       2];
 
   // Random traffic knobs
   int         rnd_trig_pct;
@@ -880,24 +936,24 @@ module tb_pfq_env
   endfunction
 
   function automatic void knobs_idle();
-    rnd_trig_pct    = 0;
-    rnd_issue_pct   = 90;
-    rnd_cand_pct    = 0;
-    rnd_look_pct    = 0;
-    rnd_hit_pct     = 30;
-    rnd_inv_pct     = 0;
-    rnd_realloc_pct = 0;
-    rnd_stall_pct   = 0;
-    rnd_cores       = NumCores;
-    pool_size       = 64;
-    pool_base       = 40'h12_3456_0000;
-    llc_lat_min     = 4;
-    llc_lat_max     = 12;
-    llc_hold        = '{0, 0};
+    rnd_trig_pct     = 0;
+    rnd_issue_pct    = 90;
+    rnd_cand_pct     = 0;
+    rnd_look_pct     = 0;
+    rnd_hit_pct      = 30;
+    rnd_inv_pct      = 0;
+    rnd_realloc_pct  = 0;
+    rnd_stall_pct    = 0;
+    rnd_cores        = NumCores;
+    pool_size        = 64;
+    pool_base        = 40'h12_3456_0000;
+    llc_lat_min      = 4;
+    llc_lat_max      = 12;
+    llc_hold         = '{0, 0};
     llc_credit_apart = 0;
     llc_credit_early = 0;
-    llc_credit_hold = '{0, 0};
-    llc_poison_pct  = 0;
+    llc_credit_hold  = '{0, 0};
+    llc_poison_pct   = 0;
   endfunction
 
   // ==========================================================================
@@ -919,6 +975,16 @@ module tb_pfq_env
       realloc[StreamAllocLanes-1] = '{valid: 1'b1, stream: stream_id_t'(realloc_now)};
       realloc_now                 = -1;
     end
+    stream_kill = '0;
+    for (int s = 0; s < Cfg.NumStreams; s++) begin
+      if ($urandom_range(9999) < rnd_realloc_pct) begin
+        stream_kill[s] = 1'b1;
+      end
+    end
+    if (kill_now >= 0) begin
+      stream_kill[kill_now] = 1'b1;
+      kill_now              = -1;
+    end
 
     // Triggers and heads
     for (int l = 0; l < 2; l++) begin
@@ -926,9 +992,8 @@ module tb_pfq_env
       slot = cyc % 4;
       if (trig_queue[l].size() == 0 && $urandom_range(99) < rnd_trig_pct) begin
         trig_queue[l].push_back('{core: $urandom_range(rnd_cores - 1),
-                                  issue: $urandom_range(99) < rnd_issue_pct,
-                                  addr: pool_addr(), stream: $urandom_range(63),
-                                  gen: $urandom_range(3)});
+                                issue: $urandom_range(99) < rnd_issue_pct, addr: pool_addr(),
+                                stream: $urandom_range(63), gen: $urandom_range(3)});
       end
       rsv_req[l] = '0;
       if (trig_queue[l].size() != 0) begin
@@ -937,9 +1002,16 @@ module tb_pfq_env
       head[l] = '0;
       if (head_pipe_valid[l][slot]) begin
         trig_t t;
-        t       = head_pipe[l][slot];
-        head[l] = '{valid: 1'b1, issue: t.issue, core: core_id_t'(t.core), port: 1'(l),
-                    addr: t.addr, stream: stream_id_t'(t.stream), gen: gen_t'(t.gen)};
+        t = head_pipe[l][slot];
+        head[l] = '{
+            valid: 1'b1,
+            issue: t.issue,
+            core: core_id_t'(t.core),
+            port: 1'(l),
+            addr: t.addr,
+            stream: stream_id_t'(t.stream),
+            gen: gen_t'(t.gen)
+        };
         head_pipe_valid[l][slot] = 0;
       end
     end
@@ -953,7 +1025,7 @@ module tb_pfq_env
       if (!cand[c].valid) begin
         if (cand_queue[c].size() == 0 && c < rnd_cores && $urandom_range(99) < rnd_cand_pct) begin
           cand_queue[c].push_back('{valid: 1'b1, addr: pool_addr(),
-                                    stream: stream_id_t'($urandom), gen: gen_t'($urandom)});
+                                  stream: stream_id_t'($urandom), gen: gen_t'($urandom)});
         end
         if (cand_queue[c].size() != 0) begin
           cand[c] = cand_queue[c].pop_front();
@@ -974,8 +1046,14 @@ module tb_pfq_env
           end
         end
         // A wanted hit is reported only on a valid line, as the buffer does
-        lookup[c] = '{valid: 1'b1, addr: look_reg[c].addr, asid: '0, vmid: '0,
-                      hit: look_reg[c].hit && valid_line, pending: 1'b0};
+        lookup[c] = '{
+            valid: 1'b1,
+            addr: look_reg[c].addr,
+            asid: '0,
+            vmid: '0,
+            hit: look_reg[c].hit && valid_line,
+            pending: 1'b0
+        };
         look_reg_valid[c] = 0;
       end
       lookup_req[c] = '0;
@@ -1078,12 +1156,17 @@ module tb_pfq_env
           line = int'(fill[c][b].line);
           n_fill++;
           if (line / BankLines != b) begin
-            fail($sformatf("fill of core %0d port %0d names line %0d of the other bank", c, b, line));
+            fail($sformatf("fill of core %0d port %0d names line %0d of the other bank", c, b, line
+                 ));
           end else if (pb_state[c][line] == LinePendingDrop) begin
             pb_state[c][line] = LineInvalid;
           end else if (pb_state[c][line] != LinePending || pb_id[c][line] != int'(fill[c][b].inflight)) begin
-            fail($sformatf("fill of core %0d line %0d id %0d finds no pending line", c, line,
-                           fill[c][b].inflight));
+            fail($sformatf(
+                 "fill of core %0d line %0d id %0d finds no pending line",
+                 c,
+                 line,
+                 fill[c][b].inflight
+                 ));
           end else begin
             pb_state[c][line] = fill[c][b].poison ? LineInvalid : LineValid;
             pb_age[c][line]   = cyc;
@@ -1117,15 +1200,17 @@ module tb_pfq_env
     for (int p = 0; p < 2; p++) begin
       if (llc_req[p].valid === 1'b1) begin
         llc_queue[p].push_back('{id: int'(llc_req[p].id), addr: llc_req[p].addr,
-                                 due: cyc + $urandom_range(llc_lat_max, llc_lat_min)});
+                               due: cyc + $urandom_range(llc_lat_max, llc_lat_min)});
         llc_outstanding[p]++;
         if (llc_credit_early) begin
           llc_credit_owed[p]++;
         end else if (llc_outstanding[p] > Credits) begin
-          fail($sformatf("port %0d has %0d requests outstanding, above its credits", p, llc_outstanding[p]));
+          fail($sformatf(
+               "port %0d has %0d requests outstanding, above its credits", p, llc_outstanding[p]));
         end
-        issue_log.push_back('{cyc: cyc, port: p, core: int'(llc_req[p].core), addr: llc_req[p].addr,
-                              id: int'(llc_req[p].id), head: iss_head_now[p]});
+        issue_log.push_back('{cyc: cyc, port: p, core: int'(llc_req[p].core),
+                            addr: llc_req[p].addr, id: int'(llc_req[p].id), head: iss_head_now[p]
+                            });
         n_issued_core[int'(llc_req[p].core)]++;
       end
     end
@@ -1134,14 +1219,14 @@ module tb_pfq_env
     for (int c = 0; c < NumCores; c++) begin
       if (cand_drop[c].valid === 1'b1) begin
         drop_log.push_back('{cyc: cyc, head: 0, who: c, stream: int'(cand_drop[c].stream),
-                             gen: int'(cand_drop[c].gen)});
+                           gen: int'(cand_drop[c].gen)});
         n_cand_drop++;
       end
     end
     for (int l = 0; l < 2; l++) begin
       if (head_drop[l].valid === 1'b1) begin
         drop_log.push_back('{cyc: cyc, head: 1, who: l, stream: int'(head_drop[l].stream),
-                             gen: int'(head_drop[l].gen)});
+                           gen: int'(head_drop[l].gen)});
         n_head_drop++;
       end
     end
@@ -1161,8 +1246,8 @@ module tb_pfq_env
     for (int l = 0; l < 2; l++) begin
       if (rsv_req[l].valid) begin
         if (rsv_gnt[l]) begin
-          head_pipe[l][(cyc + 2) % 4]       = trig_queue[l][0];
-          head_pipe_valid[l][(cyc + 2) % 4] = 1;
+          head_pipe[l][(cyc+2)%4]       = trig_queue[l][0];
+          head_pipe_valid[l][(cyc+2)%4] = 1;
           n_grant++;
         end else begin
           n_refuse++;
@@ -1225,7 +1310,7 @@ module tb_pfq_env
       for (int l = 0; l < 2; l++) begin
         busy |= trig_queue[l].size() != 0;
         for (int s = 0; s < 4; s++) busy |= head_pipe_valid[l][s];
-        busy |= llc_queue[l].size() != 0 || m_iss_valid[l] || m_fill_valid[l] ||
+        busy |= llc_queue[l].size() != 0 || m_iss_valid[l] || m_fill_valid[l] || m_slot_valid[l] ||
                 (llc_credit_owed[l] != 0 && !llc_credit_hold[l]);
       end
       for (int c = 0; c < NumCores; c++) begin
@@ -1256,6 +1341,7 @@ module tb_pfq_env
     probe_hit   = '0;
     alloc_line  = '0;
     realloc     = '0;
+    stream_kill = '0;
     llc_rsp     = '0;
     pb_reset();
     m_reset();
@@ -1271,31 +1357,36 @@ module tb_pfq_env
       cand_queue[c].delete();
       look_queue[c].delete();
       look_reg_valid[c] = 0;
-      cand_taken[c] = 0;
+      cand_taken[c]     = 0;
       for (int b = 0; b < 2; b++) pbuf_free[c][b] = pbuf_idx_t'(pb_free[c][b]);
     end
     m_iss_head  = '{0, 0};
     inv_all_now = 0;
     realloc_now = -1;
+    kill_now    = -1;
   endfunction
 
   // ==========================================================================
   // Directed helpers
   // ==========================================================================
 
-  function automatic void trig(int lane, int core, bit issue, line_addr_t addr, int stream, int gen = 0);
-    trig_queue[lane].push_back('{core: core, issue: issue, addr: addr, stream: stream, gen: gen});
+  function automatic void trig(int lane, int core, bit issue, line_addr_t addr, int stream,
+                               int gen = 0);
+    trig_queue[lane].push_back('{core: core, issue: issue, addr: addr, stream: stream, gen: gen
+                               });
   endfunction
 
   function automatic void offer(int core, line_addr_t addr, int stream, int gen = 0);
-    cand_queue[core].push_back('{valid: 1'b1, addr: addr, stream: stream_id_t'(stream), gen: gen_t'(gen)});
+    cand_queue[core].push_back('{valid: 1'b1, addr: addr, stream: stream_id_t'(stream),
+                               gen: gen_t'(gen)});
   endfunction
 
   function automatic int count_issued(int core, line_addr_t addr, int from_cyc = 0);
     int n;
     n = 0;
     foreach (issue_log[i]) begin
-      if (issue_log[i].core == core && issue_log[i].addr == addr && issue_log[i].cyc >= from_cyc) n++;
+      if (issue_log[i].core == core && issue_log[i].addr == addr && issue_log[i].cyc >= from_cyc)
+        n++;
     end
     return n;
   endfunction
@@ -1305,7 +1396,8 @@ module tb_pfq_env
     n = 0;
     foreach (drop_log[i]) begin
       if (drop_log[i].head == is_head && drop_log[i].who == who && drop_log[i].stream == stream &&
-          drop_log[i].cyc >= from_cyc) n++;
+          drop_log[i].cyc >= from_cyc)
+        n++;
     end
     return n;
   endfunction
@@ -1470,9 +1562,11 @@ module tb_pfq_env
         found = 0;
         foreach (issue_log[i]) begin
           if (issue_log[i].addr == 40'h7700_0000 + line_addr_t'(n) && issue_log[i].port == lane &&
-              issue_log[i].cyc == head_cyc + 1) found = 1;
+              issue_log[i].cyc == head_cyc + 1)
+            found = 1;
         end
-        expect_true(found, $sformatf("head %0d requested on port %0d one cycle after head_i", n, lane));
+        expect_true(found, $sformatf(
+                    "head %0d requested on port %0d one cycle after head_i", n, lane));
       end
     end
     rnd_cand_pct = 0;
@@ -1497,8 +1591,8 @@ module tb_pfq_env
     for (int c = 0; c < NumCores; c++) total += n_issued_core[c];
     mean = total / NumCores;
     for (int c = 0; c < NumCores; c++) begin
-      expect_true(n_issued_core[c] >= mean - 2 && n_issued_core[c] <= mean + 2,
-                  $sformatf("core %0d issued %0d, mean %0d", c, n_issued_core[c], mean));
+      expect_true(n_issued_core[c] >= mean - 2 && n_issued_core[c] <= mean + 2, $sformatf(
+                  "core %0d issued %0d, mean %0d", c, n_issued_core[c], mean));
     end
     $display("rr_fair: %0d issues in %0d cycles, %0d drops", total, cyc - start, n_cand_drop);
     expect_true(total >= (cyc - start) * 19 / 10, "two issues per cycle sustained");
@@ -1548,6 +1642,18 @@ module tb_pfq_env
         if (issue_log[i].addr == 40'h5201) second = issue_log[i].cyc;
       end
       expect_true(first >= 0 && second > first, "one issue per core per cycle");
+    end
+
+    // An ordinary in the slot of a head's port waits one cycle
+    settle();
+    begin
+      int t;
+      t = cyc;
+      trig(0, 0, 1, 40'h5300, 37);
+      offer(c1, 40'h5301, 38);
+      settle();
+      expect_true(issue_cycle(0, 40'h5300, t) == t + 3, "head requested in g+3");
+      expect_true(issue_cycle(c1, 40'h5301, t) == t + 4, "ordinary waits behind the head");
     end
   endtask
 
@@ -1611,8 +1717,8 @@ module tb_pfq_env
     offer(c1, 40'hA404, 48);
     offer(c2, 40'hA404, 49);
     settle();
-    expect_true(count_issued(c1, 40'hA404, t) + count_issued(c2, 40'hA404, t) == 1 &&
-                count_dropped(0, c1, 48, t) + count_dropped(0, c2, 49, t) == 1,
+    expect_true(count_issued(c1, 40'hA404, t) + count_issued(c2, 40'hA404, t) == 1 && count_dropped(
+                0, c1, 48, t) + count_dropped(0, c2, 49, t) == 1,
                 "second of two equal ordinaries dropped");
 
     // Two heads on one line: lane 1 dropped
@@ -1660,7 +1766,8 @@ module tb_pfq_env
     t = cyc;
     trig(0, c0, 1, 40'hA000, 56);
     settle();
-    expect_true(count_dropped(1, 0, 56, t) == 1 && m_rsv_lane[0] == 0, "head dropped by the filter");
+    expect_true(count_dropped(1, 0, 56, t) == 1 && m_rsv_lane[0] == 0,
+                "head dropped by the filter");
 
     // Head dropped by a demand miss of its core
     t = cyc;
@@ -1689,27 +1796,28 @@ module tb_pfq_env
     line_addr_t addr;
     c1 = 1 % NumCores;
 
-    // Ordinary candidates: offered in t, selected in t+1, requested in t+2
+    // Ordinary candidates: offered in t, picked in t+1, judged in its slot
+    // in t+2, requested in t+3
     for (int k = 1; k <= 4; k++) begin
       settle();
       addr   = 40'hC000 + line_addr_t'(k);
       stream = 10 + k;
       if (k >= 3) begin
         look_queue[c1].push_back('{addr: addr, hit: 1'b0});
-        run(k - 2);
+        run(k - 3);
         t = cyc;
-        r = t + 2;
+        r = t + 3;
         offer(c1, addr, stream);
       end else begin
         t = cyc;
-        r = t + 2;
+        r = t + 3;
         offer(c1, addr, stream);
-        run(2 - k);
+        run(3 - k);
         look_queue[c1].push_back('{addr: addr, hit: 1'b0});
       end
       settle();
-      $display("ordinary, lookup at r-%0d: issued %0d in %0d, dropped %0d", k, count_issued(c1, addr, t),
-               issue_cycle(c1, addr, t), count_dropped(0, c1, stream, t));
+      $display("ordinary, lookup at r-%0d: issued %0d in %0d, dropped %0d", k, count_issued(
+               c1, addr, t), issue_cycle(c1, addr, t), count_dropped(0, c1, stream, t));
       if (k <= 2) begin
         expect_true(count_issued(c1, addr, t) == 0 && count_dropped(0, c1, stream, t) == 1,
                     $sformatf("ordinary dropped by a lookup at r-%0d", k));
@@ -1726,19 +1834,20 @@ module tb_pfq_env
     t = cyc;
     offer(c1, 40'hC010, 20);
     settle();
-    expect_true(issue_cycle(c1, 40'hC010, t) == t + 2, "ordinary requested two cycles after the offer");
+    expect_true(issue_cycle(c1, 40'hC010, t) == t + 3,
+                "ordinary requested three cycles after the offer");
 
     // Lookup stalled by port_ready in r-1 is no handshake there
     settle();
     t = cyc;
     offer(c1, 40'hC011, 21);
-    run(1);
+    run(2);
     look_queue[c1].push_back('{addr: 40'hC011, hit: 1'b0});
     rnd_stall_pct = 100;
     run(1);
     rnd_stall_pct = 0;
     settle();
-    expect_true(issue_cycle(c1, 40'hC011, t) == t + 2, "lookup without port_ready does not drop");
+    expect_true(issue_cycle(c1, 40'hC011, t) == t + 3, "lookup without port_ready does not drop");
 
     // Heads: reserved in g, presented in g+2, requested in g+3
     for (int k = 1; k <= 4; k++) begin
@@ -1759,8 +1868,8 @@ module tb_pfq_env
         look_queue[c1].push_back('{addr: addr, hit: 1'b0});
       end
       settle();
-      $display("head, lookup at r-%0d: issued %0d in %0d, dropped %0d", k, count_issued(c1, addr, t),
-               issue_cycle(c1, addr, t), count_dropped(1, 1, stream, t));
+      $display("head, lookup at r-%0d: issued %0d in %0d, dropped %0d", k, count_issued(c1, addr, t
+               ), issue_cycle(c1, addr, t), count_dropped(1, 1, stream, t));
       if (k <= 2) begin
         expect_true(count_issued(c1, addr, t) == 0 && count_dropped(1, 1, stream, t) == 1,
                     $sformatf("head dropped by a lookup at r-%0d", k));
@@ -1798,8 +1907,9 @@ module tb_pfq_env
     pb_unblock(c0, 1);
     pb_count();
     settle();
-    expect_true(count_issued(c0, 40'hD000, t) == 0 && count_issued(c0, 40'hD001, t) == 0 &&
-                count_dropped(0, c0, 5, t) == 0, "old candidates neither issued nor dropped");
+    expect_true(count_issued(c0, 40'hD000, t) == 0 && count_issued(c0, 40'hD001, t
+                ) == 0 && count_dropped(0, c0, 5, t) == 0,
+                "old candidates neither issued nor dropped");
 
     // Only the named stream leaves: main of stream 6, skid of stream 7
     pb_block(c0, 0, 0);
@@ -1815,8 +1925,8 @@ module tb_pfq_env
     pb_unblock(c0, 1);
     pb_count();
     settle();
-    expect_true(count_issued(c0, 40'hD100, t) == 0 && count_dropped(0, c0, 6, t) == 0 &&
-                count_issued(c0, 40'hD101, t) == 1, "other stream kept");
+    expect_true(count_issued(c0, 40'hD100, t) == 0 && count_dropped(0, c0, 6, t
+                ) == 0 && count_issued(c0, 40'hD101, t) == 1, "other stream kept");
 
     // Candidate handshaked in the reallocation cycle
     settle();
@@ -1828,6 +1938,16 @@ module tb_pfq_env
     settle();
     expect_true(count_issued(c1, 40'hD200, t) == 0 && count_dropped(0, c1, 8, t) == 0,
                 "candidate handshaked with the reallocation dropped silently");
+
+    // Candidate reallocated while it waits in its port slot
+    settle();
+    t = cyc;
+    offer(c1, 40'hD250, 12);
+    run(2);
+    realloc_now = 12;
+    settle();
+    expect_true(count_issued(c1, 40'hD250, t) == 0 && count_dropped(0, c1, 12, t) == 0,
+                "candidate reallocated in its slot leaves silently");
 
     // Head of the reallocated stream in the same cycle issues
     settle();
@@ -1845,15 +1965,84 @@ module tb_pfq_env
     expect_true(count_issued(c1, 40'hD400, t) == 1, "candidate of the new context issued");
   endtask
 
+  // A killed stream's candidates leave wherever they wait, as for a
+  // reallocation, and the stream's other candidates are kept
+  task automatic test_kill();
+    int c0;
+    int c1;
+    int t;
+    c0 = 0;
+    c1 = 1 % NumCores;
+
+    // Main and skid registers of stream 5 while both banks are full
+    pb_block(c0, 0, 0);
+    pb_block(c0, 1, 0);
+    pb_count();
+    t = cyc;
+    offer(c0, 40'hC000, 5, 1);
+    offer(c0, 40'hC001, 5, 1);
+    run(4);
+    expect_true(m_main_valid[c0] && m_skid_valid[c0], "two candidates wait");
+    kill_now = 5;
+    run(1);
+    expect_true(!m_main_valid[c0] && !m_skid_valid[c0],
+                "waiting candidates of the killed stream removed");
+    pb_unblock(c0, 0);
+    pb_unblock(c0, 1);
+    pb_count();
+    settle();
+    expect_true(count_issued(c0, 40'hC000, t) == 0 && count_issued(c0, 40'hC001, t
+                ) == 0 && count_dropped(0, c0, 5, t) == 0,
+                "killed candidates neither issued nor dropped");
+
+    // Only the killed stream leaves: main of stream 6, skid of stream 7
+    pb_block(c0, 0, 0);
+    pb_block(c0, 1, 0);
+    pb_count();
+    t = cyc;
+    offer(c0, 40'hC100, 6);
+    offer(c0, 40'hC101, 7);
+    run(4);
+    kill_now = 6;
+    run(1);
+    pb_unblock(c0, 0);
+    pb_unblock(c0, 1);
+    pb_count();
+    settle();
+    expect_true(count_issued(c0, 40'hC100, t) == 0 && count_dropped(0, c0, 6, t
+                ) == 0 && count_issued(c0, 40'hC101, t) == 1, "stream not killed kept");
+
+    // Candidate handshaked in the kill cycle
+    settle();
+    t = cyc;
+    offer(c1, 40'hC200, 8);
+    kill_now = 8;
+    run(1);
+    expect_true(cand_taken[c1], "candidate handshaked in the kill cycle");
+    settle();
+    expect_true(count_issued(c1, 40'hC200, t) == 0 && count_dropped(0, c1, 8, t) == 0,
+                "candidate handshaked with the kill dropped silently");
+
+    // Candidate killed while it waits in its port slot
+    settle();
+    t = cyc;
+    offer(c1, 40'hC250, 12);
+    run(2);
+    kill_now = 12;
+    settle();
+    expect_true(count_issued(c1, 40'hC250, t) == 0 && count_dropped(0, c1, 12, t) == 0,
+                "candidate killed in its slot leaves silently");
+  endtask
+
   // Review finding R10: the filter is keyed by core and line
   task automatic test_r10();
     int t;
     int c1;
-    c1 = 1 % NumCores;
+    c1          = 1 % NumCores;
     rnd_hit_pct = 100;
 
     // Lines X and Y issued in one cycle, used, then offered again
-    t = cyc;
+    t           = cyc;
     trig(0, 0, 1, 40'hB000, 60);
     trig(1, 0, 1, 40'hB001, 61);
     settle();
@@ -1975,7 +2164,7 @@ module tb_pfq_env
   // Responses naming no valid entry
   task automatic test_stray();
     int start;
-    start = n_stray;
+    start     = n_stray;
     stray_now = '{5, 77};
     run(3);
     expect_true(n_stray == start + 2, "two stray responses counted");
@@ -1984,8 +2173,8 @@ module tb_pfq_env
     llc_hold = '{1, 1};
     offer(0, 40'hD000, 1);
     run(5);
-    llc_hold = '{0, 1};
-    stray_now[1] = llc_queue[0][0].id;
+    llc_hold            = '{0, 1};
+    stray_now[1]        = llc_queue[0][0].id;
     llc_queue[0][0].due = 0;
     run(3);
     expect_true(n_stray == start + 3 && n_fill == 1, "duplicate id on the second port is stray");
@@ -2017,18 +2206,18 @@ module tb_pfq_env
   task automatic test_random();
     int n;
     if (!$value$plusargs("CYCLES=%d", n)) n = 5000;
-    pool_size       = 200;
-    rnd_cand_pct    = 70;
-    rnd_trig_pct    = 40;
-    rnd_issue_pct   = 80;
-    rnd_look_pct    = 30;
-    rnd_hit_pct     = 60;
-    rnd_inv_pct     = 2;
-    rnd_realloc_pct = 5;
-    rnd_stall_pct   = 3;
-    llc_poison_pct  = 5;
-    llc_lat_min     = 2;
-    llc_lat_max     = 60;
+    pool_size        = 200;
+    rnd_cand_pct     = 70;
+    rnd_trig_pct     = 40;
+    rnd_issue_pct    = 80;
+    rnd_look_pct     = 30;
+    rnd_hit_pct      = 60;
+    rnd_inv_pct      = 2;
+    rnd_realloc_pct  = 5;
+    rnd_stall_pct    = 3;
+    llc_poison_pct   = 5;
+    llc_lat_min      = 2;
+    llc_lat_max      = 60;
     llc_credit_apart = $urandom_range(1);
     for (int i = 0; i < n; i += 500) begin
       // Phases of held responses and narrow banks
@@ -2091,29 +2280,30 @@ module tb_pfq_env
       knobs_idle();
       do_reset();
       case (test)
-        "rsv_grant":     test_rsv_grant();
-        "head_latency":  test_head_latency();
-        "rr_fair":       test_rr_fair();
-        "port_core":     test_port_core();
-        "drops":         test_drops();
-        "r10":           test_r10();
+        "rsv_grant":      test_rsv_grant();
+        "head_latency":   test_head_latency();
+        "rr_fair":        test_rr_fair();
+        "port_core":      test_port_core();
+        "drops":          test_drops();
+        "r10":            test_r10();
         "demand_offsets": test_demand_offsets();
-        "realloc":       test_realloc();
-        "inflight_full": test_inflight_full();
-        "credit_return": test_credit_return();
-        "stray":         test_stray();
-        "fill_routing":  test_fill_routing();
-        "random":        test_random();
-        "random_small":  test_random();
-        "reset":         test_reset();
-        default:         fail($sformatf("unknown test %s", test));
+        "realloc":        test_realloc();
+        "kill":           test_kill();
+        "inflight_full":  test_inflight_full();
+        "credit_return":  test_credit_return();
+        "stray":          test_stray();
+        "fill_routing":   test_fill_routing();
+        "random":         test_random();
+        "random_small":   test_random();
+        "reset":          test_reset();
+        default:          fail($sformatf("unknown test %s", test));
       endcase
       settle();
       if (errors != 0) begin
         $fatal(1, "%0d errors", errors);
       end
-      $display("%s: %0d cycles, %0d issues, %0d fills, %0d drops", test, cyc, issue_log.size(), n_fill,
-               n_cand_drop + n_head_drop);
+      $display("%s: %0d cycles, %0d issues, %0d fills, %0d drops", test, cyc, issue_log.size(),
+               n_fill, n_cand_drop + n_head_drop);
       passed = 1;
       $finish;
     end

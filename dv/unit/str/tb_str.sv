@@ -10,11 +10,11 @@ module tb_str;
 `endif
 
   // Other shipped sizes can be selected with +define+STR_TB_CFG=<name>
-  localparam dpf_cfg_t    Cfg        = `STR_TB_CFG;
-  localparam int unsigned NumCores   = Cfg.NumCores;
+  localparam dpf_cfg_t Cfg = `STR_TB_CFG;
+  localparam int unsigned NumCores = Cfg.NumCores;
   localparam int unsigned NumStreams = Cfg.NumStreams;
-  localparam int unsigned Spc        = NumStreams / NumCores;
-  localparam int unsigned QCntWidth  = $clog2(Cfg.StreamQueueDepth + 1);
+  localparam int unsigned Spc = NumStreams / NumCores;
+  localparam int unsigned QCntWidth = $clog2(Cfg.StreamQueueDepth + 1);
   localparam int unsigned LaneCandDrop = PbufEventLanes;
   localparam int unsigned LaneHeadDrop = PbufEventLanes + 1;
 
@@ -22,8 +22,8 @@ module tb_str;
   // Clock, reset and design
   // ==========================================================================
 
-  logic clk;
-  logic rst_n;
+  logic   clk;
+  logic   rst_n;
   longint cyc;
 
   initial begin
@@ -31,27 +31,28 @@ module tb_str;
     forever #5 clk = ~clk;
   end
 
-  csr_cfg_t                                          cfg;
-  maint_t                                            maint;
-  logic            [NumCores-1:0]                    pf_active;
-  lookahead_t      [NumCores-1:0]                    lookahead;
-  pbuf_lookup_t    [NumCores-1:0]                    lookup;
-  trig_req_t       [NumCores-1:0]                    trig;
-  trig_rsp_t       [TrigLanes-1:0]                   trig_rsp;
-  stream_start_t                                     start;
-  head_cand_t      [TrigLanes-1:0]                   head;
-  pf_cand_t        [NumCores-1:0]                    cand;
-  logic            [NumCores-1:0]                    cand_ready;
-  pf_event_t       [NumCores-1:0]                    cand_drop;
-  pf_event_t       [TrigLanes-1:0]                   head_drop;
-  pf_event_t       [TrigLanes-1:0]                   head_drop_late;
-  logic            [TrigLanes-1:0]                   head_drop_now;
-  pf_event_t       [NumCores-1:0][PbufEventLanes-1:0] pbuf_event;
-  stream_realloc_t [StreamAllocLanes-1:0]            realloc;
-  hist_req_t                                         hist_req;
-  logic                                              hist_req_ready;
-  hist_rsp_t                                         hist_rsp;
-  str_cnt_t        [NumCores-1:0]                    cnt;
+  csr_cfg_t                                                   cfg;
+  maint_t                                                     maint;
+  logic            [        NumCores-1:0]                     pf_active;
+  lookahead_t      [        NumCores-1:0]                     lookahead;
+  pbuf_lookup_t    [        NumCores-1:0]                     lookup;
+  trig_req_t       [        NumCores-1:0]                     trig;
+  trig_rsp_t       [       TrigLanes-1:0]                     trig_rsp;
+  stream_start_t                                              start;
+  head_cand_t      [       TrigLanes-1:0]                     head;
+  pf_cand_t        [        NumCores-1:0]                     cand;
+  logic            [        NumCores-1:0]                     cand_ready;
+  pf_event_t       [        NumCores-1:0]                     cand_drop;
+  pf_event_t       [       TrigLanes-1:0]                     head_drop;
+  pf_event_t       [       TrigLanes-1:0]                     head_drop_late;
+  logic            [       TrigLanes-1:0]                     head_drop_now;
+  pf_event_t       [        NumCores-1:0][PbufEventLanes-1:0] pbuf_event;
+  stream_realloc_t [StreamAllocLanes-1:0]                     realloc;
+  logic            [  Cfg.NumStreams-1:0]                     stream_kill;
+  hist_req_t                                                  hist_req;
+  logic                                                       hist_req_ready;
+  hist_rsp_t                                                  hist_rsp;
+  str_cnt_t        [        NumCores-1:0]                     cnt;
 
   dpf_str #(
     .Cfg(Cfg)
@@ -73,6 +74,7 @@ module tb_str;
     .head_drop_i     (head_drop),
     .pbuf_event_i    (pbuf_event),
     .realloc_o       (realloc),
+    .kill_o          (stream_kill),
     .hist_req_o      (hist_req),
     .hist_req_ready_i(hist_req_ready),
     .hist_rsp_i      (hist_rsp),
@@ -106,6 +108,8 @@ module tb_str;
     .dut_active      (dut.active),
     .dut_gen         (dut.gen),
     .dut_issued      (dut.issued),
+    .dut_ahead       (dut.ahead),
+    .dut_depth       (dut.depth),
     .dut_qcount      (dut.qcount),
     .dut_front       (dut.front)
   );
@@ -128,7 +132,7 @@ module tb_str;
   // ==========================================================================
 
   typedef struct {
-    line_addr_t   slot [SlotsPerLine];
+    line_addr_t   slot[SlotsPerLine];
     int           filled;
     bit           from_mem;
     hist_tag_t    tag;
@@ -176,38 +180,39 @@ module tb_str;
     int         lane;
   } pfq_t;
 
-  pfq_t        pfq_pending [$];
-  longint      last_miss [NumCores][line_addr_t];
-  int          tb_errors;
-  bit          passed;
-  bit          debug;
-  hline_t      hmem [longint];
-  hpend_t      hpend [$];
-  sched_t      sched [$];
-  idx_entry_t  idx_map [line_addr_t];
-  trig_rsp_t   idx_due [longint][$];
-  issue_t      issued_log [$];
-  line_addr_t  cand_log [NumStreams][$];
-  int          head_count;
-  int          hist_req_count;
-  pline_t      pbuf_model [NumCores][line_addr_t];
+  pfq_t          pfq_pending       [          $];
+  longint        last_miss         [   NumCores] [line_addr_t];
+  int            tb_errors;
+  bit            passed;
+  bit            debug;
+  hline_t        hmem              [longint];
+  hpend_t        hpend             [          $];
+  sched_t        sched             [          $];
+  idx_entry_t    idx_map           [line_addr_t];
+  trig_rsp_t     idx_due           [longint]     [          $];
+  issue_t        issued_log        [          $];
+  line_addr_t    cand_log          [ NumStreams] [          $];
+  int            head_count;
+  int            hist_req_count;
+  pline_t        pbuf_model        [   NumCores] [line_addr_t];
 
   // Knobs
-  int          cand_ready_pct;
-  int          head_drop_now_pct;
-  int          hist_ready_pct;
-  int          hist_lat_min;
-  int          hist_lat_max;
-  bit          auto_events;
-  bit          coherent_pbuf;
-  int          ev_lat_min;
-  int          ev_lat_max;
-  int          llc_latency;
-  int          ev_delivered [NumStreams];
+  int            cand_ready_pct;
+  int            head_drop_now_pct;
+  int            hist_ready_pct;
+  int            hist_lat_min;
+  int            hist_lat_max;
+  bit            auto_events;
+  bit            events_used;
+  bit            coherent_pbuf;
+  int            ev_lat_min;
+  int            ev_lat_max;
+  int            llc_latency;
+  int            ev_delivered      [ NumStreams];
 
   // One-cycle requests from the test code
-  pbuf_lookup_t  lk_req [NumCores];
-  bit            lk_set [NumCores];
+  pbuf_lookup_t  lk_req            [   NumCores];
+  bit            lk_set            [   NumCores];
   stream_start_t start_req;
   bit            start_set;
   bit            flush_start_req;
@@ -221,7 +226,7 @@ module tb_str;
     gen_t   gen;
   } alloc_t;
 
-  alloc_t        alloc_log [$];
+  alloc_t alloc_log[$];
 
   function automatic void err(string msg);
     tb_errors++;
@@ -247,23 +252,24 @@ module tb_str;
       for (int c = 0; c < NumCores; c++) begin
         if (trig[c].valid) begin
           trig_rsp_t r;
-          r = '0;
+          r       = '0;
           r.valid = 1'b1;
           r.core  = core_id_t'(c);
           if (idx_map.exists(trig[c].addr)) begin
             r.hit   = 1'b1;
             r.entry = idx_map[trig[c].addr];
           end
-          idx_due[cyc + 2].push_back(r);
+          idx_due[cyc+2].push_back(r);
         end
       end
 
       // Reallocation unlinks the old lines, so their events are not sent
       for (int l = 0; l < StreamAllocLanes; l++) begin
         if (realloc[l].valid) begin
-          sched_t keep [$];
+          sched_t keep[$];
           keep.delete();
-          alloc_log.push_back('{cyc, l, int'(realloc[l].stream), dut.gen[realloc[l].stream] + 2'd1});
+          alloc_log.push_back('{cyc, l, int'(realloc[l].stream), dut.gen[realloc[l].stream] + 2'd1
+                              });
           if (debug) $display("cycle %0d alloc lane %0d stream %0d", cyc, l, realloc[l].stream);
           foreach (sched[i]) begin
             if (!(int'(sched[i].ev.stream) == int'(realloc[l].stream) && sched[i].due > cyc + 1 &&
@@ -285,23 +291,37 @@ module tb_str;
       for (int l = 0; l < TrigLanes; l++) begin
         if (head[l].valid && head[l].issue) begin
           issued_log.push_back('{cyc, int'(head[l].core), head[l].addr, int'(head[l].stream),
-                                 head[l].gen, 1'b1, l});
+                               head[l].gen, 1'b1, l});
           head_count++;
           if (head_drop[l].valid && head_drop[l].stream == head[l].stream && head_drop[l].gen == head[l].gen &&
               head_drop_now[l]) begin
             if (debug) $display("cycle %0d head lane %0d dropped in its own cycle", cyc, l);
             continue;
           end
-          if (debug) $display("cycle %0d head lane %0d stream %0d gen %0d addr %h", cyc, l, head[l].stream,
-                              head[l].gen, head[l].addr);
+          if (debug)
+            $display(
+                "cycle %0d head lane %0d stream %0d gen %0d addr %h",
+                cyc,
+                l,
+                head[l].stream,
+                head[l].gen,
+                head[l].addr
+            );
           line_issued(int'(head[l].core), head[l].addr, int'(head[l].stream), head[l].gen, 1'b1, l);
         end
       end
       for (int c = 0; c < NumCores; c++) begin
         if (cand[c].valid && cand_ready[c]) begin
           issued_log.push_back('{cyc, c, cand[c].addr, int'(cand[c].stream), cand[c].gen, 1'b0, 0});
-          if (debug) $display("cycle %0d cand core %0d stream %0d gen %0d addr %h", cyc, c, cand[c].stream,
-                              cand[c].gen, cand[c].addr);
+          if (debug)
+            $display(
+                "cycle %0d cand core %0d stream %0d gen %0d addr %h",
+                cyc,
+                c,
+                cand[c].stream,
+                cand[c].gen,
+                cand[c].addr
+            );
           cand_log[cand[c].stream].push_back(cand[c].addr);
           line_issued(c, cand[c].addr, int'(cand[c].stream), cand[c].gen, 1'b0, 0);
         end
@@ -311,7 +331,8 @@ module tb_str;
   end
 
   // Each issued line gets exactly one ending event
-  function automatic void line_issued(int c, line_addr_t addr, int stream, gen_t gen, bit is_head, int lane);
+  function automatic void line_issued(int c, line_addr_t addr, int stream, gen_t gen, bit is_head,
+                                      int lane);
     pf_event_t ev;
     int        pick;
     int        ev_lane;
@@ -333,27 +354,41 @@ module tb_str;
       if (!is_head && realloc[l].valid && int'(realloc[l].stream) == stream) return;
     end
     due  = cyc + longint'(urange(ev_lat_min, ev_lat_max));
-    pick = urange(0, 99);
+    pick = events_used ? 0 : urange(0, 99);
     if (pick < 40) begin
-      ev.kind = EvUsed;    ev_lane = 0;
+      ev.kind = EvUsed;
+      ev_lane = 0;
     end else if (pick < 50) begin
-      ev.kind = EvLate;    ev_lane = 0;
+      ev.kind = EvLate;
+      ev_lane = 0;
     end else if (pick < 65) begin
-      ev.kind = EvEvicted; ev_lane = 2 + urange(0, 1);
+      ev.kind = EvEvicted;
+      ev_lane = 2 + urange(0, 1);
     end else if (pick < 75) begin
-      ev.kind = EvSnooped; ev_lane = 1;
+      ev.kind = EvSnooped;
+      ev_lane = 1;
     end else if (pick < 85) begin
-      ev.kind = EvPoisoned; ev_lane = 4 + urange(0, 1);
+      ev.kind = EvPoisoned;
+      ev_lane = 4 + urange(0, 1);
     end else if (is_head && head_drop_now_pct != 0) begin
-      ev.kind = EvEvicted; ev_lane = 2;
+      ev.kind = EvEvicted;
+      ev_lane = 2;
     end else begin
       ev.kind = EvDropped;
       ev_lane = is_head ? LaneHeadDrop + lane : LaneCandDrop;
       if (is_head) due = cyc + 1;
     end
     sched.push_back('{due, c, ev_lane, ev});
-    if (debug) $display("cycle %0d schedule %s stream %0d gen %0d at %0d lane %0d", cyc, ev.kind.name(), stream, gen,
-                        due, ev_lane);
+    if (debug)
+      $display(
+          "cycle %0d schedule %s stream %0d gen %0d at %0d lane %0d",
+          cyc,
+          ev.kind.name(),
+          stream,
+          gen,
+          due,
+          ev_lane
+      );
   endfunction
 
   // ==========================================================================
@@ -379,14 +414,14 @@ module tb_str;
   end
 
   task automatic drive_cycle();
-    trig_rsp_t       rsp_lanes [TrigLanes];
-    pf_event_t       ev_pbuf [NumCores][PbufEventLanes];
-    pf_event_t       ev_cand [NumCores];
-    pf_event_t       ev_head [TrigLanes];
-    bit              busy [NumCores][PbufEventLanes + 1 + TrigLanes];
-    sched_t          keep [$];
-    pbuf_lookup_t    lk_now [NumCores];
-    hist_rsp_t       hr;
+    trig_rsp_t    rsp_lanes[TrigLanes];
+    pf_event_t    ev_pbuf  [ NumCores] [                PbufEventLanes];
+    pf_event_t    ev_cand  [ NumCores];
+    pf_event_t    ev_head  [TrigLanes];
+    bit           busy     [ NumCores] [PbufEventLanes + 1 + TrigLanes];
+    sched_t       keep     [        $];
+    pbuf_lookup_t lk_now   [ NumCores];
+    hist_rsp_t    hr;
 
     // Lookups and starts from the test
     for (int c = 0; c < NumCores; c++) begin
@@ -437,17 +472,25 @@ module tb_str;
     foreach (sched[i]) begin
       sched_t s;
       s = sched[i];
-      if (s.due > cyc || busy[(s.lane >= LaneHeadDrop) ? 0 : s.core][s.lane]) begin
+      if (s.due > cyc || busy[(s.lane>=LaneHeadDrop)?0 : s.core][s.lane]) begin
         keep.push_back(s);
         continue;
       end
-      busy[(s.lane >= LaneHeadDrop) ? 0 : s.core][s.lane] = 1;
+      busy[(s.lane>=LaneHeadDrop)?0 : s.core][s.lane] = 1;
       if (s.lane < PbufEventLanes) ev_pbuf[s.core][s.lane] = s.ev;
       else if (s.lane == LaneCandDrop) ev_cand[s.core] = s.ev;
-      else ev_head[s.lane - LaneHeadDrop] = s.ev;
+      else ev_head[s.lane-LaneHeadDrop] = s.ev;
       if (int'(s.ev.stream) < NumStreams) ev_delivered[s.ev.stream]++;
-      if (debug) $display("cycle %0d event core %0d lane %0d kind %s stream %0d gen %0d", cyc, s.core, s.lane,
-                          s.ev.kind.name(), s.ev.stream, s.ev.gen);
+      if (debug)
+        $display(
+            "cycle %0d event core %0d lane %0d kind %s stream %0d gen %0d",
+            cyc,
+            s.core,
+            s.lane,
+            s.ev.kind.name(),
+            s.ev.stream,
+            s.ev.gen
+        );
     end
     sched = keep;
     for (int c = 0; c < NumCores; c++) begin
@@ -464,11 +507,11 @@ module tb_str;
     // History responses, one per cycle, in any order
     hr = '0;
     begin
-      int due_idx [$];
+      int due_idx[$];
       foreach (hpend[i]) if (hpend[i].due <= cyc) due_idx.push_back(i);
       if (due_idx.size() != 0) begin
         int pick;
-        pick = due_idx[urange(0, due_idx.size() - 1)];
+        pick = due_idx[urange(0, due_idx.size()-1)];
         hr   = hist_answer(hpend[pick].req);
         hpend.delete(pick);
       end
@@ -501,9 +544,9 @@ module tb_str;
 
   // Buffer model for the dependent chain: lines land after the LLC latency,
   // a hit ends the line as used and a pending match ends it as late.
-  function automatic void pbuf_cycle(ref pbuf_lookup_t lk_now [NumCores]);
+  function automatic void pbuf_cycle(ref pbuf_lookup_t lk_now[NumCores]);
     for (int c = 0; c < NumCores; c++) begin
-      line_addr_t gone [$];
+      line_addr_t gone[$];
       foreach (pbuf_model[c][a]) begin
         if (!pbuf_model[c][a].valid && pbuf_model[c][a].land <= cyc) begin
           if (pbuf_model[c][a].drop) gone.push_back(a);
@@ -511,10 +554,19 @@ module tb_str;
         end
       end
       foreach (gone[i]) pbuf_model[c].delete(gone[i]);
-      if (debug && lk_now[c].valid) $display("cycle %0d lookup %h present %0b", cyc, lk_now[c].addr,
-                                             pbuf_model[c].exists(lk_now[c].addr));
+      if (debug && lk_now[c].valid)
+        $display(
+            "cycle %0d lookup %h present %0b",
+            cyc,
+            lk_now[c].addr,
+            pbuf_model[c].exists(
+                lk_now[c].addr
+            )
+        );
       if (lk_now[c].valid) last_miss[c][lk_now[c].addr] = cyc;
-      if (lk_now[c].valid && pbuf_model[c].exists(lk_now[c].addr) && !pbuf_model[c][lk_now[c].addr].drop) begin
+      if (lk_now[c].valid && pbuf_model[c].exists(
+              lk_now[c].addr
+          ) && !pbuf_model[c][lk_now[c].addr].drop) begin
         pf_event_t ev;
         pline_t    pl;
         pl        = pbuf_model[c][lk_now[c].addr];
@@ -522,12 +574,12 @@ module tb_str;
         ev.stream = stream_id_t'(pl.stream);
         ev.gen    = pl.gen;
         if (pl.valid) begin
-          ev.kind          = EvUsed;
-          lk_now[c].hit    = 1'b1;
+          ev.kind       = EvUsed;
+          lk_now[c].hit = 1'b1;
           pbuf_model[c].delete(lk_now[c].addr);
         end else begin
-          ev.kind           = EvLate;
-          lk_now[c].pending = 1'b1;
+          ev.kind                            = EvLate;
+          lk_now[c].pending                  = 1'b1;
           pbuf_model[c][lk_now[c].addr].drop = 1'b1;
         end
         sched.push_front('{cyc, c, 0, ev});
@@ -538,7 +590,7 @@ module tb_str;
     // Selection in pfq: drop a line already held, or missed by its core in
     // this or the previous two cycles, else send it to the LLC
     begin
-      pfq_t keep [$];
+      pfq_t keep[$];
       foreach (pfq_pending[i]) begin
         pfq_t      p;
         pf_event_t ev;
@@ -547,8 +599,11 @@ module tb_str;
           keep.push_back(p);
           continue;
         end
-        if (pbuf_model[p.core].exists(p.addr) ||
-            (last_miss[p.core].exists(p.addr) && last_miss[p.core][p.addr] + 2 >= p.due)) begin
+        if (pbuf_model[p.core].exists(
+                p.addr
+            ) || (last_miss[p.core].exists(
+                p.addr
+            ) && last_miss[p.core][p.addr] + 2 >= p.due)) begin
           ev.valid  = 1'b1;
           ev.kind   = EvDropped;
           ev.stream = stream_id_t'(p.stream);
@@ -556,7 +611,13 @@ module tb_str;
           sched.push_back('{cyc, p.core, p.is_head ? LaneHeadDrop + p.lane : LaneCandDrop, ev});
           if (debug) $display("cycle %0d pfq drops %h", cyc, p.addr);
         end else begin
-          pbuf_model[p.core][p.addr] = '{1'b0, cyc + longint'(llc_latency) - 1, p.stream, p.gen, 1'b0};
+          pbuf_model[p.core][p.addr] = '{
+              1'b0,
+              cyc + longint'(llc_latency) - 1,
+              p.stream,
+              p.gen,
+              1'b0
+          };
           if (debug) $display("cycle %0d buffer line %h pending", cyc, p.addr);
         end
       end
@@ -569,9 +630,10 @@ module tb_str;
     bit left;
     do begin
       left = 0;
-      @(posedge clk); #1;
+      @(posedge clk);
+      #1;
       for (int c = 0; c < NumCores; c++) begin
-        line_addr_t gone [$];
+        line_addr_t gone[$];
         foreach (pbuf_model[c][a]) begin
           if (pbuf_model[c][a].valid) begin
             pf_event_t ev;
@@ -613,9 +675,10 @@ module tb_str;
   endtask
 
   // Records line addresses into a ring, complete lines from memory
-  task automatic hist_write(int core, seq_t seq0, int slot0, line_addr_t addrs [$], bit last_open = 0);
-    seq_t   sq;
-    int     sl;
+  task automatic hist_write(int core, seq_t seq0, int slot0, line_addr_t addrs[$],
+                            bit last_open = 0);
+    seq_t sq;
+    int   sl;
     sq = seq0;
     sl = slot0;
     foreach (addrs[i]) begin
@@ -642,7 +705,7 @@ module tb_str;
   // Open line with nothing recorded yet
   task automatic hist_open_empty(int core, seq_t seq);
     longint k;
-    k = hkey(core, seq);
+    k                = hkey(core, seq);
     hmem[k].filled   = 0;
     hmem[k].from_mem = 0;
     hmem[k].tag      = seq[31:0];
@@ -653,7 +716,7 @@ module tb_str;
   // Pads the line holding seq to twelve filled slots
   task automatic hist_close(int core, seq_t seq);
     longint k;
-    k = hkey(core, seq);
+    k              = hkey(core, seq);
     hmem[k].filled = SlotsPerLine;
   endtask
 
@@ -691,15 +754,29 @@ module tb_str;
     sched.push_back('{cyc, c, lane, ev});
   endtask
 
+  function automatic bit offering();
+    for (int c = 0; c < NumCores; c++) begin
+      if (cand[c].valid) return 1;
+    end
+    for (int l = 0; l < TrigLanes; l++) begin
+      if (head[l].valid) return 1;
+    end
+    return 0;
+  endfunction
+
+  // An event can let a stream issue again, so quiet means four cycles with
+  // nothing outstanding
   task automatic wait_quiet(int max_cycles = 5000);
     int n;
-    n = 0;
-    while ((sched.size() != 0 || hpend.size() != 0) && n < max_cycles) begin
+    int idle;
+    n    = 0;
+    idle = 0;
+    while (idle < 4 && n < max_cycles) begin
       tick();
       n++;
+      idle = (sched.size() != 0 || hpend.size() != 0 || hist_req.valid || offering()) ? 0 : idle + 1;
     end
     if (n >= max_cycles) err("events or history responses still outstanding");
-    tick(4);
   endtask
 
   task automatic check(bit cond, string msg);
@@ -714,7 +791,7 @@ module tb_str;
   // Tests
   // ==========================================================================
 
-  string test_name;
+  string  test_name;
   longint max_cycles;
 
   initial begin
@@ -733,18 +810,19 @@ module tb_str;
     foreach (ev_delivered[i]) ev_delivered[i] = 0;
     cand_ready_pct = 100;
     if (!$value$plusargs("HEADDROPNOW=%d", head_drop_now_pct)) head_drop_now_pct = 0;
-    hist_ready_pct = 100;
-    hist_lat_min   = 3;
-    hist_lat_max   = 12;
-    auto_events    = 0;
-    coherent_pbuf  = 0;
-    ev_lat_min     = 5;
-    ev_lat_max     = 40;
-    llc_latency    = 60;
-    start_set      = 0;
-    start_req      = '0;
+    hist_ready_pct  = 100;
+    hist_lat_min    = 3;
+    hist_lat_max    = 12;
+    auto_events     = 0;
+    events_used     = 0;
+    coherent_pbuf   = 0;
+    ev_lat_min      = 5;
+    ev_lat_max      = 40;
+    llc_latency     = 60;
+    start_set       = 0;
+    start_req       = '0;
     flush_start_req = 0;
-    inv_all_req    = 0;
+    inv_all_req     = 0;
     for (int c = 0; c < NumCores; c++) begin
       lk_set[c] = 0;
       lk_req[c] = '0;
@@ -763,25 +841,26 @@ module tb_str;
     tick(2);
 
     case (test_name)
-      "trigger":   test_trigger();
-      "alloc":     test_alloc();
-      "head":      test_head();
-      "fill10":    test_fill(10);
-      "fill11":    test_fill(11);
-      "fill0":     test_fill(0);
-      "partial":   test_partial();
-      "lookahead": test_lookahead();
-      "release":   test_release();
-      "mismatch":  test_mismatch();
-      "stale":     test_hist_kill(0);
-      "tagbad":    test_hist_kill(1);
-      "histerr":   test_hist_kill(2);
-      "emptyslot": test_empty_slot();
-      "gen":       test_gen();
-      "maint":     test_maint();
-      "r6chain":   test_r6_chain();
-      "r6late":    test_r6_chain(2, 4, 6);
-      "r6fast":    test_r6_chain(1, 1, 1);
+      "trigger":       test_trigger();
+      "alloc":         test_alloc();
+      "head":          test_head();
+      "fill10":        test_fill(10);
+      "fill11":        test_fill(11);
+      "fill0":         test_fill(0);
+      "partial":       test_partial();
+      "lookahead":     test_lookahead();
+      "lookahead_one": test_lookahead_one();
+      "release":       test_release();
+      "mismatch":      test_mismatch();
+      "stale":         test_hist_kill(0);
+      "tagbad":        test_hist_kill(1);
+      "histerr":       test_hist_kill(2);
+      "emptyslot":     test_empty_slot();
+      "gen":           test_gen();
+      "maint":         test_maint();
+      "r6chain":       test_r6_chain();
+      "r6late":        test_r6_chain(2, 4, 6);
+      "r6fast":        test_r6_chain(1, 1, 1);
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});
@@ -791,10 +870,10 @@ module tb_str;
     tick(4);
     model.check_counters();
     if (tb_errors == 0 && model.errors == 0) begin
-      $display("checked %0d cycles, %0d heads, %0d history reads, late pops %0d, pushes %0d",
-               cyc, head_count, hist_req_count, model.n_late_pops, model.n_pushes);
-      $display("kills: mismatch %0d, history %0d, end %0d, maintenance %0d", model.n_kills_mismatch,
-               model.n_kills_hist, model.n_kills_end, model.n_kills_maint);
+      $display("checked %0d cycles, %0d heads, %0d history reads, late pops %0d, pushes %0d", cyc,
+               head_count, hist_req_count, model.n_late_pops, model.n_pushes);
+      $display("kills: mismatch %0d, history %0d, end %0d, maintenance %0d",
+               model.n_kills_mismatch, model.n_kills_hist, model.n_kills_end, model.n_kills_maint);
       passed = 1'b1;
       $finish(0);
     end else begin

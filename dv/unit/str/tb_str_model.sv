@@ -9,39 +9,43 @@
 module tb_str_model
   import dpf_pkg::*;
 #(
-  parameter dpf_cfg_t Cfg = SmallCfg,
+  parameter  dpf_cfg_t    Cfg        = SmallCfg,
   localparam int unsigned NumCores   = Cfg.NumCores,
   localparam int unsigned NumStreams = Cfg.NumStreams,
   localparam int unsigned Spc        = NumStreams / NumCores,
-  localparam int unsigned QCntWidth  = $clog2(Cfg.StreamQueueDepth + 1)
+  localparam int unsigned QCntWidth  = $clog2(Cfg.StreamQueueDepth + 1),
+  localparam int          DepthStart = 2,
+  localparam int          DepthMax   = 16
 ) (
-  input  logic                                              clk_i,
-  input  logic                                              rst_ni,
-  input  csr_cfg_t                                          cfg_i,
-  input  maint_t                                            maint_i,
-  input  logic            [NumCores-1:0]                    pf_active_i,
-  input  lookahead_t      [NumCores-1:0]                    lookahead_i,
-  input  pbuf_lookup_t    [NumCores-1:0]                    lookup_i,
-  input  trig_req_t       [NumCores-1:0]                    trig_o,
-  input  trig_rsp_t       [TrigLanes-1:0]                   trig_rsp_i,
-  input  stream_start_t                                     start_i,
-  input  head_cand_t      [TrigLanes-1:0]                   head_o,
-  input  pf_cand_t        [NumCores-1:0]                    cand_o,
-  input  logic            [NumCores-1:0]                    cand_ready_i,
-  input  pf_event_t       [NumCores-1:0]                    cand_drop_i,
-  input  pf_event_t       [TrigLanes-1:0]                   head_drop_i,
-  input  pf_event_t       [NumCores-1:0][PbufEventLanes-1:0] pbuf_event_i,
-  input  stream_realloc_t [StreamAllocLanes-1:0]            realloc_o,
-  input  hist_req_t                                         hist_req_o,
-  input  logic                                              hist_req_ready_i,
-  input  hist_rsp_t                                         hist_rsp_i,
-  input  str_cnt_t        [NumCores-1:0]                    cnt_o,
+  input logic                                                         clk_i,
+  input logic                                                         rst_ni,
+  input csr_cfg_t                                                     cfg_i,
+  input maint_t                                                       maint_i,
+  input logic            [        NumCores-1:0]                       pf_active_i,
+  input lookahead_t      [        NumCores-1:0]                       lookahead_i,
+  input pbuf_lookup_t    [        NumCores-1:0]                       lookup_i,
+  input trig_req_t       [        NumCores-1:0]                       trig_o,
+  input trig_rsp_t       [       TrigLanes-1:0]                       trig_rsp_i,
+  input stream_start_t                                                start_i,
+  input head_cand_t      [       TrigLanes-1:0]                       head_o,
+  input pf_cand_t        [        NumCores-1:0]                       cand_o,
+  input logic            [        NumCores-1:0]                       cand_ready_i,
+  input pf_event_t       [        NumCores-1:0]                       cand_drop_i,
+  input pf_event_t       [       TrigLanes-1:0]                       head_drop_i,
+  input pf_event_t       [        NumCores-1:0][  PbufEventLanes-1:0] pbuf_event_i,
+  input stream_realloc_t [StreamAllocLanes-1:0]                       realloc_o,
+  input hist_req_t                                                    hist_req_o,
+  input logic                                                         hist_req_ready_i,
+  input hist_rsp_t                                                    hist_rsp_i,
+  input str_cnt_t        [        NumCores-1:0]                       cnt_o,
   // Probes of the design state
-  input  logic            [NumStreams-1:0]                  dut_active,
-  input  gen_t            [NumStreams-1:0]                  dut_gen,
-  input  logic            [NumStreams-1:0][4:0]             dut_issued,
-  input  logic            [NumStreams-1:0][QCntWidth-1:0]   dut_qcount,
-  input  line_addr_t      [NumStreams-1:0][StreamQueueMatch-1:0] dut_front
+  input logic            [      NumStreams-1:0]                       dut_active,
+  input gen_t            [      NumStreams-1:0]                       dut_gen,
+  input logic            [      NumStreams-1:0][                 4:0] dut_issued,
+  input logic            [      NumStreams-1:0][                 4:0] dut_ahead,
+  input logic            [      NumStreams-1:0][                 4:0] dut_depth,
+  input logic            [      NumStreams-1:0][       QCntWidth-1:0] dut_qcount,
+  input line_addr_t      [      NumStreams-1:0][StreamQueueMatch-1:0] dut_front
 );
 
   // ==========================================================================
@@ -53,55 +57,58 @@ module tb_str_model
     int         id;
   } qentry_t;
 
-  bit         m_active [NumStreams];
-  gen_t       m_gen    [NumStreams];
-  asid_t      m_asid   [NumStreams];
-  vmid_t      m_vmid   [NumStreams];
-  int         m_ring   [NumStreams];
-  seq_t       m_seq    [NumStreams];
-  int         m_slot   [NumStreams];
-  qentry_t    m_q      [NumStreams][$];
-  int         m_issued [NumStreams];
-  int         m_mism   [NumStreams];
-  longint     m_age    [NumStreams];
-  bit         m_pend   [NumStreams];
-  bit         m_wait   [NumStreams];
-  bit         m_busy   [NumStreams];
-  bit         m_end    [NumStreams];
-  int         m_staged [NumCores];
-  int         next_id;
+  bit                       m_active         [NumStreams];
+  gen_t                     m_gen            [NumStreams];
+  asid_t                    m_asid           [NumStreams];
+  vmid_t                    m_vmid           [NumStreams];
+  int                       m_ring           [NumStreams];
+  seq_t                     m_seq            [NumStreams];
+  int                       m_slot           [NumStreams];
+  qentry_t                  m_q              [NumStreams] [         $];
+  int                       m_issued         [NumStreams];
+  int                       m_ahead          [NumStreams];
+  int                       m_depth          [NumStreams];
+  int                       m_exempt         [NumStreams];
+  int                       m_mism           [NumStreams];
+  longint                   m_age            [NumStreams];
+  bit                       m_pend           [NumStreams];
+  bit                       m_wait           [NumStreams];
+  bit                       m_busy           [NumStreams];
+  bit                       m_end            [NumStreams];
+  int                       m_staged         [  NumCores];
+  int                       next_id;
 
   // Checks carried to the next cycle
-  trig_req_t  exp_trig      [NumCores];
-  bit         hist_load_prev;
-  bit         hist_ok_prev  [NumStreams];
-  hist_req_t  hist_exp_prev [NumStreams];
-  bit         hist_must_prev;
-  bit         cand_load_prev [NumCores];
-  bit         cand_ok_prev   [NumCores][NumStreams];
-  pf_cand_t   cand_exp_prev  [NumCores][NumStreams];
-  int         cand_id_prev   [NumCores][NumStreams];
-  bit         cand_must_prev [NumCores];
-  hist_rsp_t  rsp_pipe;
-  logic [MaxCores-1:0] drain_prev;
+  trig_req_t                exp_trig         [  NumCores];
+  bit                       hist_load_prev;
+  bit                       hist_ok_prev     [NumStreams];
+  hist_req_t                hist_exp_prev    [NumStreams];
+  bit                       hist_must_prev;
+  bit                       cand_load_prev   [  NumCores];
+  bit                       cand_ok_prev     [  NumCores] [NumStreams];
+  pf_cand_t                 cand_exp_prev    [  NumCores] [NumStreams];
+  int                       cand_id_prev     [  NumCores] [NumStreams];
+  bit                       cand_must_prev   [  NumCores];
+  hist_rsp_t                rsp_pipe;
+  logic      [MaxCores-1:0] drain_prev;
 
   // Totals
-  int         errors;
-  longint     cyc;
-  int         m_cnt_trig    [NumCores];
-  int         m_cnt_started [NumCores];
-  int         m_cnt_killed  [NumCores];
-  int         m_cnt_late    [NumCores];
-  int         d_cnt_trig    [NumCores];
-  int         d_cnt_started [NumCores];
-  int         d_cnt_killed  [NumCores];
-  int         d_cnt_late    [NumCores];
-  int         n_kills_mismatch;
-  int         n_kills_hist;
-  int         n_kills_end;
-  int         n_kills_maint;
-  int         n_late_pops;
-  int         n_pushes;
+  int                       errors;
+  longint                   cyc;
+  int                       m_cnt_trig       [  NumCores];
+  int                       m_cnt_started    [  NumCores];
+  int                       m_cnt_killed     [  NumCores];
+  int                       m_cnt_late       [  NumCores];
+  int                       d_cnt_trig       [  NumCores];
+  int                       d_cnt_started    [  NumCores];
+  int                       d_cnt_killed     [  NumCores];
+  int                       d_cnt_late       [  NumCores];
+  int                       n_kills_mismatch;
+  int                       n_kills_hist;
+  int                       n_kills_end;
+  int                       n_kills_maint;
+  int                       n_late_pops;
+  int                       n_pushes;
 
   function automatic void fail(string msg);
     errors++;
@@ -127,6 +134,22 @@ module tb_str_model
     return la;
   endfunction
 
+  function automatic int min_int(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Run-ahead count after this cycle's issue, confirmations, refunds and late advance
+  function automatic int ahead_next(int s, bit issue, int confirms, int refunds, bit advance);
+    int a;
+    if (advance) return 0;
+    a = m_ahead[s] + int'(issue) - confirms - refunds;
+    return (a < 0) ? 0 : a;
+  endfunction
+
+  function automatic int depth_next(int s, int confirms, bit advance);
+    return min_int(DepthMax, m_depth[s] + confirms + int'(advance));
+  endfunction
+
   function automatic void reset_model();
     for (int s = 0; s < NumStreams; s++) begin
       m_active[s] = 0;
@@ -137,13 +160,16 @@ module tb_str_model
       m_seq[s]    = '0;
       m_slot[s]   = 0;
       m_q[s].delete();
-      m_issued[s] = 0;
-      m_mism[s]   = 0;
-      m_age[s]    = 0;
-      m_pend[s]   = 0;
-      m_wait[s]   = 0;
-      m_busy[s]   = 0;
-      m_end[s]    = 0;
+      m_issued[s]     = 0;
+      m_ahead[s]      = 0;
+      m_depth[s]      = 0;
+      m_exempt[s]     = -1;
+      m_mism[s]       = 0;
+      m_age[s]        = 0;
+      m_pend[s]       = 0;
+      m_wait[s]       = 0;
+      m_busy[s]       = 0;
+      m_end[s]        = 0;
       hist_ok_prev[s] = 0;
     end
     for (int c = 0; c < NumCores; c++) begin
@@ -164,11 +190,21 @@ module tb_str_model
     next_id = 1;
     cyc     = 0;
     for (int c = 0; c < NumCores; c++) begin
-      m_cnt_trig[c] = 0; m_cnt_started[c] = 0; m_cnt_killed[c] = 0; m_cnt_late[c] = 0;
-      d_cnt_trig[c] = 0; d_cnt_started[c] = 0; d_cnt_killed[c] = 0; d_cnt_late[c] = 0;
+      m_cnt_trig[c]    = 0;
+      m_cnt_started[c] = 0;
+      m_cnt_killed[c]  = 0;
+      m_cnt_late[c]    = 0;
+      d_cnt_trig[c]    = 0;
+      d_cnt_started[c] = 0;
+      d_cnt_killed[c]  = 0;
+      d_cnt_late[c]    = 0;
     end
-    n_kills_mismatch = 0; n_kills_hist = 0; n_kills_end = 0; n_kills_maint = 0;
-    n_late_pops = 0; n_pushes = 0;
+    n_kills_mismatch = 0;
+    n_kills_hist     = 0;
+    n_kills_end      = 0;
+    n_kills_maint    = 0;
+    n_late_pops      = 0;
+    n_pushes         = 0;
     reset_model();
   end
 
@@ -186,29 +222,31 @@ module tb_str_model
 
   task automatic step();
     // Decisions of this cycle, taken from the state at the start of the cycle
-    bit       alloc_now   [NumStreams];
-    bit       kill_now    [NumStreams];
-    int       late_pop    [NumStreams];
-    int       rel         [NumStreams];
-    bit       credit      [NumStreams];
-    bit       inc         [NumStreams];
-    bit       hs_pop      [NumStreams];
-    bit       mism_core   [NumCores];
-    bit       late_core   [NumCores];
-    bit       addr_hit    [NumStreams];
-    bit       push_now    [NumStreams];
-    bit       busy_start  [NumStreams];
-    qentry_t  push_list   [$];
-    int       push_stream;
-    bit       push_end;
-    bit       push_complete;
-    int       push_next_slot;
-    int       rsp_kill_stream;
-    logic [MaxCores-1:0] drain_start;
-    int       taken       [NumCores][$];
-    int       started_now [NumCores];
-    int       killed_now  [NumCores];
-    trig_req_t trig_next  [NumCores];
+    bit                       alloc_now       [NumStreams];
+    bit                       kill_now        [NumStreams];
+    int                       late_pop        [NumStreams];
+    int                       rel             [NumStreams];
+    bit                       credit          [NumStreams];
+    int                       confirm         [NumStreams];
+    int                       refund          [NumStreams];
+    bit                       inc             [NumStreams];
+    bit                       hs_pop          [NumStreams];
+    bit                       mism_core       [  NumCores];
+    bit                       late_core       [  NumCores];
+    bit                       addr_hit        [NumStreams];
+    bit                       push_now        [NumStreams];
+    bit                       busy_start      [NumStreams];
+    qentry_t                  push_list       [         $];
+    int                       push_stream;
+    bit                       push_end;
+    bit                       push_complete;
+    int                       push_next_slot;
+    int                       rsp_kill_stream;
+    logic      [MaxCores-1:0] drain_start;
+    int                       taken           [  NumCores] [$];
+    int                       started_now     [  NumCores];
+    int                       killed_now      [  NumCores];
+    trig_req_t                trig_next       [  NumCores];
 
     cyc++;
 
@@ -222,17 +260,23 @@ module tb_str_model
         fail($sformatf("stream %0d gen %0d, model %0d", s, dut_gen[s], m_gen[s]));
       if (int'(dut_issued[s]) != m_issued[s])
         fail($sformatf("stream %0d issued %0d, model %0d", s, dut_issued[s], m_issued[s]));
+      if (m_active[s] && int'(dut_ahead[s]) != m_ahead[s])
+        fail($sformatf("stream %0d run-ahead %0d, model %0d", s, dut_ahead[s], m_ahead[s]));
+      if (m_active[s] && int'(dut_depth[s]) != m_depth[s])
+        fail($sformatf("stream %0d depth %0d, model %0d", s, dut_depth[s], m_depth[s]));
       if (int'(dut_qcount[s]) != m_q[s].size())
         fail($sformatf("stream %0d queue %0d, model %0d", s, dut_qcount[s], m_q[s].size()));
       for (int k = 0; k < StreamQueueMatch; k++) begin
         if (k < m_q[s].size() && dut_front[s][k] !== m_q[s][k].addr)
-          fail($sformatf("stream %0d queue[%0d] %h, model %h", s, k, dut_front[s][k], m_q[s][k].addr));
+          fail($sformatf("stream %0d queue[%0d] %h, model %h", s, k, dut_front[s][k], m_q[s][k].addr
+               ));
       end
     end
 
     for (int c = 0; c < NumCores; c++) begin
       if (trig_o[c].valid !== exp_trig[c].valid)
-        fail($sformatf("core %0d trig valid %0b, model %0b", c, trig_o[c].valid, exp_trig[c].valid));
+        fail($sformatf("core %0d trig valid %0b, model %0b", c, trig_o[c].valid, exp_trig[c].valid
+             ));
       else if (trig_o[c].valid && (trig_o[c].addr !== exp_trig[c].addr ||
                trig_o[c].asid !== exp_trig[c].asid || trig_o[c].vmid !== exp_trig[c].vmid))
         fail($sformatf("core %0d trig fields %h, model %h", c, trig_o[c].addr, exp_trig[c].addr));
@@ -247,9 +291,16 @@ module tb_str_model
           fail($sformatf("history request for stream %0d not eligible", s));
         end else if (hist_req_o.core !== hist_exp_prev[s].core || hist_req_o.seq !== hist_exp_prev[s].seq ||
                      hist_req_o.gen !== hist_exp_prev[s].gen) begin
-          fail($sformatf("history request stream %0d core %0d seq %0d gen %0d, model %0d %0d %0d", s,
-                         hist_req_o.core, hist_req_o.seq, hist_req_o.gen, hist_exp_prev[s].core,
-                         hist_exp_prev[s].seq, hist_exp_prev[s].gen));
+          fail($sformatf(
+               "history request stream %0d core %0d seq %0d gen %0d, model %0d %0d %0d",
+               s,
+               hist_req_o.core,
+               hist_req_o.seq,
+               hist_req_o.gen,
+               hist_exp_prev[s].core,
+               hist_exp_prev[s].seq,
+               hist_exp_prev[s].gen
+               ));
         end
         if (s < NumStreams) m_busy[s] = 1;
       end else if (hist_must_prev) begin
@@ -268,8 +319,14 @@ module tb_str_model
             m_staged[c] = -1;
           end else begin
             if (cand_o[c].addr !== cand_exp_prev[c][s].addr || cand_o[c].gen !== cand_exp_prev[c][s].gen)
-              fail($sformatf("core %0d candidate %h gen %0d, model %h gen %0d", c, cand_o[c].addr,
-                             cand_o[c].gen, cand_exp_prev[c][s].addr, cand_exp_prev[c][s].gen));
+              fail($sformatf(
+                   "core %0d candidate %h gen %0d, model %h gen %0d",
+                   c,
+                   cand_o[c].addr,
+                   cand_o[c].gen,
+                   cand_exp_prev[c][s].addr,
+                   cand_exp_prev[c][s].gen
+                   ));
             m_staged[c] = cand_id_prev[c][s];
           end
         end else begin
@@ -281,18 +338,27 @@ module tb_str_model
 
     // Counters seen at the ports
     for (int c = 0; c < NumCores; c++) begin
-      d_cnt_trig[c]    += int'(cnt_o[c].triggers);
+      d_cnt_trig[c] += int'(cnt_o[c].triggers);
       d_cnt_started[c] += int'(cnt_o[c].started);
-      d_cnt_killed[c]  += int'(cnt_o[c].killed);
-      d_cnt_late[c]    += int'(cnt_o[c].late);
+      d_cnt_killed[c] += int'(cnt_o[c].killed);
+      d_cnt_late[c] += int'(cnt_o[c].late);
     end
 
     // ------------------------------------------------------------------------
     // Decisions of this cycle
     // ------------------------------------------------------------------------
     for (int s = 0; s < NumStreams; s++) begin
-      alloc_now[s] = 0; kill_now[s] = 0; late_pop[s] = 0; rel[s] = 0; credit[s] = 0;
-      inc[s] = 0; hs_pop[s] = 0; addr_hit[s] = 0; push_now[s] = 0;
+      alloc_now[s] = 0;
+      kill_now[s]  = 0;
+      late_pop[s]  = 0;
+      rel[s]       = 0;
+      credit[s]    = 0;
+      confirm[s]   = 0;
+      refund[s]    = 0;
+      inc[s]       = 0;
+      hs_pop[s]    = 0;
+      addr_hit[s]  = 0;
+      push_now[s]  = 0;
     end
     for (int c = 0; c < NumCores; c++) begin
       started_now[c] = 0;
@@ -332,7 +398,7 @@ module tb_str_model
 
     // Events
     for (int c = 0; c < NumCores; c++) begin
-      pf_event_t evs [$];
+      pf_event_t evs[$];
       for (int e = 0; e < PbufEventLanes; e++) evs.push_back(pbuf_event_i[c][e]);
       evs.push_back(cand_drop_i[c]);
       foreach (evs[e]) begin
@@ -342,6 +408,8 @@ module tb_str_model
         if (s < NumStreams && core_of(s) == c && evs[e].gen == m_gen[s]) begin
           rel[s]++;
           if (evs[e].kind == EvUsed) credit[s] = 1;
+          if (evs[e].kind == EvUsed || evs[e].kind == EvLate) confirm[s]++;
+          if (evs[e].kind == EvDropped) refund[s]++;
         end
       end
     end
@@ -349,7 +417,10 @@ module tb_str_model
       int s;
       if (!head_drop_i[l].valid) continue;
       s = int'(head_drop_i[l].stream);
-      if (s < NumStreams && head_drop_i[l].gen == m_gen[s]) rel[s]++;
+      if (s < NumStreams && head_drop_i[l].gen == m_gen[s]) begin
+        rel[s]++;
+        refund[s]++;
+      end
     end
 
     // Candidate handshakes
@@ -384,7 +455,7 @@ module tb_str_model
       end
       want = valid && (c < NumCores) && pf_active_i[c] && !maint_i.inv_all &&
              !((maint_i.flush || maint_i.flush_start) && flush_hit(e.asid, e.vmid)) &&
-             !drain_start[c] && !drain_start[e.ptr.core];
+          !drain_start[c] && !drain_start[e.ptr.core];
 
       if (!is_start && trig_rsp_i[l].valid) begin
         if (!head_o[l].valid) fail($sformatf("lane %0d head not valid", l));
@@ -396,20 +467,21 @@ module tb_str_model
 
       if (!want) begin
         if (realloc_o[l].valid) fail($sformatf("lane %0d allocated without cause", l));
-        if (!is_start && head_o[l].valid && head_o[l].issue) fail($sformatf("lane %0d head issued without allocation", l));
+        if (!is_start && head_o[l].valid && head_o[l].issue)
+          fail($sformatf("lane %0d head issued without allocation", l));
         continue;
       end
 
       begin
-        int  free_list [$];
-        int  busy_list [$];
-        int  s;
-        bit  ok;
+        int     free_list[$];
+        int     busy_list[$];
+        int     s;
+        bit     ok;
         longint oldest;
         for (int i = 0; i < Spc; i++) begin
           int t;
           bit used;
-          t = c * Spc + i;
+          t    = c * Spc + i;
           used = 0;
           foreach (taken[c][j]) if (taken[c][j] == t) used = 1;
           if (used) continue;
@@ -418,7 +490,8 @@ module tb_str_model
         end
         if (free_list.size() == 0 && busy_list.size() == 0) begin
           if (realloc_o[l].valid) fail($sformatf("lane %0d allocated with no context left", l));
-          if (!is_start && head_o[l].issue) fail($sformatf("lane %0d head issued with no context", l));
+          if (!is_start && head_o[l].issue)
+            fail($sformatf("lane %0d head issued with no context", l));
           continue;
         end
         if (!realloc_o[l].valid) begin
@@ -454,17 +527,19 @@ module tb_str_model
           new_gen    = m_gen[s] + 1'b1;
           head_issue = !is_start && (e.succ_count != 0);
           if (!is_start) begin
-            if (head_o[l].issue !== head_issue) fail($sformatf("lane %0d head issue %0b, model %0b", l, head_o[l].issue, head_issue));
+            if (head_o[l].issue !== head_issue)
+              fail($sformatf("lane %0d head issue %0b, model %0b", l, head_o[l].issue, head_issue));
             if (head_issue && (head_o[l].addr !== e.succ0 || head_o[l].stream !== realloc_o[l].stream ||
                                head_o[l].gen !== new_gen))
               fail($sformatf("lane %0d head fields", l));
           end
           dropped = 0;
           for (int m = 0; m < TrigLanes; m++)
-            if (head_drop_i[m].valid && int'(head_drop_i[m].stream) == s && head_drop_i[m].gen == new_gen) dropped = 1;
+          if (head_drop_i[m].valid && int'(head_drop_i[m].stream) == s && head_drop_i[m].gen == new_gen)
+            dropped = 1;
 
           // Context reset
-          sc = (e.succ_count > 2) ? 2 : int'(e.succ_count);
+          sc          = (e.succ_count > 2) ? 2 : int'(e.succ_count);
           m_gen[s]    = new_gen;
           m_active[s] = 1;
           m_asid[s]   = e.asid;
@@ -485,13 +560,20 @@ module tb_str_model
           end else if (sc == 2) begin
             m_q[s].push_back('{e.succ1, next_id++});
           end
+
+          // The second stored successor is offered whatever the counts
+          m_exempt[s] = (sc == 2) ? m_q[s][m_q[s].size()-1].id : -1;
           m_issued[s] = (head_issue && !dropped) ? 1 : 0;
+          m_ahead[s]  = m_issued[s];
+          m_depth[s]  = DepthStart;
           m_mism[s]   = 0;
           m_pend[s]   = 1;
           m_wait[s]   = 0;
           m_end[s]    = 0;
           m_age[s]    = cyc;
-          for (int cc = 0; cc < NumCores; cc++) if (m_staged[cc] >= 0 && cand_o[cc].valid && int'(cand_o[cc].stream) == s) m_staged[cc] = -1;
+          for (int cc = 0; cc < NumCores; cc++)
+          if (m_staged[cc] >= 0 && cand_o[cc].valid && int'(cand_o[cc].stream) == s)
+            m_staged[cc] = -1;
         end
       end
     end
@@ -502,7 +584,7 @@ module tb_str_model
     rsp_kill_stream = -1;
     if (rsp_pipe.valid) begin
       int s;
-      s = int'(rsp_pipe.stream);
+      s         = int'(rsp_pipe.stream);
       m_busy[s] = 0;
       if (m_active[s] && m_gen[s] == rsp_pipe.gen && !alloc_now[s]) begin
         if (rsp_pipe.status != HistOk ||
@@ -529,13 +611,13 @@ module tb_str_model
 
     // Kills
     for (int s = 0; s < NumStreams; s++) begin
-      int  c;
-      bit  maint_k;
-      bit  mism_k;
+      int c;
+      bit maint_k;
+      bit mism_k;
       c = core_of(s);
       if (!m_active[s] || alloc_now[s]) continue;
       maint_k = maint_i.inv_all || (maint_i.flush_start && flush_hit(m_asid[s], m_vmid[s])) ||
-                drain_start[c] || drain_start[m_ring[s]] || !pf_active_i[c];
+          drain_start[c] || drain_start[m_ring[s]] || !pf_active_i[c];
       mism_k  = mism_core[c] && !credit[s] && (cfg_i.kill_threshold != 0) &&
                 (m_mism[s] + 1 >= int'(cfg_i.kill_threshold));
       if (maint_k) n_kills_maint++;
@@ -549,25 +631,41 @@ module tb_str_model
     // Candidate choices for the next cycle, on the state of this cycle
     for (int c = 0; c < NumCores; c++) begin
       bit load;
-      load              = !cand_o[c].valid || cand_ready_i[c];
+      bit staged_killed;
+      staged_killed     = cand_o[c].valid && int'(cand_o[c].stream) < NumStreams &&
+                          kill_now[int'(cand_o[c].stream)];
+      load = !cand_o[c].valid || cand_ready_i[c] || staged_killed;
       cand_load_prev[c] = load;
       cand_must_prev[c] = 0;
       for (int i = 0; i < Spc; i++) begin
         int s;
         int pops;
-        s = c * Spc + i;
+        bit exempt;
+        s                  = c * Spc + i;
         cand_ok_prev[c][s] = 0;
-        if (!m_active[s] || alloc_now[s]) continue;
+        if (!m_active[s] || alloc_now[s] || kill_now[s]) continue;
         pops = (late_pop[s] != 0) ? late_pop[s] : int'(hs_pop[s]);
         if (m_q[s].size() <= pops) continue;
-        if (m_issued[s] + int'(inc[s]) - rel[s] >= la_limit(c)) continue;
-        cand_ok_prev[c][s]        = 1;
-        cand_exp_prev[c][s].valid = 1;
-        cand_exp_prev[c][s].addr  = m_q[s][pops].addr;
+        exempt = (m_q[s][pops].id == m_exempt[s]);
+        if (!exempt && (m_issued[s] + int'(inc[s]) - rel[s] >= la_limit(c))) continue;
+        if (!exempt && (ahead_next(
+                s, inc[s], confirm[s], refund[s], late_pop[s] != 0
+            ) >= min_int(
+                la_limit(c), depth_next(s, confirm[s], late_pop[s] != 0)
+            )))
+          continue;
+        cand_ok_prev[c][s]         = 1;
+        cand_exp_prev[c][s].valid  = 1;
+        cand_exp_prev[c][s].addr   = m_q[s][pops].addr;
         cand_exp_prev[c][s].stream = StreamIdWidth'(s);
-        cand_exp_prev[c][s].gen   = m_gen[s];
-        cand_id_prev[c][s]        = m_q[s][pops].id;
-        if (load && !addr_hit[s] && (m_issued[s] + int'(inc[s]) < la_limit(c))) cand_must_prev[c] = 1;
+        cand_exp_prev[c][s].gen    = m_gen[s];
+        cand_id_prev[c][s]         = m_q[s][pops].id;
+        if (load && !addr_hit[s] && (exempt || ((m_issued[s] + int'(inc[s]) < la_limit(
+                c
+            )) && (m_ahead[s] + int'(inc[s]) < min_int(
+                la_limit(c), m_depth[s]
+            )))))
+          cand_must_prev[c] = 1;
       end
     end
 
@@ -577,11 +675,11 @@ module tb_str_model
     for (int s = 0; s < NumStreams; s++) begin
       hist_ok_prev[s] = m_active[s] && m_pend[s] && !m_wait[s] && !busy_start[s] &&
                         (m_q[s].size() <= 4) && !alloc_now[s];
-      hist_exp_prev[s].valid  = 1;
-      hist_exp_prev[s].core   = core_id_t'(m_ring[s]);
-      hist_exp_prev[s].seq    = m_seq[s];
+      hist_exp_prev[s].valid = 1;
+      hist_exp_prev[s].core = core_id_t'(m_ring[s]);
+      hist_exp_prev[s].seq = m_seq[s];
       hist_exp_prev[s].stream = StreamIdWidth'(s);
-      hist_exp_prev[s].gen    = m_gen[s];
+      hist_exp_prev[s].gen = m_gen[s];
       if (hist_ok_prev[s] && hist_load_prev) hist_must_prev = 1;
     end
 
@@ -595,6 +693,8 @@ module tb_str_model
       if (m_issued[s] + int'(inc[s]) - rel[s] < 0)
         fail($sformatf("stream %0d issued count below zero", s));
       m_issued[s] = m_issued[s] + int'(inc[s]) - rel[s];
+      m_ahead[s]  = ahead_next(s, inc[s], confirm[s], refund[s], late_pop[s] != 0);
+      m_depth[s]  = depth_next(s, confirm[s], late_pop[s] != 0);
       if (kill_now[s]) begin
         m_active[s] = 0;
         m_q[s].delete();
@@ -638,10 +738,10 @@ module tb_str_model
 
     for (int c = 0; c < NumCores; c++) begin
       exp_trig[c] = trig_next[c];
-      m_cnt_trig[c]    += int'(trig_next[c].valid);
+      m_cnt_trig[c] += int'(trig_next[c].valid);
       m_cnt_started[c] += started_now[c];
-      m_cnt_killed[c]  += killed_now[c];
-      m_cnt_late[c]    += int'(late_core[c]);
+      m_cnt_killed[c] += killed_now[c];
+      m_cnt_late[c] += int'(late_core[c]);
     end
 
     rsp_pipe   = hist_rsp_i;
@@ -655,11 +755,14 @@ module tb_str_model
   function automatic void check_counters();
     for (int c = 0; c < NumCores; c++) begin
       if (d_cnt_trig[c] != m_cnt_trig[c])
-        fail($sformatf("core %0d triggers counted %0d, model %0d", c, d_cnt_trig[c], m_cnt_trig[c]));
+        fail($sformatf("core %0d triggers counted %0d, model %0d", c, d_cnt_trig[c], m_cnt_trig[c]
+             ));
       if (d_cnt_started[c] != m_cnt_started[c])
-        fail($sformatf("core %0d started counted %0d, model %0d", c, d_cnt_started[c], m_cnt_started[c]));
+        fail($sformatf(
+             "core %0d started counted %0d, model %0d", c, d_cnt_started[c], m_cnt_started[c]));
       if (d_cnt_killed[c] != m_cnt_killed[c])
-        fail($sformatf("core %0d killed counted %0d, model %0d", c, d_cnt_killed[c], m_cnt_killed[c]));
+        fail($sformatf("core %0d killed counted %0d, model %0d", c, d_cnt_killed[c], m_cnt_killed[c]
+             ));
       if (d_cnt_late[c] != m_cnt_late[c])
         fail($sformatf("core %0d late counted %0d, model %0d", c, d_cnt_late[c], m_cnt_late[c]));
     end

@@ -2,852 +2,973 @@
 // tb_str_tests.svh : Directed and random tests of the stream engine
 // ============================================================================
 
-  // ==========================================================================
-  // Shared steps
-  // ==========================================================================
+// ==========================================================================
+// Shared steps
+// ==========================================================================
 
-  // Addresses of one recorded run, distinct per run
-  function automatic void run_addrs(int run, int n, ref line_addr_t q [$]);
-    q.delete();
-    for (int i = 0; i < n; i++) q.push_back(line_addr_t'(40'h20_0000_0000 + 40'(run) * 40'h10_0000 + 40'(i) * 40'h40));
-  endfunction
+// Addresses of one recorded run, distinct per run
+function automatic void run_addrs(int run, int n, ref line_addr_t q[$]);
+  q.delete();
+  for (int i = 0; i < n; i++)
+  q.push_back(line_addr_t'(40'h20_0000_0000 + 40'(run) * 40'h10_0000 + 40'(i) * 40'h40));
+endfunction
 
-  // Trigger a stream through the lookup path, return its context
-  task automatic trigger_stream(int c, idx_entry_t e, output int stream);
-    int prior;
-    prior           = alloc_log.size();
-    idx_map[e.addr]  = e;
-    do_lookup(c, e.addr);
-    tick(5);
-    stream = -1;
-    if (alloc_log.size() != prior + 1) begin
-      err($sformatf("trigger on core %0d did not start one stream", c));
-    end else begin
-      stream = alloc_log[alloc_log.size() - 1].stream;
+// Trigger a stream through the lookup path, return its context
+task automatic trigger_stream(int c, idx_entry_t e, output int stream);
+  int prior;
+  prior           = alloc_log.size();
+  idx_map[e.addr] = e;
+  do_lookup(c, e.addr);
+  tick(5);
+  stream = -1;
+  if (alloc_log.size() != prior + 1) begin
+    err($sformatf("trigger on core %0d did not start one stream", c));
+  end else begin
+    stream = alloc_log[alloc_log.size()-1].stream;
+  end
+endtask
+
+task automatic start_stream(int c, idx_entry_t e, output int stream);
+  int prior;
+  prior = alloc_log.size();
+  do_start(c, e);
+  tick(2);
+  stream = -1;
+  if (alloc_log.size() != prior + 1) begin
+    err($sformatf("start on core %0d did not allocate", c));
+  end else begin
+    stream = alloc_log[alloc_log.size()-1].stream;
+  end
+endtask
+
+// Record a run into ring r from (seq, 0) and return an entry pointing at slot p
+task automatic record_run(int ring, seq_t seq, line_addr_t q[$], int p, output idx_entry_t e);
+  hist_write(ring, seq, 0, q);
+  e = make_entry(q[p], ring, seq + seq_t'(p / SlotsPerLine), p % SlotsPerLine, q[p+1], q[p+2]);
+endtask
+
+task automatic expect_list(string what, line_addr_t got[$], line_addr_t want[$]);
+  if (got.size() != want.size()) begin
+    err($sformatf("%s: %0d addresses, expected %0d", what, got.size(), want.size()));
+  end
+  for (int i = 0; i < got.size() && i < want.size(); i++) begin
+    if (got[i] != want[i]) begin
+      err($sformatf("%s: address %0d is %h, expected %h", what, i, got[i], want[i]));
+      break;
     end
-  endtask
+  end
+endtask
 
-  task automatic start_stream(int c, idx_entry_t e, output int stream);
+function automatic int issued_of(int s);
+  return int'(dut.issued[s]);
+endfunction
+
+// ==========================================================================
+// Trigger decision
+// ==========================================================================
+
+task automatic test_trigger();
+  line_addr_t q [$];
+  idx_entry_t e;
+  int         s;
+  longint     t;
+
+  // Miss, hit, pending
+  do_lookup(0, la_of(1));
+  tick();
+  check(trig[0].valid && trig[0].addr == la_of(1), "miss did not trigger");
+  do_lookup(0, la_of(2), 1'b1, 1'b0);
+  tick();
+  check(!trig[0].valid, "buffer hit triggered");
+  do_lookup(0, la_of(3), 1'b0, 1'b1);
+  tick();
+  check(!trig[0].valid, "pending line triggered");
+  pf_active[1] = 1'b0;
+  do_lookup(1, la_of(4));
+  tick();
+  check(!trig[1].valid, "trigger while prefetching is off");
+  pf_active[1] = 1'b1;
+  tick(3);
+
+  // A stream with a queue that does not drain
+  cand_ready_pct = 0;
+  run_addrs(1, 24, q);
+  hist_write(2, 50, 0, q);
+  e = make_entry(q[0], 2, 50, 0, q[1], q[2]);
+  start_stream(2, e, s);
+  tick(30);
+  check(int'(dut.qcount[s]) == 11, $sformatf("queue holds %0d, expected 11", dut.qcount[s]));
+
+  // Queued address at position two: late, no trigger
+  do_lookup(2, q[3]);
+  tick();
+  check(!trig[2].valid, "queued address triggered");
+  check(cnt[2].late, "late advance not counted");
+  tick();
+  check(int'(dut.qcount[s]) == 8, $sformatf("late advance left %0d queued", dut.qcount[s]));
+  check(dut.front[s][0] == q[4], "late advance front");
+
+  // Queued but beyond the first four: trigger
+  do_lookup(2, q[9]);
+  tick();
+  check(trig[2].valid, "address beyond the first four did not trigger");
+
+  // Hit on the front: nothing moves
+  do_lookup(2, q[4], 1'b1, 1'b0);
+  tick(2);
+  check(int'(dut.qcount[s]) == 8, "buffer hit moved the queue");
+
+  // Pending on the front: late advance without a mismatch
+  do_lookup(2, q[4], 1'b0, 1'b1);
+  tick();
+  check(!trig[2].valid, "pending queued line triggered");
+  tick();
+  check(int'(dut.qcount[s]) == 7, "pending match did not advance");
+  t              = cyc;
+  cand_ready_pct = 100;
+  auto_events    = 1;
+  tick(100);
+  wait_quiet();
+endtask
+
+// ==========================================================================
+// Allocation order
+// ==========================================================================
+
+task automatic test_alloc();
+  line_addr_t q   [$];
+  idx_entry_t e   [8];
+  int         s   [8];
+  int         seen[int];
+  trig_rsp_t  r;
+
+  cand_ready_pct = 0;
+  for (int i = 0; i < 8; i++) begin
+    run_addrs(10 + i, 30, q);
+    record_run(0, 100 + 10 * i, q, 0, e[i]);
+  end
+
+  // Free contexts first
+  for (int i = 0; i < 4; i++) begin
+    trigger_stream(1, e[i], s[i]);
+    check(s[i] >= 4 && s[i] < 8, $sformatf("core 1 took stream %0d", s[i]));
+    check(!seen.exists(s[i]), "context allocated twice");
+    seen[s[i]] = 1;
+  end
+
+  // Credit all but the second, which becomes the oldest
+  send_event(1, 0, EvUsed, s[0], dut.gen[s[0]]);
+  tick();
+  send_event(1, 0, EvUsed, s[3], dut.gen[s[3]]);
+  tick();
+  send_event(1, 0, EvUsed, s[2], dut.gen[s[2]]);
+  tick(3);
+  trigger_stream(1, e[4], s[4]);
+  check(s[4] == s[1], $sformatf("replacement took %0d, oldest credit is %0d", s[4], s[1]));
+
+  // Next oldest is the first stream
+  trigger_stream(1, e[5], s[5]);
+  check(s[5] == s[0], $sformatf("replacement took %0d, expected %0d", s[5], s[0]));
+
+  // Two lanes and a start on one core in one cycle take three contexts
+  r       = '0;
+  r.valid = 1'b1;
+  r.hit   = 1'b1;
+  r.core  = 4'd3;
+  r.entry = e[6];
+  idx_due[cyc].push_back(r);
+  r.entry = e[7];
+  idx_due[cyc].push_back(r);
+  begin
     int prior;
     prior = alloc_log.size();
-    do_start(c, e);
-    tick(2);
-    stream = -1;
-    if (alloc_log.size() != prior + 1) begin
-      err($sformatf("start on core %0d did not allocate", c));
-    end else begin
-      stream = alloc_log[alloc_log.size() - 1].stream;
-    end
-  endtask
-
-  // Record a run into ring r from (seq, 0) and return an entry pointing at slot p
-  task automatic record_run(int ring, seq_t seq, line_addr_t q [$], int p, output idx_entry_t e);
-    hist_write(ring, seq, 0, q);
-    e = make_entry(q[p], ring, seq + seq_t'(p / SlotsPerLine), p % SlotsPerLine, q[p + 1], q[p + 2]);
-  endtask
-
-  task automatic expect_list(string what, line_addr_t got [$], line_addr_t want [$]);
-    if (got.size() != want.size()) begin
-      err($sformatf("%s: %0d addresses, expected %0d", what, got.size(), want.size()));
-    end
-    for (int i = 0; i < got.size() && i < want.size(); i++) begin
-      if (got[i] != want[i]) begin
-        err($sformatf("%s: address %0d is %h, expected %h", what, i, got[i], want[i]));
-        break;
-      end
-    end
-  endtask
-
-  function automatic int issued_of(int s);
-    return int'(dut.issued[s]);
-  endfunction
-
-  // ==========================================================================
-  // Trigger decision
-  // ==========================================================================
-
-  task automatic test_trigger();
-    line_addr_t q [$];
-    idx_entry_t e;
-    int         s;
-    longint     t;
-
-    // Miss, hit, pending
-    do_lookup(0, la_of(1));
-    tick();
-    check(trig[0].valid && trig[0].addr == la_of(1), "miss did not trigger");
-    do_lookup(0, la_of(2), 1'b1, 1'b0);
-    tick();
-    check(!trig[0].valid, "buffer hit triggered");
-    do_lookup(0, la_of(3), 1'b0, 1'b1);
-    tick();
-    check(!trig[0].valid, "pending line triggered");
-    pf_active[1] = 1'b0;
-    do_lookup(1, la_of(4));
-    tick();
-    check(!trig[1].valid, "trigger while prefetching is off");
-    pf_active[1] = 1'b1;
+    do_start(3, e[0]);
     tick(3);
-
-    // A stream with a queue that does not drain
-    cand_ready_pct = 0;
-    run_addrs(1, 24, q);
-    hist_write(2, 50, 0, q);
-    e = make_entry(q[0], 2, 50, 0, q[1], q[2]);
-    start_stream(2, e, s);
-    tick(30);
-    check(int'(dut.qcount[s]) == 11, $sformatf("queue holds %0d, expected 11", dut.qcount[s]));
-
-    // Queued address at position two: late, no trigger
-    do_lookup(2, q[3]);
-    tick();
-    check(!trig[2].valid, "queued address triggered");
-    check(cnt[2].late, "late advance not counted");
-    tick();
-    check(int'(dut.qcount[s]) == 8, $sformatf("late advance left %0d queued", dut.qcount[s]));
-    check(dut.front[s][0] == q[4], "late advance front");
-
-    // Queued but beyond the first four: trigger
-    do_lookup(2, q[9]);
-    tick();
-    check(trig[2].valid, "address beyond the first four did not trigger");
-
-    // Hit on the front: nothing moves
-    do_lookup(2, q[4], 1'b1, 1'b0);
-    tick(2);
-    check(int'(dut.qcount[s]) == 8, "buffer hit moved the queue");
-
-    // Pending on the front: late advance without a mismatch
-    do_lookup(2, q[4], 1'b0, 1'b1);
-    tick();
-    check(!trig[2].valid, "pending queued line triggered");
-    tick();
-    check(int'(dut.qcount[s]) == 7, "pending match did not advance");
-    t = cyc;
-    cand_ready_pct = 100;
-    auto_events    = 1;
-    tick(100);
-    wait_quiet();
-  endtask
-
-  // ==========================================================================
-  // Allocation order
-  // ==========================================================================
-
-  task automatic test_alloc();
-    line_addr_t q [$];
-    idx_entry_t e [8];
-    int         s [8];
-    int         seen [int];
-    trig_rsp_t  r;
-
-    cand_ready_pct = 0;
-    for (int i = 0; i < 8; i++) begin
-      run_addrs(10 + i, 30, q);
-      record_run(0, 100 + 10 * i, q, 0, e[i]);
-    end
-
-    // Free contexts first
-    for (int i = 0; i < 4; i++) begin
-      trigger_stream(1, e[i], s[i]);
-      check(s[i] >= 4 && s[i] < 8, $sformatf("core 1 took stream %0d", s[i]));
-      check(!seen.exists(s[i]), "context allocated twice");
-      seen[s[i]] = 1;
-    end
-
-    // Credit all but the second, which becomes the oldest
-    send_event(1, 0, EvUsed, s[0], dut.gen[s[0]]);
-    tick();
-    send_event(1, 0, EvUsed, s[3], dut.gen[s[3]]);
-    tick();
-    send_event(1, 0, EvUsed, s[2], dut.gen[s[2]]);
-    tick(3);
-    trigger_stream(1, e[4], s[4]);
-    check(s[4] == s[1], $sformatf("replacement took %0d, oldest credit is %0d", s[4], s[1]));
-
-    // Next oldest is the first stream
-    trigger_stream(1, e[5], s[5]);
-    check(s[5] == s[0], $sformatf("replacement took %0d, expected %0d", s[5], s[0]));
-
-    // Two lanes and a start on one core in one cycle take three contexts
-    r       = '0;
-    r.valid = 1'b1;
-    r.hit   = 1'b1;
-    r.core  = 4'd3;
-    r.entry = e[6];
-    idx_due[cyc].push_back(r);
-    r.entry = e[7];
-    idx_due[cyc].push_back(r);
-    begin
-      int prior;
-      prior = alloc_log.size();
-      do_start(3, e[0]);
-      tick(3);
-      check(alloc_log.size() == prior + 3, $sformatf("%0d allocations, expected 3", alloc_log.size() - prior));
-      if (alloc_log.size() == prior + 3) begin
-        check(alloc_log[prior].stream != alloc_log[prior + 1].stream &&
+    check(alloc_log.size() == prior + 3, $sformatf(
+          "%0d allocations, expected 3", alloc_log.size() - prior));
+    if (alloc_log.size() == prior + 3) begin
+      check(
+          alloc_log[prior].stream != alloc_log[prior + 1].stream &&
               alloc_log[prior].stream != alloc_log[prior + 2].stream &&
-              alloc_log[prior + 1].stream != alloc_log[prior + 2].stream, "one context for two lanes");
-        check(alloc_log[prior].cycle == alloc_log[prior + 2].cycle, "lanes not in one cycle");
-      end
+              alloc_log[prior + 1].stream != alloc_log[prior + 2].stream,
+          "one context for two lanes");
+      check(alloc_log[prior].cycle == alloc_log[prior+2].cycle, "lanes not in one cycle");
     end
-    cand_ready_pct = 100;
-    auto_events    = 1;
-    tick(200);
-    wait_quiet();
-  endtask
+  end
+  cand_ready_pct = 100;
+  auto_events    = 1;
+  tick(200);
+  wait_quiet();
+endtask
 
-  // ==========================================================================
-  // Head candidate
-  // ==========================================================================
+// ==========================================================================
+// Head candidate
+// ==========================================================================
 
-  task automatic test_head();
-    line_addr_t q [$];
-    idx_entry_t e;
-    int         s;
-    int         prior;
+task automatic test_head();
+  line_addr_t q     [$];
+  idx_entry_t e;
+  int         s;
+  int         prior;
 
-    auto_events = 1;
-    run_addrs(20, 30, q);
-    record_run(1, 400, q, 2, e);
+  auto_events = 1;
+  run_addrs(20, 30, q);
+  record_run(1, 400, q, 2, e);
 
-    // Hit issues succ0
-    prior = head_count;
-    trigger_stream(0, e, s);
-    check(head_count == prior + 1, "hit did not issue the head");
-    check(issued_log[issued_log.size() - 1].addr == q[3], "head is not the first successor");
+  // Hit issues succ0
+  prior = head_count;
+  trigger_stream(0, e, s);
+  check(head_count == prior + 1, "hit did not issue the head");
+  check(issued_log[issued_log.size()-1].addr == q[3], "head is not the first successor");
 
-    // Miss returns the reservation
-    prior = head_count;
-    do_lookup(0, la_of(77));
-    tick(5);
-    check(head_count == prior, "index miss issued a head");
+  // Miss returns the reservation
+  prior = head_count;
+  do_lookup(0, la_of(77));
+  tick(5);
+  check(head_count == prior, "index miss issued a head");
 
-    // Flush of the entry's ASID blocks the stream
-    e.addr = q[5];
-    idx_map[e.addr] = e;
-    mt.flush          = 1'b1;
-    mt.flush_use_asid = 1'b1;
-    mt.flush_asid     = e.asid;
-    prior = alloc_log.size();
-    do_lookup(1, e.addr);
-    tick(5);
-    check(alloc_log.size() == prior, "stream allocated under a matching flush");
+  // Flush of the entry's ASID blocks the stream
+  e.addr            = q[5];
+  idx_map[e.addr]   = e;
+  mt.flush          = 1'b1;
+  mt.flush_use_asid = 1'b1;
+  mt.flush_asid     = e.asid;
+  prior             = alloc_log.size();
+  do_lookup(1, e.addr);
+  tick(5);
+  check(alloc_log.size() == prior, "stream allocated under a matching flush");
 
-    // Flush of another ASID does not
-    mt.flush_asid = e.asid + 1'b1;
-    prior = head_count;
-    do_lookup(1, e.addr);
-    tick(5);
-    check(head_count == prior + 1, "non-matching flush blocked the head");
-    mt = '0;
+  // Flush of another ASID does not
+  mt.flush_asid = e.asid + 1'b1;
+  prior         = head_count;
+  do_lookup(1, e.addr);
+  tick(5);
+  check(head_count == prior + 1, "non-matching flush blocked the head");
+  mt    = '0;
 
-    // Prefetching turned off between trigger and allocation
-    prior = alloc_log.size();
-    do_lookup(2, e.addr);
+  // Prefetching turned off between trigger and allocation
+  prior = alloc_log.size();
+  do_lookup(2, e.addr);
+  tick(2);
+  pf_active[2] = 1'b0;
+  tick(3);
+  check(alloc_log.size() == prior, "stream allocated while prefetching is off");
+  pf_active[2] = 1'b1;
+
+  // No successor: context taken, nothing issued
+  e.succ_count = 2'd0;
+  e.addr       = q[7];
+  prior        = head_count;
+  trigger_stream(3, e, s);
+  check(head_count == prior, "head issued without a successor");
+
+  // One successor
+  e.succ_count = 2'd1;
+  e.addr       = q[8];
+  prior        = head_count;
+  trigger_stream(3, e, s);
+  check(head_count == prior + 1, "one successor did not issue");
+  tick(200);
+  wait_quiet();
+endtask
+
+// ==========================================================================
+// Queue fill across a line boundary
+// ==========================================================================
+
+task automatic test_fill(int p);
+  line_addr_t q   [$];
+  line_addr_t want[$];
+  idx_entry_t e;
+  int         s;
+
+  auto_events = 1;
+  events_used = 1;
+  ev_lat_min  = 20;
+  ev_lat_max  = 60;
+  run_addrs(30 + p, 36, q);
+  record_run(3, 200, q, p, e);
+  hist_open_empty(3, 203);
+  trigger_stream(0, e, s);
+  check(issued_log[issued_log.size()-1].addr == q[p+1], "head is not the first successor");
+  tick(1200);
+
+  // Every later address in order, then the stream waits on the empty open line
+  for (int i = p + 2; i < 36; i++) want.push_back(q[i]);
+  expect_list("ordinary candidates", cand_log[s], want);
+  check(dut.active[s], "stream ended on an open line");
+  wait_quiet();
+endtask
+
+// ==========================================================================
+// Partial open line
+// ==========================================================================
+
+task automatic test_partial();
+  line_addr_t q     [$];
+  line_addr_t want  [$];
+  line_addr_t part  [$];
+  idx_entry_t e;
+  int         s;
+  int         reads;
+  longint     k;
+
+  lookahead[0] = 5'd16;
+  run_addrs(40, 24, q);
+  for (int i = 0; i < 5; i++) part.push_back(q[i]);
+  hist_write(0, 300, 0, part, 1'b1);
+  e = make_entry(q[0], 0, 300, 0, q[1], q[2]);
+  trigger_stream(0, e, s);
+  tick(40);
+  reads = hist_req_count;
+  check(reads == 1, $sformatf("%0d history reads, expected 1", reads));
+  want = '{q[2]};
+  expect_list("second successor only", cand_log[s], want);
+
+  // The line grows, but no read prior a credit
+  k = hkey(0, 300);
+  for (int i = 5; i < 8; i++) hmem[k].slot[i] = q[i];
+  hmem[k].filled = 8;
+  tick(60);
+  check(hist_req_count == reads, "partial line read again without a credit");
+
+  // A late line confirms the stream but is no credit
+  send_event(0, 0, EvLate, s, dut.gen[s]);
+  tick(30);
+  check(hist_req_count == reads, "release acted as a credit");
+  want = '{q[2], q[3], q[4]};
+  expect_list("after a late line", cand_log[s], want);
+
+  // A credit allows one read
+  send_event(0, 0, EvUsed, s, dut.gen[s]);
+  tick(40);
+  check(hist_req_count == reads + 1, "no read after the credit");
+  want = '{q[2], q[3], q[4], q[5], q[6]};
+  expect_list("after the first credit", cand_log[s], want);
+
+  // Line completes, next line open with two slots
+  for (int i = 8; i < 12; i++) hmem[k].slot[i] = q[i];
+  hmem[k].filled = 12;
+  part           = '{q[12], q[13]};
+  hist_write(0, 301, 0, part, 1'b1);
+  send_event(0, 0, EvUsed, s, dut.gen[s]);
+  tick(60);
+  check(hist_req_count == reads + 3, $sformatf("%0d reads, expected %0d", hist_req_count, reads + 3
+        ));
+  for (int i = 7; i < 9; i++) want.push_back(q[i]);
+  expect_list("after the line completed", cand_log[s], want);
+  for (int i = 0; i < 3; i++) begin
+    send_event(0, 0, EvUsed, s, dut.gen[s]);
+    tick(20);
+  end
+  tick(40);
+  for (int i = 9; i < 14; i++) want.push_back(q[i]);
+  expect_list("after three more hits", cand_log[s], want);
+  check(dut.active[s], "stream died on a partial line");
+  auto_events = 1;
+  for (int i = issued_of(s); i > 0; i--) send_event(0, 2, EvEvicted, s, dut.gen[s]);
+  wait_quiet();
+  check(issued_of(s) == 0, $sformatf("issued count %0d after releases", issued_of(s)));
+endtask
+
+// ==========================================================================
+// Lookahead limit
+// ==========================================================================
+
+task automatic test_lookahead();
+  line_addr_t q [$];
+  idx_entry_t e;
+  int         s;
+  int         n;
+
+  // Two stored successors at once, then a wait for a confirmation
+  lookahead[0] = 5'd3;
+  run_addrs(50, 48, q);
+  record_run(0, 500, q, 0, e);
+  trigger_stream(0, e, s);
+  tick(50);
+  check(cand_log[s].size() == 1, $sformatf(
+        "%0d candidates before a confirmation, expected 1", cand_log[s].size()));
+  check(issued_of(s) == 2, "issued count before a confirmation");
+  check(int'(dut.depth[s]) == 2, $sformatf("depth %0d at allocation, expected 2", dut.depth[s]));
+
+  // A hit returns one and deepens by one, the lookahead of 3 binds
+  send_event(0, 0, EvUsed, s, dut.gen[s]);
+  tick(10);
+  check(cand_log[s].size() == 3, $sformatf(
+        "%0d candidates after one hit, expected 3", cand_log[s].size()));
+  check(issued_of(s) == 3, "issued count at lookahead 3");
+
+  // Evicted and snooped lines resolve but do not confirm
+  send_event(0, 2, EvEvicted, s, dut.gen[s]);
+  send_event(0, 1, EvSnooped, s, dut.gen[s]);
+  tick(10);
+  check(cand_log[s].size() == 3, "unused lines let the stream run further ahead");
+  check(issued_of(s) == 1, "two releases not counted");
+
+  // A dropped line is refunded
+  send_event(0, LaneCandDrop, EvDropped, s, dut.gen[s]);
+  tick(10);
+  check(cand_log[s].size() == 4, "dropped line not refunded");
+  lookahead[0] = 5'd16;
+  tick(20);
+  check(cand_log[s].size() == 4, "a higher lookahead alone let the stream run ahead");
+
+  // A late advance restarts the run-ahead count
+  n = cand_log[s].size();
+  do_lookup(0, dut.front[s][0]);
+  tick(20);
+  check(cand_log[s].size() == n + 4, $sformatf(
+        "%0d candidates after a late advance, expected %0d", cand_log[s].size(), n + 4));
+  check(int'(dut.depth[s]) == 4, $sformatf(
+        "depth %0d after a late advance, expected 4", dut.depth[s]));
+
+  // Hits deepen the stream up to the lookahead of 16
+  for (int i = 0; i < 12; i++) begin
+    send_event(0, 0, EvUsed, s, dut.gen[s]);
+    tick(6);
+  end
+  tick(40);
+  check(int'(dut.depth[s]) == 16, $sformatf("depth %0d after twelve hits, expected 16", dut.depth[s]
+        ));
+  check(issued_of(s) == 16, $sformatf("issued %0d at lookahead 16", issued_of(s)));
+
+  // Lower the limit: nothing issues until below it
+  lookahead[0] = 5'd2;
+  n            = cand_log[s].size();
+  for (int i = 0; i < 14; i++) begin
+    send_event(0, 0, EvUsed, s, dut.gen[s]);
+    tick();
+  end
+  tick(10);
+  check(cand_log[s].size() == n, "issued while above a lowered lookahead");
+  send_event(0, 0, EvUsed, s, dut.gen[s]);
+  tick(10);
+  check(cand_log[s].size() == n + 1, "no issue once below the lowered lookahead");
+  auto_events  = 1;
+  lookahead[0] = 5'd8;
+  for (int i = 0; i < issued_of(s); i++) send_event(0, 2, EvEvicted, s, dut.gen[s]);
+  tick(400);
+  wait_quiet();
+endtask
+
+// At lookahead 1 the second stored successor goes before any event of the
+// first, then the stream waits until both are resolved and confirmed
+task automatic test_lookahead_one();
+  line_addr_t q [$];
+  idx_entry_t e;
+  int         s;
+  int         t;
+
+  // Index hit: the first successor is the head, the second is queued
+  lookahead[0] = 5'd1;
+  lookahead[1] = 5'd1;
+  run_addrs(60, 48, q);
+  record_run(0, 600, q, 0, e);
+  trigger_stream(0, e, s);
+  tick(30);
+  check(cand_log[s].size() == 1, $sformatf(
+        "%0d candidates before any event, expected 1", cand_log[s].size()));
+  if (cand_log[s].size() > 0)
+    check(cand_log[s][0] == q[2], "second stored successor not offered first");
+  check(issued_of(s) == 2, $sformatf("issued %0d before any event, expected 2", issued_of(s)));
+
+  send_event(0, 0, EvUsed, s, dut.gen[s]);
+  tick(20);
+  check(cand_log[s].size() == 1, "third address offered with one line unresolved at lookahead 1");
+  send_event(0, 0, EvUsed, s, dut.gen[s]);
+  tick(20);
+  check(cand_log[s].size() == 2, $sformatf(
+        "%0d candidates after two hits, expected 2", cand_log[s].size()));
+  if (cand_log[s].size() > 1) check(cand_log[s][1] == q[3], "third address out of order");
+
+  // Bucket start: both successors are queued, the second is exempt
+  run_addrs(61, 48, q);
+  record_run(1, 610, q, 0, e);
+  start_stream(1, e, t);
+  tick(30);
+  check(cand_log[t].size() == 2, $sformatf(
+        "%0d candidates of a started stream before any event, expected 2", cand_log[t].size()));
+  if (cand_log[t].size() > 1)
+    check(cand_log[t][0] == q[1] && cand_log[t][1] == q[2],
+          "started stream offered its successors out of order");
+
+  auto_events  = 1;
+  lookahead[0] = 5'd8;
+  lookahead[1] = 5'd8;
+  for (int i = 0; i < issued_of(s); i++) send_event(0, 2, EvEvicted, s, dut.gen[s]);
+  for (int i = 0; i < issued_of(t); i++) send_event(1, 2, EvEvicted, t, dut.gen[t]);
+  tick(400);
+  wait_quiet();
+endtask
+
+// ==========================================================================
+// Releases bring every count to zero
+// ==========================================================================
+
+task automatic test_release();
+  line_addr_t q [$];
+  idx_entry_t e;
+  int         s;
+
+  auto_events    = 1;
+  cand_ready_pct = 70;
+  for (int i = 0; i < 12; i++) begin
+    run_addrs(60 + i, 40, q);
+    record_run(i % 4, 600 + 10 * i, q, i % 12, e);
+    trigger_stream(i % 4, e, s);
+  end
+  tick(1500);
+  wait_quiet();
+  for (int i = 0; i < NumStreams; i++) begin
+    check(issued_of(i) == 0, $sformatf("stream %0d issued count %0d at the end", i, issued_of(i)));
+  end
+endtask
+
+// ==========================================================================
+// Mismatch kill
+// ==========================================================================
+
+task automatic test_mismatch();
+  line_addr_t q [$];
+  idx_entry_t e;
+  int         s;
+  int         t;
+
+  cfg.kill_threshold = 4'd3;
+  cand_ready_pct     = 0;
+  run_addrs(70, 40, q);
+  record_run(0, 700, q, 0, e);
+  trigger_stream(1, e, s);
+  tick(20);
+
+  do_lookup(1, la_of(1000));
+  tick(2);
+  do_lookup(1, la_of(1001));
+  tick(2);
+  check(dut.active[s], "killed prior the threshold");
+
+  // A credit clears the count
+  send_event(1, 0, EvUsed, s, dut.gen[s]);
+  tick(2);
+  do_lookup(1, la_of(1002));
+  tick(2);
+  do_lookup(1, la_of(1003));
+  tick(2);
+  check(dut.active[s], "credit did not clear the mismatch count");
+
+  // Hits and pending lines are no mismatch
+  do_lookup(1, la_of(1004), 1'b1, 1'b0);
+  tick(2);
+  do_lookup(1, la_of(1005), 1'b0, 1'b1);
+  tick(2);
+  check(dut.active[s], "hit or pending counted as mismatch");
+  do_lookup(1, la_of(1006));
+  tick(2);
+  check(!dut.active[s], "not killed at the threshold");
+
+  // Threshold zero never kills
+  cfg.kill_threshold = 4'd0;
+  e.addr             = q[20];
+  trigger_stream(1, e, t);
+  for (int i = 0; i < 20; i++) begin
+    do_lookup(1, la_of(2000 + i));
     tick(2);
-    pf_active[2] = 1'b0;
-    tick(3);
-    check(alloc_log.size() == prior, "stream allocated while prefetching is off");
-    pf_active[2] = 1'b1;
+  end
+  check(dut.active[t], "killed with threshold zero");
 
-    // No successor: context taken, nothing issued
-    e.succ_count = 2'd0;
-    e.addr       = q[7];
-    prior = head_count;
-    trigger_stream(3, e, s);
-    check(head_count == prior, "head issued without a successor");
+  // Another core's misses do not count
+  cfg.kill_threshold = 4'd2;
+  for (int i = 0; i < 4; i++) begin
+    do_lookup(2, la_of(3000 + i));
+    tick(2);
+  end
+  check(dut.active[t], "another core's misses killed the stream");
+  cand_ready_pct = 100;
+  auto_events    = 1;
+  tick(300);
+  wait_quiet();
+endtask
 
-    // One successor
-    e.succ_count = 2'd1;
-    e.addr       = q[8];
-    prior = head_count;
-    trigger_stream(3, e, s);
-    check(head_count == prior + 1, "one successor did not issue");
-    tick(200);
-    wait_quiet();
-  endtask
+// ==========================================================================
+// History kills
+// ==========================================================================
 
-  // ==========================================================================
-  // Queue fill across a line boundary
-  // ==========================================================================
+task automatic test_hist_kill(int kind);
+  line_addr_t q [$];
+  idx_entry_t e;
+  int         s;
+  longint     k;
 
-  task automatic test_fill(int p);
-    line_addr_t q [$];
-    line_addr_t want [$];
-    idx_entry_t e;
-    int         s;
+  auto_events = 1;
+  events_used = 1;
+  run_addrs(80 + kind, 36, q);
+  record_run(2, 800, q, 0, e);
+  k = hkey(2, 801);
+  case (kind)
+    0:       hmem.delete(k);
+    1:       hmem[k].tag = hmem[k].tag ^ 32'h100;
+    default: hmem[k].status = HistError;
+  endcase
+  trigger_stream(3, e, s);
+  tick(600);
+  check(!dut.active[s], "stream survived a bad history line");
+  check(cand_log[s].size() >= 1 && cand_log[s].size() <= 10, $sformatf(
+        "%0d candidates prior the bad line", cand_log[s].size()));
+  for (int i = 0; i < cand_log[s].size() && i < 10; i++) begin
+    check(cand_log[s][i] == q[i+2], "candidate order prior the bad line");
+  end
 
-    auto_events = 1;
-    ev_lat_min  = 20;
-    ev_lat_max  = 60;
-    run_addrs(30 + p, 36, q);
-    record_run(3, 200, q, p, e);
-    hist_open_empty(3, 203);
-    trigger_stream(0, e, s);
-    check(issued_log[issued_log.size() - 1].addr == q[p + 1], "head is not the first successor");
-    tick(600);
+  // A tag mismatch on an open-line answer is not checked
+  if (kind == 1) begin
+    int t;
+    hmem[k].from_mem = 0;
+    e                = make_entry(q[0], 2, 800, 0, q[1], q[2]);
+    e.addr           = q[0] + 1'b1;
+    trigger_stream(3, e, t);
+    tick(900);
+    check(cand_log[t].size() > 20, "open-line answer checked against the tag");
+  end
+  wait_quiet();
+endtask
 
-    // Every later address in order, then the stream waits on the empty open line
-    for (int i = p + 2; i < 36; i++) want.push_back(q[i]);
-    expect_list("ordinary candidates", cand_log[s], want);
-    check(dut.active[s], "stream ended on an open line");
-    wait_quiet();
-  endtask
+// ==========================================================================
+// Empty slot in a complete line
+// ==========================================================================
 
-  // ==========================================================================
-  // Partial open line
-  // ==========================================================================
+task automatic test_empty_slot();
+  line_addr_t q     [$];
+  idx_entry_t e;
+  int         s;
+  int         reads;
+  longint     k;
 
-  task automatic test_partial();
-    line_addr_t q [$];
-    line_addr_t want [$];
-    line_addr_t part [$];
-    idx_entry_t e;
-    int         s;
-    int         reads;
-    longint     k;
+  auto_events = 1;
+  events_used = 1;
+  ev_lat_min  = 30;
+  ev_lat_max  = 80;
+  run_addrs(90, 19, q);
+  hist_write(1, 900, 0, q);
+  k              = hkey(1, 901);
+  hmem[k].filled = 12;
+  reads          = hist_req_count;
+  e              = make_entry(q[0], 1, 900, 0, q[1], q[2]);
+  trigger_stream(0, e, s);
+  tick(900);
+  check(cand_log[s].size() == 17, $sformatf("%0d candidates, expected 17", cand_log[s].size()));
+  check(!dut.active[s], "stream not killed at the empty slot");
+  check(hist_req_count == reads + 2, "read past the closed line");
+  wait_quiet();
+endtask
 
-    lookahead[0] = 5'd16;
-    run_addrs(40, 24, q);
-    for (int i = 0; i < 5; i++) part.push_back(q[i]);
-    hist_write(0, 300, 0, part, 1'b1);
-    e = make_entry(q[0], 0, 300, 0, q[1], q[2]);
-    trigger_stream(0, e, s);
-    tick(40);
-    reads = hist_req_count;
-    check(reads == 1, $sformatf("%0d history reads, expected 1", reads));
-    want = '{q[2], q[3], q[4]};
-    expect_list("first partial line", cand_log[s], want);
+// ==========================================================================
+// Generation filter
+// ==========================================================================
 
-    // The line grows, but no read prior a credit
-    k = hkey(0, 300);
-    for (int i = 5; i < 8; i++) hmem[k].slot[i] = q[i];
-    hmem[k].filled = 8;
-    tick(60);
-    check(hist_req_count == reads, "partial line read again without a credit");
+task automatic test_gen();
+  line_addr_t q       [$];
+  idx_entry_t e       [6];
+  int         s       [6];
+  gen_t       old_gen;
+  int         prior;
 
-    // A late release is no credit
-    send_event(0, 0, EvLate, s, dut.gen[s]);
+  cand_ready_pct = 0;
+  for (int i = 0; i < 6; i++) begin
+    run_addrs(100 + i, 40, q);
+    record_run(0, 1000 + 10 * i, q, 0, e[i]);
+  end
+  for (int i = 0; i < 4; i++) trigger_stream(2, e[i], s[i]);
+  tick(20);
+
+  // A candidate is held, and its context is replaced
+  old_gen = dut.gen[s[0]];
+  check(cand[2].valid, "no candidate held");
+  trigger_stream(2, e[4], s[4]);
+  check(s[4] == s[0], "replacement did not take the oldest context");
+  check(dut.gen[s[0]] == old_gen + 1'b1, "generation did not advance");
+
+  // Old events do not touch the new generation
+  prior = issued_of(s[0]);
+  send_event(2, 0, EvUsed, s[0], old_gen);
+  send_event(2, 2, EvEvicted, s[0], old_gen);
+  send_event(2, LaneCandDrop, EvDropped, s[0], old_gen);
+  tick(4);
+  check(issued_of(s[0]) == prior, "old generation event changed the count");
+
+  // The held candidate of the old generation is not counted either
+  cand_ready_pct = 100;
+  tick(4);
+  auto_events = 1;
+
+  // Old-generation credits do not refresh the replacement age
+  for (int i = 1; i < 4; i++) send_event(2, 0, EvUsed, s[i], dut.gen[s[i]]);
+  tick(3);
+  send_event(2, 0, EvUsed, s[0], old_gen);
+  tick(3);
+  trigger_stream(2, e[5], s[5]);
+  check(s[5] == s[0], "old-generation credit refreshed the age");
+  tick(300);
+  wait_quiet();
+endtask
+
+// ==========================================================================
+// Maintenance kills
+// ==========================================================================
+
+task automatic test_maint();
+  line_addr_t q [$];
+  idx_entry_t e;
+  int         s [8];
+
+  auto_events    = 1;
+  cand_ready_pct = 50;
+  for (int i = 0; i < 8; i++) begin
+    run_addrs(110 + i, 40, q);
+    record_run(i % 4, 1100 + 10 * i, q, 0, e);
+    e.asid          = asid_t'(16'h100 + i % 2);
+    idx_map[e.addr] = e;
+    trigger_stream(i / 2, e, s[i]);
+  end
+  tick(10);
+
+  // Flush by ASID kills the matching streams only
+  mt.flush_use_asid = 1'b1;
+  mt.flush_asid     = 16'h101;
+  mt.flush          = 1'b1;
+  flush_start_req   = 1;
+  tick(2);
+  for (int i = 0; i < 8; i++) begin
+    check(dut.active[s[i]] == (i % 2 == 0), $sformatf(
+          "flush left stream %0d active %0b", s[i], dut.active[s[i]]));
+  end
+  mt          = '0;
+
+  // Drain of core 2 kills core 2 streams and streams on ring 2
+  mt.drain[2] = 1'b1;
+  tick(2);
+  for (int i = 0; i < 8; i += 2) begin
+    bit dead;
+    dead = (i / 2 == 2) || (i % 4 == 2);
+    check(dut.active[s[i]] == !dead, $sformatf(
+          "drain left stream %0d active %0b", s[i], dut.active[s[i]]));
+  end
+
+  // Still draining: new streams of core 2 are allowed after the start
+  run_addrs(130, 40, q);
+  record_run(0, 1300, q, 0, e);
+  trigger_stream(2, e, s[0]);
+  tick(2);
+  check(dut.active[s[0]], "stream refused during a drain level");
+  mt.drain[2]  = 1'b0;
+
+  // Prefetch disable kills the core's streams
+  pf_active[2] = 1'b0;
+  tick(2);
+  check(!dut.active[s[0]], "prefetch disable left a stream");
+  pf_active[2] = 1'b1;
+
+  // Invalidate-all kills everything
+  run_addrs(131, 40, q);
+  record_run(1, 1310, q, 0, e);
+  trigger_stream(1, e, s[1]);
+  inv_all_req = 1;
+  tick(2);
+  for (int i = 0; i < NumStreams; i++) check(!dut.active[i], "invalidate-all left a stream");
+  tick(300);
+  wait_quiet();
+endtask
+
+// ==========================================================================
+// Dependent 40-leaf chain at 60-cycle LLC latency
+// ==========================================================================
+
+task automatic test_r6_chain(int la = 8, int hit_wait = 12, int late_wait = 20);
+  line_addr_t q        [$];
+  line_addr_t open     [$];
+  idx_entry_t e;
+  int         s;
+  int         trig0;
+  int         started0;
+  int         killed0;
+
+  coherent_pbuf = 1;
+  llc_latency   = 60;
+  lookahead[1]  = 5'(la);
+  run_addrs(140, 63, q);
+  hist_write(0, 1400, 0, q[0:59]);
+  open = '{q[60], q[61], q[62]};
+  hist_write(0, 1405, 0, open, 1'b1);
+  e               = make_entry(q[0], 0, 1400, 0, q[1], q[2]);
+  idx_map[e.addr] = e;
+  trig0           = model.m_cnt_trig[1];
+  started0        = model.m_cnt_started[1];
+  killed0         = model.m_cnt_killed[1];
+
+  // The core walks the chain, one leaf after the previous one returned
+  for (int i = 0; i < 40; i++) begin
+    int wait_cycles;
+    do_lookup(1, q[i]);
+    tick();
+    if (lookup[1].hit) wait_cycles = hit_wait;
+    else if (lookup[1].pending) begin
+      wait_cycles = late_wait;
+    end else begin
+      wait_cycles = llc_latency;
+    end
+    tick(wait_cycles);
+  end
+  tick(100);
+  s = (alloc_log.size() != 0) ? alloc_log[0].stream : 0;
+  check(alloc_log.size() == 1, $sformatf("%0d streams started, expected 1", alloc_log.size()));
+  check(dut.active[s], "chain stream was killed");
+  check(model.m_cnt_trig[1] - trig0 == 1, $sformatf(
+        "%0d triggers, expected 1", model.m_cnt_trig[1] - trig0));
+  check(model.m_cnt_killed[1] == killed0, "a stream was killed");
+  check(model.m_cnt_started[1] - started0 == 1, "duplicate stream started");
+
+  // Unused lines are evicted until the stream has nothing left to issue
+  for (int round = 0; round < 100 && (dut.qcount[s] != 0 || issued_of(s) != 0); round++) begin
+    pbuf_flush_all();
     tick(30);
-    check(hist_req_count == reads, "release acted as a credit");
+  end
+  coherent_pbuf = 0;
+  check(issued_of(s) == 0, $sformatf("issued count %0d at the end, expected 0", issued_of(s)));
+  begin
+    int lines;
+    lines = 0;
+    foreach (issued_log[i]) if (issued_log[i].stream == s) lines++;
+    check(lines == ev_delivered[s], $sformatf(
+          "%0d lines issued, %0d ending events", lines, ev_delivered[s]));
+  end
+  check(dut.active[s], "chain stream was killed at the end");
+  $display("chain: %0d heads, %0d candidates, %0d queue-late lookups", head_count,
+           cand_log[s].size(), model.m_cnt_late[1]);
+endtask
 
-    // A credit allows one read
-    send_event(0, 0, EvUsed, s, dut.gen[s]);
-    tick(40);
-    check(hist_req_count == reads + 1, "no read after the credit");
-    want = '{q[2], q[3], q[4], q[5], q[6], q[7]};
-    expect_list("after the first credit", cand_log[s], want);
+// ==========================================================================
+// Random traffic
+// ==========================================================================
 
-    // Line completes, next line open with two slots
-    for (int i = 8; i < 12; i++) hmem[k].slot[i] = q[i];
-    hmem[k].filled = 12;
-    part = '{q[12], q[13]};
-    hist_write(0, 301, 0, part, 1'b1);
-    send_event(0, 0, EvUsed, s, dut.gen[s]);
-    tick(60);
-    check(hist_req_count == reads + 3, $sformatf("%0d reads, expected %0d", hist_req_count, reads + 3));
-    for (int i = 8; i < 14; i++) want.push_back(q[i]);
-    expect_list("after the line completed", cand_log[s], want);
-    check(dut.active[s], "stream died on a partial line");
-    auto_events = 1;
-    for (int i = issued_of(s); i > 0; i--) send_event(0, 2, EvEvicted, s, dut.gen[s]);
-    wait_quiet();
-    check(issued_of(s) == 0, $sformatf("issued count %0d after releases", issued_of(s)));
-  endtask
+// Lookup address: often one of the first queued addresses of the core
+function automatic line_addr_t random_addr(int c, ref line_addr_t pool[$]);
+  int pick;
+  int s;
+  pick = urange(0, 9);
+  if (pick == 0) return la_of(urange(0, 5000));
+  if (pick < 5) begin
+    s = c * Spc + urange(0, Spc - 1);
+    if (dut.active[s] && dut.qcount[s] != 0) begin
+      return dut.front[s][urange(0, (dut.qcount[s]>4)?3 : int'(dut.qcount[s])-1)];
+    end
+  end
+  return pool[urange(0, pool.size()-1)];
+endfunction
 
-  // ==========================================================================
-  // Lookahead limit
-  // ==========================================================================
+task automatic test_random();
+  line_addr_t pool   [$];
+  int         runs;
+  int         cycles;
 
-  task automatic test_lookahead();
-    line_addr_t q [$];
+  if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
+  auto_events        = 1;
+  cand_ready_pct     = 60;
+  hist_ready_pct     = 70;
+  hist_lat_min       = 1;
+  hist_lat_max       = 30;
+  ev_lat_min         = 1;
+  ev_lat_max         = 80;
+  cfg.kill_threshold = 4'(urange(0, 6));
+
+  // Recorded runs on every ring, some ending in open or closed lines
+  runs               = 24;
+  for (int r = 0; r < runs; r++) begin
+    line_addr_t q    [$];
     idx_entry_t e;
-    int         s;
-    int         n;
-
-    lookahead[0] = 5'd3;
-    run_addrs(50, 48, q);
-    record_run(0, 500, q, 0, e);
-    trigger_stream(0, e, s);
-    tick(50);
-    check(cand_log[s].size() == 2, $sformatf("%0d candidates at lookahead 3, expected 2", cand_log[s].size()));
-    check(issued_of(s) == 3, "issued count at lookahead 3");
-
-    send_event(0, 0, EvUsed, s, dut.gen[s]);
-    tick(10);
-    check(cand_log[s].size() == 3, "credit did not free one slot");
-    send_event(0, 2, EvEvicted, s, dut.gen[s]);
-    send_event(0, 1, EvSnooped, s, dut.gen[s]);
-    tick(10);
-    check(cand_log[s].size() == 5, "two releases did not free two slots");
-
-    lookahead[0] = 5'd16;
-    tick(40);
-    n = cand_log[s].size();
-    check(issued_of(s) == 16, $sformatf("issued %0d at lookahead 16", issued_of(s)));
-
-    // Lower the limit: nothing issues until below it
-    lookahead[0] = 5'd2;
-    for (int i = 0; i < 14; i++) begin
-      send_event(0, 0, EvUsed, s, dut.gen[s]);
-      tick();
-    end
-    tick(10);
-    check(cand_log[s].size() == n, "issued while above a lowered lookahead");
-    send_event(0, 0, EvUsed, s, dut.gen[s]);
-    tick(10);
-    check(cand_log[s].size() == n + 1, "no issue once below the lowered lookahead");
-    auto_events = 1;
-    lookahead[0] = 5'd8;
-    for (int i = 0; i < issued_of(s); i++) send_event(0, 2, EvEvicted, s, dut.gen[s]);
-    tick(400);
-    wait_quiet();
-  endtask
-
-  // ==========================================================================
-  // Releases bring every count to zero
-  // ==========================================================================
-
-  task automatic test_release();
-    line_addr_t q [$];
-    idx_entry_t e;
-    int         s;
-
-    auto_events    = 1;
-    cand_ready_pct = 70;
-    for (int i = 0; i < 12; i++) begin
-      run_addrs(60 + i, 40, q);
-      record_run(i % 4, 600 + 10 * i, q, i % 12, e);
-      trigger_stream(i % 4, e, s);
-    end
-    tick(1500);
-    wait_quiet();
-    for (int i = 0; i < NumStreams; i++) begin
-      check(issued_of(i) == 0, $sformatf("stream %0d issued count %0d at the end", i, issued_of(i)));
-    end
-  endtask
-
-  // ==========================================================================
-  // Mismatch kill
-  // ==========================================================================
-
-  task automatic test_mismatch();
-    line_addr_t q [$];
-    idx_entry_t e;
-    int         s;
-    int         t;
-
-    cfg.kill_threshold = 4'd3;
-    cand_ready_pct     = 0;
-    run_addrs(70, 40, q);
-    record_run(0, 700, q, 0, e);
-    trigger_stream(1, e, s);
-    tick(20);
-
-    do_lookup(1, la_of(1000));
-    tick(2);
-    do_lookup(1, la_of(1001));
-    tick(2);
-    check(dut.active[s], "killed prior the threshold");
-
-    // A credit clears the count
-    send_event(1, 0, EvUsed, s, dut.gen[s]);
-    tick(2);
-    do_lookup(1, la_of(1002));
-    tick(2);
-    do_lookup(1, la_of(1003));
-    tick(2);
-    check(dut.active[s], "credit did not clear the mismatch count");
-
-    // Hits and pending lines are no mismatch
-    do_lookup(1, la_of(1004), 1'b1, 1'b0);
-    tick(2);
-    do_lookup(1, la_of(1005), 1'b0, 1'b1);
-    tick(2);
-    check(dut.active[s], "hit or pending counted as mismatch");
-    do_lookup(1, la_of(1006));
-    tick(2);
-    check(!dut.active[s], "not killed at the threshold");
-
-    // Threshold zero never kills
-    cfg.kill_threshold = 4'd0;
-    e.addr = q[20];
-    trigger_stream(1, e, t);
-    for (int i = 0; i < 20; i++) begin
-      do_lookup(1, la_of(2000 + i));
-      tick(2);
-    end
-    check(dut.active[t], "killed with threshold zero");
-
-    // Another core's misses do not count
-    cfg.kill_threshold = 4'd2;
-    for (int i = 0; i < 4; i++) begin
-      do_lookup(2, la_of(3000 + i));
-      tick(2);
-    end
-    check(dut.active[t], "another core's misses killed the stream");
-    cand_ready_pct = 100;
-    auto_events    = 1;
-    tick(300);
-    wait_quiet();
-  endtask
-
-  // ==========================================================================
-  // History kills
-  // ==========================================================================
-
-  task automatic test_hist_kill(int kind);
-    line_addr_t q [$];
-    idx_entry_t e;
-    int         s;
-    longint     k;
-
-    auto_events = 1;
-    run_addrs(80 + kind, 36, q);
-    record_run(2, 800, q, 0, e);
-    k = hkey(2, 801);
-    case (kind)
-      0: hmem.delete(k);
-      1: hmem[k].tag = hmem[k].tag ^ 32'h100;
-      default: hmem[k].status = HistError;
-    endcase
-    trigger_stream(3, e, s);
-    tick(300);
-    check(!dut.active[s], "stream survived a bad history line");
-    check(cand_log[s].size() >= 1 && cand_log[s].size() <= 10,
-          $sformatf("%0d candidates prior the bad line", cand_log[s].size()));
-    for (int i = 0; i < cand_log[s].size() && i < 10; i++) begin
-      check(cand_log[s][i] == q[i + 2], "candidate order prior the bad line");
-    end
-
-    // A tag mismatch on an open-line answer is not checked
-    if (kind == 1) begin
-      int t;
-      hmem[k].from_mem = 0;
-      e = make_entry(q[0], 2, 800, 0, q[1], q[2]);
-      e.addr = q[0] + 1'b1;
-      trigger_stream(3, e, t);
-      tick(300);
-      check(cand_log[t].size() > 20, "open-line answer checked against the tag");
-    end
-    wait_quiet();
-  endtask
-
-  // ==========================================================================
-  // Empty slot in a complete line
-  // ==========================================================================
-
-  task automatic test_empty_slot();
-    line_addr_t q [$];
-    idx_entry_t e;
-    int         s;
-    int         reads;
-    longint     k;
-
-    auto_events = 1;
-    ev_lat_min  = 30;
-    ev_lat_max  = 80;
-    run_addrs(90, 19, q);
-    hist_write(1, 900, 0, q);
-    k = hkey(1, 901);
-    hmem[k].filled = 12;
-    reads = hist_req_count;
-    e = make_entry(q[0], 1, 900, 0, q[1], q[2]);
-    trigger_stream(0, e, s);
-    tick(300);
-    check(cand_log[s].size() == 17, $sformatf("%0d candidates, expected 17", cand_log[s].size()));
-    check(!dut.active[s], "stream not killed at the empty slot");
-    check(hist_req_count == reads + 2, "read past the closed line");
-    wait_quiet();
-  endtask
-
-  // ==========================================================================
-  // Generation filter
-  // ==========================================================================
-
-  task automatic test_gen();
-    line_addr_t q [$];
-    idx_entry_t e [6];
-    int         s [6];
-    gen_t       old_gen;
-    int         prior;
-
-    cand_ready_pct = 0;
-    for (int i = 0; i < 6; i++) begin
-      run_addrs(100 + i, 40, q);
-      record_run(0, 1000 + 10 * i, q, 0, e[i]);
-    end
-    for (int i = 0; i < 4; i++) trigger_stream(2, e[i], s[i]);
-    tick(20);
-
-    // A candidate is held, and its context is replaced
-    old_gen = dut.gen[s[0]];
-    check(cand[2].valid, "no candidate held");
-    trigger_stream(2, e[4], s[4]);
-    check(s[4] == s[0], "replacement did not take the oldest context");
-    check(dut.gen[s[0]] == old_gen + 1'b1, "generation did not advance");
-
-    // Old events do not touch the new generation
-    prior = issued_of(s[0]);
-    send_event(2, 0, EvUsed, s[0], old_gen);
-    send_event(2, 2, EvEvicted, s[0], old_gen);
-    send_event(2, LaneCandDrop, EvDropped, s[0], old_gen);
-    tick(4);
-    check(issued_of(s[0]) == prior, "old generation event changed the count");
-
-    // The held candidate of the old generation is not counted either
-    cand_ready_pct = 100;
-    tick(4);
-    auto_events = 1;
-
-    // Old-generation credits do not refresh the replacement age
-    for (int i = 1; i < 4; i++) send_event(2, 0, EvUsed, s[i], dut.gen[s[i]]);
-    tick(3);
-    send_event(2, 0, EvUsed, s[0], old_gen);
-    tick(3);
-    trigger_stream(2, e[5], s[5]);
-    check(s[5] == s[0], "old-generation credit refreshed the age");
-    tick(300);
-    wait_quiet();
-  endtask
-
-  // ==========================================================================
-  // Maintenance kills
-  // ==========================================================================
-
-  task automatic test_maint();
-    line_addr_t q [$];
-    idx_entry_t e;
-    int         s [8];
-
-    auto_events    = 1;
-    cand_ready_pct = 50;
-    for (int i = 0; i < 8; i++) begin
-      run_addrs(110 + i, 40, q);
-      record_run(i % 4, 1100 + 10 * i, q, 0, e);
-      e.asid = asid_t'(16'h100 + i % 2);
+    int         len;
+    int         ring;
+    len  = urange(6, 50);
+    ring = r % NumCores;
+    run_addrs(200 + r, len, q);
+    hist_write(ring, 2000 + 10 * r, 0, q, urange(0, 3) == 0);
+    if (urange(0, 3) == 0) hist_close(ring, 2000 + 10 * r + (len - 1) / SlotsPerLine);
+    for (int p = 0; p + 2 < len; p += urange(1, 6)) begin
+      e = make_entry(
+          q[p],
+          ring,
+          2000 + 10 * r + p / SlotsPerLine,
+          p % SlotsPerLine,
+          q[p+1],
+          q[p+2],
+          urange(
+              0, 9
+          ) == 0 ? urange(
+              0, 1
+          ) : 2,
+          asid_t'(urange(
+              0, 3
+          )),
+          vmid_t'(urange(
+              0, 1))
+      );
       idx_map[e.addr] = e;
-      trigger_stream(i / 2, e, s[i]);
     end
-    tick(10);
+    foreach (q[i]) pool.push_back(q[i]);
 
-    // Flush by ASID kills the matching streams only
-    mt.flush_use_asid = 1'b1;
-    mt.flush_asid     = 16'h101;
-    mt.flush          = 1'b1;
-    flush_start_req   = 1;
-    tick(2);
-    for (int i = 0; i < 8; i++) begin
-      check(dut.active[s[i]] == (i % 2 == 0), $sformatf("flush left stream %0d active %0b", s[i], dut.active[s[i]]));
+    // Some lines answer stale, with a wrong tag or with an error
+    if (urange(0, 5) == 0) begin
+      longint k;
+      k = hkey(ring, 2000 + 10 * r + urange(0, (len - 1) / SlotsPerLine));
+      case (urange(
+          0, 2
+      ))
+        0:       hmem[k].status = HistStale;
+        1:       hmem[k].tag = hmem[k].tag + 1'b1;
+        default: hmem[k].status = HistError;
+      endcase
     end
-    mt = '0;
+  end
 
-    // Drain of core 2 kills core 2 streams and streams on ring 2
-    mt.drain[2] = 1'b1;
-    tick(2);
-    for (int i = 0; i < 8; i += 2) begin
-      bit dead;
-      dead = (i / 2 == 2) || (i % 4 == 2);
-      check(dut.active[s[i]] == !dead, $sformatf("drain left stream %0d active %0b", s[i], dut.active[s[i]]));
-    end
-
-    // Still draining: new streams of core 2 are allowed after the start
-    run_addrs(130, 40, q);
-    record_run(0, 1300, q, 0, e);
-    trigger_stream(2, e, s[0]);
-    tick(2);
-    check(dut.active[s[0]], "stream refused during a drain level");
-    mt.drain[2] = 1'b0;
-
-    // Prefetch disable kills the core's streams
-    pf_active[2] = 1'b0;
-    tick(2);
-    check(!dut.active[s[0]], "prefetch disable left a stream");
-    pf_active[2] = 1'b1;
-
-    // Invalidate-all kills everything
-    run_addrs(131, 40, q);
-    record_run(1, 1310, q, 0, e);
-    trigger_stream(1, e, s[1]);
-    inv_all_req = 1;
-    tick(2);
-    for (int i = 0; i < NumStreams; i++) check(!dut.active[i], "invalidate-all left a stream");
-    tick(300);
-    wait_quiet();
-  endtask
-
-  // ==========================================================================
-  // Dependent 40-leaf chain at 60-cycle LLC latency
-  // ==========================================================================
-
-  task automatic test_r6_chain(int la = 8, int hit_wait = 12, int late_wait = 20);
-    line_addr_t q [$];
-    line_addr_t open [$];
-    idx_entry_t e;
-    int         s;
-    int         trig0;
-    int         started0;
-    int         killed0;
-
-    coherent_pbuf = 1;
-    llc_latency   = 60;
-    lookahead[1]  = 5'(la);
-    run_addrs(140, 63, q);
-    hist_write(0, 1400, 0, q[0:59]);
-    open = '{q[60], q[61], q[62]};
-    hist_write(0, 1405, 0, open, 1'b1);
-    e = make_entry(q[0], 0, 1400, 0, q[1], q[2]);
-    idx_map[e.addr] = e;
-    trig0    = model.m_cnt_trig[1];
-    started0 = model.m_cnt_started[1];
-    killed0  = model.m_cnt_killed[1];
-
-    // The core walks the chain, one leaf after the previous one returned
-    for (int i = 0; i < 40; i++) begin
-      int wait_cycles;
-      do_lookup(1, q[i]);
-      tick();
-      if (lookup[1].hit) wait_cycles = hit_wait;
-      else if (lookup[1].pending) begin
-        wait_cycles = late_wait;
-      end else begin
-        wait_cycles = llc_latency;
-      end
-      tick(wait_cycles);
-    end
-    tick(100);
-    s = (alloc_log.size() != 0) ? alloc_log[0].stream : 0;
-    check(alloc_log.size() == 1, $sformatf("%0d streams started, expected 1", alloc_log.size()));
-    check(dut.active[s], "chain stream was killed");
-    check(model.m_cnt_trig[1] - trig0 == 1, $sformatf("%0d triggers, expected 1", model.m_cnt_trig[1] - trig0));
-    check(model.m_cnt_killed[1] == killed0, "a stream was killed");
-    check(model.m_cnt_started[1] - started0 == 1, "duplicate stream started");
-
-    // Unused lines are evicted until the stream has nothing left to issue
-    for (int round = 0; round < 100 && (dut.qcount[s] != 0 || issued_of(s) != 0); round++) begin
-      pbuf_flush_all();
-      tick(30);
-    end
-    coherent_pbuf = 0;
-    check(issued_of(s) == 0, $sformatf("issued count %0d at the end, expected 0", issued_of(s)));
-    begin
-      int lines;
-      lines = 0;
-      foreach (issued_log[i]) if (issued_log[i].stream == s) lines++;
-      check(lines == ev_delivered[s], $sformatf("%0d lines issued, %0d ending events", lines, ev_delivered[s]));
-    end
-    check(dut.active[s], "chain stream was killed at the end");
-    $display("chain: %0d heads, %0d candidates, %0d queue-late lookups", head_count, cand_log[s].size(),
-             model.m_cnt_late[1]);
-  endtask
-
-  // ==========================================================================
-  // Random traffic
-  // ==========================================================================
-
-  // Lookup address: often one of the first queued addresses of the core
-  function automatic line_addr_t random_addr(int c, ref line_addr_t pool [$]);
-    int pick;
-    int s;
-    pick = urange(0, 9);
-    if (pick == 0) return la_of(urange(0, 5000));
-    if (pick < 5) begin
-      s = c * Spc + urange(0, Spc - 1);
-      if (dut.active[s] && dut.qcount[s] != 0) begin
-        return dut.front[s][urange(0, (dut.qcount[s] > 4) ? 3 : int'(dut.qcount[s]) - 1)];
+  for (int t = 0; t < cycles; t++) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (urange(0, 99) < 30) begin
+        int pick;
+        bit hit;
+        bit pend;
+        pick = urange(0, 99);
+        hit  = (pick < 15);
+        pend = (pick >= 15 && pick < 25);
+        do_lookup(c, random_addr(c, pool), hit, pend);
       end
     end
-    return pool[urange(0, pool.size() - 1)];
-  endfunction
-
-  task automatic test_random();
-    line_addr_t pool [$];
-    int         runs;
-    int         cycles;
-
-    if (!$value$plusargs("CYCLES=%d", cycles)) cycles = 20000;
-    auto_events    = 1;
-    cand_ready_pct = 60;
-    hist_ready_pct = 70;
-    hist_lat_min   = 1;
-    hist_lat_max   = 30;
-    ev_lat_min     = 1;
-    ev_lat_max     = 80;
-    cfg.kill_threshold = 4'(urange(0, 6));
-
-    // Recorded runs on every ring, some ending in open or closed lines
-    runs = 24;
-    for (int r = 0; r < runs; r++) begin
-      line_addr_t q [$];
+    if (urange(0, 999) == 0) begin
       idx_entry_t e;
-      int         len;
-      int         ring;
-      len  = urange(6, 50);
-      ring = r % NumCores;
-      run_addrs(200 + r, len, q);
-      hist_write(ring, 2000 + 10 * r, 0, q, urange(0, 3) == 0);
-      if (urange(0, 3) == 0) hist_close(ring, 2000 + 10 * r + (len - 1) / SlotsPerLine);
-      for (int p = 0; p + 2 < len; p += urange(1, 6)) begin
-        e = make_entry(q[p], ring, 2000 + 10 * r + p / SlotsPerLine, p % SlotsPerLine, q[p + 1], q[p + 2],
-                       urange(0, 9) == 0 ? urange(0, 1) : 2, asid_t'(urange(0, 3)), vmid_t'(urange(0, 1)));
-        idx_map[e.addr] = e;
-      end
-      foreach (q[i]) pool.push_back(q[i]);
-
-      // Some lines answer stale, with a wrong tag or with an error
-      if (urange(0, 5) == 0) begin
-        longint k;
-        k = hkey(ring, 2000 + 10 * r + urange(0, (len - 1) / SlotsPerLine));
-        case (urange(0, 2))
-          0: hmem[k].status = HistStale;
-          1: hmem[k].tag    = hmem[k].tag + 1'b1;
-          default: hmem[k].status = HistError;
-        endcase
+      line_addr_t a;
+      a = pool[urange(0, pool.size()-1)];
+      if (idx_map.exists(a)) begin
+        e = idx_map[a];
+        do_start(urange(0, NumCores - 1), e);
       end
     end
-
-    for (int t = 0; t < cycles; t++) begin
-      for (int c = 0; c < NumCores; c++) begin
-        if (urange(0, 99) < 30) begin
-          int  pick;
-          bit  hit;
-          bit  pend;
-          pick = urange(0, 99);
-          hit  = (pick < 15);
-          pend = (pick >= 15 && pick < 25);
-          do_lookup(c, random_addr(c, pool), hit, pend);
-        end
-      end
-      if (urange(0, 999) == 0) begin
-        idx_entry_t e;
-        line_addr_t a;
-        a = pool[urange(0, pool.size() - 1)];
-        if (idx_map.exists(a)) begin
-          e = idx_map[a];
-          do_start(urange(0, NumCores - 1), e);
-        end
-      end
-      if (urange(0, 199) == 0) lookahead[urange(0, NumCores - 1)] = 5'(urange(1, 16));
-      if (urange(0, 2999) == 0) inv_all_req = 1;
-      if (urange(0, 1999) == 0) begin
-        mt.flush_use_asid = 1'b1;
-        mt.flush_asid     = asid_t'(urange(0, 3));
-        mt.flush          = 1'b1;
-        flush_start_req   = 1;
-      end
-      if (mt.flush && urange(0, 49) == 0) mt.flush = 1'b0;
-      if (urange(0, 2999) == 0) mt.drain[urange(0, NumCores - 1)] = 1'b1;
-      if (mt.drain != '0 && urange(0, 99) == 0) mt.drain = '0;
-      if (urange(0, 1999) == 0) pf_active[urange(0, NumCores - 1)] = 1'b0;
-      if (pf_active != '1 && urange(0, 49) == 0) pf_active = '1;
-      if (urange(0, 999) == 0) cfg.kill_threshold = 4'(urange(0, 6));
-      tick();
+    if (urange(0, 199) == 0) lookahead[urange(0, NumCores-1)] = 5'(urange(1, 16));
+    if (urange(0, 2999) == 0) inv_all_req = 1;
+    if (urange(0, 1999) == 0) begin
+      mt.flush_use_asid = 1'b1;
+      mt.flush_asid     = asid_t'(urange(0, 3));
+      mt.flush          = 1'b1;
+      flush_start_req   = 1;
     end
-    mt        = '0;
-    pf_active = '1;
-    wait_quiet(20000);
-    for (int i = 0; i < NumStreams; i++) begin
-      check(issued_of(i) == 0, $sformatf("stream %0d issued count %0d at the end", i, issued_of(i)));
-    end
-  endtask
+    if (mt.flush && urange(0, 49) == 0) mt.flush = 1'b0;
+    if (urange(0, 2999) == 0) mt.drain[urange(0, NumCores-1)] = 1'b1;
+    if (mt.drain != '0 && urange(0, 99) == 0) mt.drain = '0;
+    if (urange(0, 1999) == 0) pf_active[urange(0, NumCores-1)] = 1'b0;
+    if (pf_active != '1 && urange(0, 49) == 0) pf_active = '1;
+    if (urange(0, 999) == 0) cfg.kill_threshold = 4'(urange(0, 6));
+    tick();
+  end
+  mt        = '0;
+  pf_active = '1;
+  wait_quiet(20000);
+  for (int i = 0; i < NumStreams; i++) begin
+    check(issued_of(i) == 0, $sformatf("stream %0d issued count %0d at the end", i, issued_of(i)));
+  end
+endtask

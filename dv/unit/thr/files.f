@@ -1,0 +1,1 @@
+dv/unit/thr/tb_thr.sv

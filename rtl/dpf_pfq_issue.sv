@@ -1,0 +1,370 @@
+// ============================================================================
+// dpf_pfq_issue.sv : Arbiter drop checks and LLC request registers
+// ============================================================================
+
+module dpf_pfq_issue
+  import dpf_pkg::*;
+#(
+  parameter  dpf_cfg_t    Cfg          = DefaultCfg,
+  parameter  type         lookup_req_t = dpf_pkg::lookup_req_t,
+  localparam int unsigned Queries      = TrigLanes + NumLlcPorts
+) (
+  input  logic                                                   clk_i,
+  input  logic                                                   rst_ni,
+  input  head_cand_t      [       TrigLanes-1:0]                 head_i,
+  input  logic            [     NumLlcPorts-1:0]                 slot_valid_i,
+  input  pf_cand_t        [     NumLlcPorts-1:0]                 slot_i,
+  input  core_id_t        [     NumLlcPorts-1:0]                 slot_core_i,
+  output logic            [     NumLlcPorts-1:0]                 slot_hold_o,
+  input  stream_realloc_t [StreamAllocLanes-1:0]                 realloc_i,
+  input  logic            [  Cfg.NumStreams-1:0]                 kill_i,
+  input  lookup_req_t     [    Cfg.NumCores-1:0]                 lookup_req_i,
+  input  logic                                                   port_ready_i,
+  input  pbuf_lookup_t    [    Cfg.NumCores-1:0]                 lookup_i,
+  output line_addr_t      [    Cfg.NumCores-1:0][PbufProbes-1:0] probe_addr_o,
+  input  logic            [    Cfg.NumCores-1:0][PbufProbes-1:0] probe_hit_i,
+  output line_addr_t      [         Queries-1:0]                 query_addr_o,
+  output core_id_t        [         Queries-1:0]                 query_core_o,
+  input  logic            [         Queries-1:0]                 filter_hit_i,
+  input  logic            [         Queries-1:0]                 inflight_hit_i,
+  input  inflight_idx_t   [     NumLlcPorts-1:0]                 free_idx_i,
+  output logic            [     NumLlcPorts-1:0]                 issue_valid_d_o,
+  output pfq_issue_t      [     NumLlcPorts-1:0]                 issue_d_o,
+  output logic            [     NumLlcPorts-1:0]                 issue_valid_o,
+  output pfq_issue_t      [     NumLlcPorts-1:0]                 issue_o,
+  output pf_event_t       [    Cfg.NumCores-1:0]                 cand_drop_o,
+  output pf_event_t       [       TrigLanes-1:0]                 head_drop_o
+);
+
+  // ==========================================================================
+  // Sizes and types
+  // ==========================================================================
+
+  localparam int unsigned NumCores = Cfg.NumCores;
+
+  typedef logic [NumCores-1:0] core_vec_t;
+
+  typedef struct packed {
+    stream_id_t stream;
+    gen_t       gen;
+  } drop_t;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  core_vec_t                    miss_valid_q;
+  line_addr_t [   NumCores-1:0] miss_addr_q;
+  logic       [NumLlcPorts-1:0] issue_valid_q;
+  pfq_issue_t [NumLlcPorts-1:0] issue_q;
+  core_vec_t                    cand_drop_valid_q;
+  drop_t      [   NumCores-1:0] cand_drop_q;
+  logic       [  TrigLanes-1:0] head_drop_valid_q;
+  drop_t      [  TrigLanes-1:0] head_drop_q;
+
+  // ==========================================================================
+  // Recent lookups
+  // ==========================================================================
+
+  // A lookup handshaked in this cycle or the one before stops a request of
+  // the next cycle, and the older demand miss check is kept as well
+  function automatic logic demand_hit(logic raw_valid, line_addr_t raw_addr, logic now_valid,
+                                      line_addr_t now_addr, logic miss_valid, line_addr_t miss_addr,
+                                      line_addr_t addr);
+    return (raw_valid && (raw_addr == addr)) || (now_valid && (now_addr == addr)) ||
+           (miss_valid && (miss_addr == addr));
+  endfunction
+
+  core_vec_t raw_lookup;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      raw_lookup[c] = lookup_req_i[c].valid && port_ready_i;
+    end
+  end
+
+  // ==========================================================================
+  // Head candidates
+  // ==========================================================================
+
+  logic [TrigLanes-1:0] head_issue;
+  logic [TrigLanes-1:0] head_probe;
+  logic [TrigLanes-1:0] head_demand;
+  logic [TrigLanes-1:0] head_drop;
+  logic [TrigLanes-1:0] head_select;
+
+  always_comb begin
+    for (int unsigned l = 0; l < TrigLanes; l++) begin
+      head_issue[l]  = head_i[l].valid && head_i[l].issue;
+      head_probe[l]  = 1'b0;
+      head_demand[l] = 1'b0;
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (head_i[l].core == core_id_t'(c)) begin
+          head_probe[l] = probe_hit_i[c][l];
+          head_demand[l] = demand_hit(
+            raw_lookup[c],
+            lookup_req_i[c].addr,
+            lookup_i[c].valid,
+            lookup_i[c].addr,
+            miss_valid_q[c],
+            miss_addr_q[c],
+            head_i[l].addr
+          );
+        end
+      end
+    end
+
+    head_drop[0]   = head_issue[0] &&
+                     (filter_hit_i[0] || inflight_hit_i[0] || head_probe[0] || head_demand[0]);
+    head_select[0] = head_issue[0] && !head_drop[0];
+    head_drop[1]   = head_issue[1] &&
+                     (filter_hit_i[1] || inflight_hit_i[1] || head_probe[1] || head_demand[1] ||
+                      (head_select[0] && (head_i[0].addr == head_i[1].addr)));
+    head_select[1] = head_issue[1] && !head_drop[1];
+  end
+
+  // ==========================================================================
+  // Slot candidates
+  // ==========================================================================
+
+  // A candidate of a stream killed or reallocated in this cycle leaves its
+  // slot without an event
+  logic [2**StreamIdWidth-1:0] kill_any_id;
+
+  assign kill_any_id = (2 ** StreamIdWidth)'(kill_i);
+
+  // A slot waits while a head holds its port or a head of its core is
+  // requested, so a core never gets a head and an ordinary in one cycle. The
+  // hold does not wait for the head's own drop checks.
+  logic [NumLlcPorts-1:0] slot_kill;
+  logic [NumLlcPorts-1:0] slot_hold;
+  logic [NumLlcPorts-1:0] slot_probe;
+  logic [NumLlcPorts-1:0] slot_demand;
+  logic [NumLlcPorts-1:0] slot_eq_head;
+  logic [NumLlcPorts-1:0] slot_check;
+  logic [NumLlcPorts-1:0] slot_drop;
+  logic [NumLlcPorts-1:0] slot_select;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      slot_kill[p] = slot_valid_i[p] && kill_any_id[slot_i[p].stream];
+      for (int unsigned k = 0; k < StreamAllocLanes; k++) begin
+        if (realloc_i[k].valid && (realloc_i[k].stream == slot_i[p].stream)) begin
+          slot_kill[p] = slot_valid_i[p];
+        end
+      end
+      slot_hold[p] = slot_valid_i[p] && !slot_kill[p] &&
+                     (head_issue[p] ||
+                      (head_issue[0] && (head_i[0].core == slot_core_i[p])) ||
+                      (head_issue[1] && (head_i[1].core == slot_core_i[p])));
+      slot_probe[p] = 1'b0;
+      slot_demand[p] = 1'b0;
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (slot_core_i[p] == core_id_t'(c)) begin
+          slot_probe[p] = probe_hit_i[c][PbufProbes-1];
+          slot_demand[p] = demand_hit(
+            raw_lookup[c],
+            lookup_req_i[c].addr,
+            lookup_i[c].valid,
+            lookup_i[c].addr,
+            miss_valid_q[c],
+            miss_addr_q[c],
+            slot_i[p].addr
+          );
+        end
+      end
+      slot_eq_head[p] = (head_select[0] && (head_i[0].addr == slot_i[p].addr)) ||
+                        (head_select[1] && (head_i[1].addr == slot_i[p].addr));
+      slot_check[p] = slot_valid_i[p] && !slot_kill[p] && !slot_hold[p];
+    end
+
+    // Drop rules for the two slots, then the equal-line rule in port order
+    slot_drop[0]   = slot_check[0] &&
+                     (filter_hit_i[TrigLanes] || inflight_hit_i[TrigLanes] || slot_probe[0] ||
+                      slot_demand[0] || slot_eq_head[0]);
+    slot_select[0] = slot_check[0] && !slot_drop[0];
+    slot_drop[1]   = slot_check[1] &&
+                     (filter_hit_i[TrigLanes+1] || inflight_hit_i[TrigLanes+1] || slot_probe[1] ||
+                      slot_demand[1] || slot_eq_head[1] ||
+                      (slot_select[0] && (slot_i[0].addr == slot_i[1].addr)));
+    slot_select[1] = slot_check[1] && !slot_drop[1];
+  end
+
+  assign slot_hold_o = slot_hold;
+
+  // ==========================================================================
+  // Queries and probes
+  // ==========================================================================
+
+  always_comb begin
+    for (int unsigned l = 0; l < TrigLanes; l++) begin
+      query_addr_o[l] = head_i[l].addr;
+      query_core_o[l] = head_i[l].core;
+    end
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      query_addr_o[TrigLanes+p] = slot_i[p].addr;
+      query_core_o[TrigLanes+p] = slot_core_i[p];
+    end
+  end
+
+  // The two slots never hold one core, so each core probes for at most one
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      for (int unsigned l = 0; l < TrigLanes; l++) begin
+        probe_addr_o[c][l] = head_i[l].addr;
+      end
+      probe_addr_o[c][PbufProbes-1] = (slot_valid_i[1] && (slot_core_i[1] == core_id_t'(c))) ?
+                                      slot_i[1].addr : slot_i[0].addr;
+    end
+  end
+
+  // ==========================================================================
+  // Issue
+  // ==========================================================================
+
+  // Port 0 takes the lowest free entry and port 1 the highest
+  logic       [NumLlcPorts-1:0] issue_valid_d;
+  pfq_issue_t [NumLlcPorts-1:0] issue_d;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      issue_valid_d[p] = head_select[p] || slot_select[p];
+      if (head_select[p]) begin
+        issue_d[p].addr   = head_i[p].addr;
+        issue_d[p].core   = head_i[p].core;
+        issue_d[p].stream = head_i[p].stream;
+        issue_d[p].gen    = head_i[p].gen;
+      end else begin
+        issue_d[p].addr   = slot_i[p].addr;
+        issue_d[p].core   = slot_core_i[p];
+        issue_d[p].stream = slot_i[p].stream;
+        issue_d[p].gen    = slot_i[p].gen;
+      end
+      issue_d[p].id = free_idx_i[p];
+    end
+  end
+
+  assign issue_valid_d_o = issue_valid_d;
+  assign issue_d_o       = issue_d;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  core_vec_t                cand_drop_valid_d;
+  drop_t     [NumCores-1:0] cand_drop_d;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      cand_drop_valid_d[c] = 1'b0;
+      cand_drop_d[c]       = '0;
+      for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+        if (slot_drop[p] && (slot_core_i[p] == core_id_t'(c))) begin
+          cand_drop_valid_d[c] = 1'b1;
+          cand_drop_d[c]       = '{stream: slot_i[p].stream, gen: slot_i[p].gen};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_valid_q      <= '0;
+      issue_valid_q     <= '0;
+      cand_drop_valid_q <= '0;
+      head_drop_valid_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        miss_valid_q[c] <= lookup_i[c].valid && !lookup_i[c].hit;
+      end
+      issue_valid_q     <= issue_valid_d;
+      cand_drop_valid_q <= cand_drop_valid_d;
+      head_drop_valid_q <= head_drop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      miss_addr_q[c] <= lookup_i[c].addr;
+      cand_drop_q[c] <= cand_drop_d[c];
+    end
+    issue_q <= issue_d;
+    for (int unsigned l = 0; l < TrigLanes; l++) begin
+      head_drop_q[l] <= '{stream: head_i[l].stream, gen: head_i[l].gen};
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign issue_valid_o = issue_valid_q;
+  assign issue_o       = issue_q;
+
+  always_comb begin
+    for (int unsigned l = 0; l < TrigLanes; l++) begin
+      head_drop_o[l] = '{
+          valid: head_drop_valid_q[l],
+          kind: EvDropped,
+          stream: head_drop_q[l].stream,
+          gen: head_drop_q[l].gen
+      };
+    end
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      cand_drop_o[c] = '{
+          valid: cand_drop_valid_q[c],
+          kind: EvDropped,
+          stream: cand_drop_q[c].stream,
+          gen: cand_drop_q[c].gen
+      };
+    end
+  end
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  for (genvar l = 0; l < TrigLanes; l++) begin : g_lane_checks
+    a_head_port :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_i[l].valid |-> head_i[l].port == 1'(l))
+    else $error("dpf_pfq_issue: head port differs from its lane");
+  end
+
+  // No request for a line its core looked up one or two cycles before
+  for (genvar c = 0; c < NumCores; c++) begin : g_demand_checks
+    for (genvar p = 0; p < NumLlcPorts; p++) begin : g_port
+      a_no_request_after_lookup :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        issue_valid_q[p] && (issue_q[p].core == core_id_t'(c)) |->
+          !($past(
+          raw_lookup[c]
+      ) && ($past(
+          lookup_req_i[c].addr
+      ) == issue_q[p].addr)) && !($past(
+          lookup_i[c].valid
+      ) && ($past(
+          lookup_i[c].addr
+      ) == issue_q[p].addr)))
+      else $error("dpf_pfq_issue: request for a line of a recent lookup");
+    end
+  end
+
+  for (genvar p = 0; p < NumLlcPorts; p++) begin : g_port_checks
+    a_one_source :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(head_select[p] && slot_select[p]))
+    else $error("dpf_pfq_issue: head and slot requested on one port");
+  end
+
+  a_distinct_lines :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    issue_valid_q[0] && issue_valid_q[1] |-> issue_q[0].addr != issue_q[1].addr)
+  else $error("dpf_pfq_issue: one line requested twice in a cycle");
+  a_slot_cores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_valid_i[0] && slot_valid_i[1] |-> slot_core_i[0] != slot_core_i[1])
+  else $error("dpf_pfq_issue: both slots hold one core");
+`endif
+
+endmodule

@@ -1,0 +1,267 @@
+// ============================================================================
+// dpf_pfq_sel.sv : Candidate input stage and round-robin port selection
+// ============================================================================
+
+module dpf_pfq_sel
+  import dpf_pkg::*;
+#(
+  parameter dpf_cfg_t Cfg = DefaultCfg
+) (
+  input  logic                                                    clk_i,
+  input  logic                                                    rst_ni,
+  input  pf_cand_t        [    Cfg.NumCores-1:0]                  cand_i,
+  output logic            [    Cfg.NumCores-1:0]                  cand_ready_o,
+  input  stream_realloc_t [StreamAllocLanes-1:0]                  realloc_i,
+  input  logic            [  Cfg.NumStreams-1:0]                  kill_i,
+  input  logic            [    Cfg.NumCores-1:0][NumLlcPorts-1:0] bank_room_i,
+  input  logic            [     NumLlcPorts-1:0]                  port_room_i,
+  input  logic            [                 1:0]                  inflight_room_i,
+  input  logic            [     NumLlcPorts-1:0]                  slot_hold_i,
+  output logic            [     NumLlcPorts-1:0]                  slot_valid_o,
+  output pf_cand_t        [     NumLlcPorts-1:0]                  slot_o,
+  output core_id_t        [     NumLlcPorts-1:0]                  slot_core_o
+);
+
+  // ==========================================================================
+  // Sizes and types
+  // ==========================================================================
+
+  localparam int unsigned NumCores = Cfg.NumCores;
+
+  typedef logic [NumCores-1:0] core_vec_t;
+
+  // Lowest set bit at or above the priority mask, else lowest overall
+  function automatic core_vec_t rr_pick(core_vec_t req, core_vec_t mask);
+    core_vec_t masked;
+    masked = req & mask;
+    if (masked != '0) begin
+      return masked & ~(masked - 1'b1);
+    end
+    return req & ~(req - 1'b1);
+  endfunction
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  core_vec_t                        main_valid_q;
+  pf_cand_t  [        NumCores-1:0] main_q;
+  core_vec_t                        skid_valid_q;
+  pf_cand_t  [        NumCores-1:0] skid_q;
+  core_vec_t                        ready_q;
+  core_vec_t                        rr_mask_q;
+  logic      [     NumLlcPorts-1:0] slot_valid_q;
+  pf_cand_t  [     NumLlcPorts-1:0] slot_q;
+  core_id_t  [     NumLlcPorts-1:0] slot_core_q;
+
+  // ==========================================================================
+  // Reallocation and kill
+  // ==========================================================================
+
+  // Candidates of a reallocated or killed stream leave without an event, in
+  // the input registers and at the handshake. A killed context is inactive
+  // until reallocation resets its counts, so it needs no event.
+  logic      [2**StreamIdWidth-1:0] kill_any_id;
+
+  assign kill_any_id = (2 ** StreamIdWidth)'(kill_i);
+
+  function automatic logic killed(stream_id_t stream);
+    return kill_any_id[stream];
+  endfunction
+
+  core_vec_t main_kill;
+  core_vec_t skid_kill;
+  core_vec_t take_kill;
+  core_vec_t cand_killed;
+
+  always_comb begin
+    main_kill   = '0;
+    skid_kill   = '0;
+    take_kill   = '0;
+    cand_killed = '0;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      main_kill[c]   = killed(main_q[c].stream);
+      skid_kill[c]   = killed(skid_q[c].stream);
+      cand_killed[c] = killed(cand_i[c].stream);
+      take_kill[c]   = cand_killed[c];
+      for (int unsigned k = 0; k < StreamAllocLanes; k++) begin
+        if (realloc_i[k].valid) begin
+          main_kill[c] = main_kill[c] || (realloc_i[k].stream == main_q[c].stream);
+          skid_kill[c] = skid_kill[c] || (realloc_i[k].stream == skid_q[c].stream);
+          take_kill[c] = take_kill[c] || (realloc_i[k].stream == cand_i[c].stream);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Port selection
+  // ==========================================================================
+
+  // The picks read only registers. A core already waiting in the other
+  // port's slot is passed over, so the two slots always hold two cores.
+  core_vec_t [NumLlcPorts-1:0] slot_core_vec;
+  core_vec_t [NumLlcPorts-1:0] win_req;
+  core_vec_t [NumLlcPorts-1:0] win;
+  logic      [NumLlcPorts-1:0] win_valid;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      slot_core_vec[p] = '0;
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        slot_core_vec[p][c] = slot_valid_q[p] && (slot_core_q[p] == core_id_t'(c));
+      end
+    end
+
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      win_req[0][c] = main_valid_q[c] && bank_room_i[c][0] && !slot_core_vec[1][c];
+    end
+    win_req[0]   = port_room_i[0] && inflight_room_i[0] ? win_req[0] : '0;
+    win[0]       = rr_pick(win_req[0], rr_mask_q);
+    win_valid[0] = win_req[0] != '0;
+
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      win_req[1][c] = main_valid_q[c] && bank_room_i[c][1] && !slot_core_vec[0][c] && !win[0][c];
+    end
+    win_req[1]   = port_room_i[1] && (win_valid[0] ? inflight_room_i[1] : inflight_room_i[0]) ?
+                   win_req[1] : '0;
+    win[1] = rr_pick(win_req[1], rr_mask_q);
+    win_valid[1] = win_req[1] != '0;
+  end
+
+  // A winner moves into its slot when the slot is empty or its candidate
+  // leaves in this cycle, and a winner reallocated in this cycle stays behind
+  pf_cand_t  [NumLlcPorts-1:0] win_cand;
+  core_id_t  [NumLlcPorts-1:0] win_core;
+  logic      [NumLlcPorts-1:0] win_kill;
+  logic      [NumLlcPorts-1:0] take;
+  core_vec_t                   taken;
+  core_vec_t                   rr_last;
+
+  always_comb begin
+    taken = '0;
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      win_cand[p] = '0;
+      win_core[p] = '0;
+      win_kill[p] = 1'b0;
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (win[p][c]) begin
+          win_cand[p] = main_q[c];
+          win_core[p] = core_id_t'(c);
+          win_kill[p] = main_kill[c];
+        end
+      end
+      take[p] = win_valid[p] && !win_kill[p] && !(slot_valid_q[p] && slot_hold_i[p]);
+      taken   = taken | (take[p] ? win[p] : '0);
+    end
+    rr_last = take[1] ? win[1] : win[0];
+  end
+
+  // ==========================================================================
+  // Input stage
+  // ==========================================================================
+
+  // Two entries per core, so a registered ready keeps one candidate per core
+  // per cycle
+  core_vec_t leave;
+  core_vec_t accept;
+  core_vec_t keep;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      leave[c]  = taken[c] || (main_valid_q[c] && main_kill[c]);
+      accept[c] = cand_i[c].valid && ready_q[c] && !take_kill[c];
+      keep[c]   = skid_valid_q[c] && !skid_kill[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      main_valid_q <= '0;
+      skid_valid_q <= '0;
+      ready_q      <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (!main_valid_q[c] || leave[c]) begin
+          main_valid_q[c] <= keep[c] || accept[c];
+          skid_valid_q[c] <= 1'b0;
+          ready_q[c]      <= 1'b1;
+        end else begin
+          skid_valid_q[c] <= keep[c] || accept[c];
+          ready_q[c]      <= !(keep[c] || accept[c]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      if (!main_valid_q[c] || leave[c]) begin
+        main_q[c] <= keep[c] ? skid_q[c] : cand_i[c];
+      end else if (accept[c]) begin
+        skid_q[c] <= cand_i[c];
+      end
+    end
+  end
+
+  // Priority moves past the last winner taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_mask_q <= '1;
+    end else if (take != '0) begin
+      rr_mask_q <= (rr_last[NumCores-1]) ? '1 : ~((rr_last << 1) - 1'b1);
+    end
+  end
+
+  // ==========================================================================
+  // Port slots
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+        slot_valid_q[p] <= take[p] || (slot_valid_q[p] && slot_hold_i[p]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      if (take[p]) begin
+        slot_q[p]      <= win_cand[p];
+        slot_core_q[p] <= win_core[p];
+      end
+    end
+  end
+
+  assign cand_ready_o = ready_q;
+  assign slot_valid_o = slot_valid_q;
+  assign slot_o       = slot_q;
+  assign slot_core_o  = slot_core_q;
+
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_core_checks
+    a_cand_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cand_i[c].valid && !cand_ready_o[c] && !cand_killed[c] |=> cand_i[c].valid && $stable(
+        cand_i[c]
+    ))
+    else $error("dpf_pfq_sel: candidate changed while not accepted");
+  end
+
+  a_two_winners :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_valid[1] |-> win[0] != win[1])
+  else $error("dpf_pfq_sel: one core picked for both ports");
+  a_slot_cores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slot_valid_q[0] && slot_valid_q[1] |-> slot_core_q[0] != slot_core_q[1])
+  else $error("dpf_pfq_sel: both slots hold one core");
+`endif
+
+endmodule
