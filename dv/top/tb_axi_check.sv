@@ -20,14 +20,14 @@ module tb_axi_check
     int unsigned beats;
   } span_t;
 
-  axi_req_t    prev_req;
-  axi_rsp_t    prev_rsp;
-  bit          prev_valid;
-  span_t       read_out[axi_id_t];
-  span_t       write_out[axi_id_t];
-  int unsigned aw_lens[$];
-  int unsigned w_beat;
-  int unsigned r_beat[axi_id_t];
+  axi_req_t        prev_req;
+  axi_rsp_t        prev_rsp;
+  bit              prev_valid;
+  span_t           read_out    [axi_id_t];
+  span_t           write_out   [axi_id_t];
+  int unsigned     aw_lens     [       $];
+  int unsigned     w_beat;
+  int unsigned     r_beat      [axi_id_t];
 
   longint unsigned reads_seen;
   longint unsigned writes_seen;
@@ -48,8 +48,10 @@ module tb_axi_check
 
   function automatic void check_ax(string name, axi_ax_t ax);
     int unsigned beats = int'(ax.len) + 1;
-    if (ax.size != 3'd5) tb_error($sformatf("AXI %s size %0d, expected 32-byte beats", name, ax.size));
-    if (ax.burst != 2'b01) tb_error($sformatf("AXI %s burst type %0d, expected INCR", name, ax.burst));
+    if (ax.size != 3'd5)
+      tb_error($sformatf("AXI %s size %0d, expected 32-byte beats", name, ax.size));
+    if (ax.burst != 2'b01)
+      tb_error($sformatf("AXI %s burst type %0d, expected INCR", name, ax.burst));
     if (ax.addr[4:0] != 0) tb_error($sformatf("AXI %s address %h not beat aligned", name, ax.addr));
     if (int'(ax.addr[11:0]) + beats * 32 > 4096)
       tb_error($sformatf("AXI %s address %h len %0d crosses 4 KB", name, ax.addr, ax.len));
@@ -83,9 +85,17 @@ module tb_axi_check
           else if (axi_req_i.ar != prev_req.ar) tb_error("AXI AR payload changed while waiting");
         end
       end
-      if ($isunknown(axi_req_i.aw_valid) || $isunknown(axi_req_i.w_valid) ||
-          $isunknown(axi_req_i.ar_valid) || $isunknown(axi_req_i.b_ready) ||
-          $isunknown(axi_req_i.r_ready))
+      if ($isunknown(
+              axi_req_i.aw_valid
+          ) || $isunknown(
+              axi_req_i.w_valid
+          ) || $isunknown(
+              axi_req_i.ar_valid
+          ) || $isunknown(
+              axi_req_i.b_ready
+          ) || $isunknown(
+              axi_req_i.r_ready
+          ))
         tb_error("AXI valid or ready unknown");
 
       // W beats of a sent AW never wait on the block
@@ -95,8 +105,11 @@ module tb_axi_check
       // Read address
       if (axi_req_i.ar_valid && axi_rsp_i.ar_ready) begin
         span_t span;
-        if (trace) tb_info($sformatf("AXI AR id %0d addr %h len %0d", axi_req_i.ar.id, axi_req_i.ar.addr,
-                                     axi_req_i.ar.len));
+        if (trace)
+          tb_info(
+              $sformatf(
+              "AXI AR id %0d addr %h len %0d", axi_req_i.ar.id, axi_req_i.ar.addr, axi_req_i.ar.len
+              ));
         check_ax("AR", axi_req_i.ar);
         span.addr  = axi_req_i.ar.addr;
         span.beats = int'(axi_req_i.ar.len) + 1;
@@ -104,8 +117,12 @@ module tb_axi_check
           tb_error($sformatf("AXI AR ID %0d reused while outstanding", axi_req_i.ar.id));
         foreach (write_out[id]) begin
           if (overlaps(span.addr, span.beats, write_out[id].addr, write_out[id].beats))
-            tb_error($sformatf("AXI AR %h overlaps write ID %0d %h still outstanding", span.addr,
-                               id, write_out[id].addr));
+            tb_error($sformatf(
+                     "AXI AR %h overlaps write ID %0d %h still outstanding",
+                     span.addr,
+                     id,
+                     write_out[id].addr
+                     ));
         end
         read_out[axi_req_i.ar.id] = span;
         r_beat[axi_req_i.ar.id]   = 0;
@@ -117,8 +134,11 @@ module tb_axi_check
 
       // Read data
       if (axi_rsp_i.r_valid && axi_req_i.r_ready) begin
-        if (trace) tb_info($sformatf("AXI R id %0d last %0d resp %0d", axi_rsp_i.r.id, axi_rsp_i.r.last,
-                                     axi_rsp_i.r.resp));
+        if (trace)
+          tb_info(
+              $sformatf(
+              "AXI R id %0d last %0d resp %0d", axi_rsp_i.r.id, axi_rsp_i.r.last, axi_rsp_i.r.resp
+              ));
         if (!read_out.exists(axi_rsp_i.r.id))
           tb_error($sformatf("AXI R on idle ID %0d", axi_rsp_i.r.id));
         else begin
@@ -133,8 +153,11 @@ module tb_axi_check
       // Write address
       if (axi_req_i.aw_valid && axi_rsp_i.aw_ready) begin
         span_t span;
-        if (trace) tb_info($sformatf("AXI AW id %0d addr %h len %0d", axi_req_i.aw.id, axi_req_i.aw.addr,
-                                     axi_req_i.aw.len));
+        if (trace)
+          tb_info(
+              $sformatf(
+              "AXI AW id %0d addr %h len %0d", axi_req_i.aw.id, axi_req_i.aw.addr, axi_req_i.aw.len
+              ));
         check_ax("AW", axi_req_i.aw);
         span.addr  = axi_req_i.aw.addr;
         span.beats = int'(axi_req_i.aw.len) + 1;
@@ -142,12 +165,17 @@ module tb_axi_check
           tb_error($sformatf("AXI AW ID %0d reused while outstanding", axi_req_i.aw.id));
         foreach (write_out[id]) begin
           if (overlaps(span.addr, span.beats, write_out[id].addr, write_out[id].beats))
-            tb_error($sformatf("AXI AW %h overlaps write ID %0d %h still outstanding", span.addr,
-                               id, write_out[id].addr));
+            tb_error($sformatf(
+                     "AXI AW %h overlaps write ID %0d %h still outstanding",
+                     span.addr,
+                     id,
+                     write_out[id].addr
+                     ));
         end
         foreach (read_out[id]) begin
           if (overlaps(span.addr, span.beats, read_out[id].addr, read_out[id].beats))
-            tb_info($sformatf("note: AXI AW %h overlaps an outstanding read ID %0d", span.addr, id));
+            tb_info($sformatf("note: AXI AW %h overlaps an outstanding read ID %0d", span.addr, id
+                    ));
         end
         write_out[axi_req_i.aw.id] = span;
         aw_lens.push_back(span.beats);
@@ -163,8 +191,8 @@ module tb_axi_check
         else begin
           w_beat++;
           if (axi_req_i.w.last != (w_beat == aw_lens[0]))
-            tb_error($sformatf("AXI WLAST %0d on beat %0d of %0d", axi_req_i.w.last, w_beat,
-                               aw_lens[0]));
+            tb_error($sformatf(
+                     "AXI WLAST %0d on beat %0d of %0d", axi_req_i.w.last, w_beat, aw_lens[0]));
           if (w_beat == aw_lens[0] || axi_req_i.w.last) begin
             void'(aw_lens.pop_front());
             w_beat = 0;

@@ -21,15 +21,29 @@ module tb_axi_mem
     longint unsigned due;
   } burst_t;
 
-  burst_t     write_q[$];
-  burst_t     b_q[$];
-  burst_t     r_q[$];
-  burst_t     r_cur;
-  bit         r_active;
+  burst_t      write_q  [$];
+  burst_t      b_q      [$];
+  burst_t      r_q      [$];
+  burst_t      r_cur;
+  bit          r_active;
   int unsigned err_beat;
   bit          trace;
 
   initial trace = $test$plusargs("trace_axi");
+
+  // Completed writes: history lines leave the write queue, table writes are victims
+  function automatic void count_write(burst_t burst);
+    phys_addr_t table_end = sh_table_base + (phys_addr_t'(1) << (sh_table_log2 + 8));
+    if (burst.resp != AxiRespOkay) axi_error_txns++;
+    if (burst.addr >= sh_table_base && burst.addr < table_end) begin
+      if (burst.resp == AxiRespOkay) begin
+        if (sh_maint_busy) table_writes_maint++;
+        else table_writes_ok++;
+      end
+    end else begin
+      hist_lines_acked += burst.beats / 2;
+    end
+  endfunction
 
   // ==========================================================================
   // Channels
@@ -40,10 +54,15 @@ module tb_axi_mem
       write_q.delete();
       b_q.delete();
       r_q.delete();
-      r_active  = 1'b0;
+      r_active           = 1'b0;
+      hist_lines_acked   = 0;
+      table_writes_ok    = 0;
+      table_writes_maint = 0;
+      axi_error_txns     = 0;
+      table_reads        = 0;
       axi_rsp_o <= '0;
     end else begin
-      burst_t entry;
+      burst_t   entry;
       axi_rsp_t next;
       next = axi_rsp_o;
 
@@ -89,6 +108,7 @@ module tb_axi_mem
           next.b_valid = 1'b1;
           next.b.id    = b_q[pick].id;
           next.b.resp  = b_q[pick].resp;
+          count_write(b_q[pick]);
           b_q.delete(pick);
         end
       end
@@ -124,20 +144,25 @@ module tb_axi_mem
         if (pick >= 0) begin
           r_cur    = r_q[pick];
           r_active = 1'b1;
-          if (trace) tb_info($sformatf("mem R burst id %0d beats %0d resp %0d", r_cur.id, r_cur.beats,
-                                       r_cur.resp));
+          if (trace)
+            tb_info($sformatf(
+                    "mem R burst id %0d beats %0d resp %0d", r_cur.id, r_cur.beats, r_cur.resp));
           err_beat = $urandom % r_cur.beats;
+          if (r_cur.resp != AxiRespOkay) axi_error_txns++;
+          if (r_cur.addr >= sh_table_base &&
+              r_cur.addr < sh_table_base + (phys_addr_t'(1) << (sh_table_log2 + 8)))
+            table_reads++;
           r_q.delete(pick);
         end
       end
       if (r_active && !next.r_valid && !chance(axi_r_gap_pct)) begin
         next.r_valid = 1'b1;
-        next.r.id    = r_cur.id;
-        next.r.data  = axi_read_beat(beat_addr_t'((r_cur.addr >> 5) + r_cur.done));
+        next.r.id = r_cur.id;
+        next.r.data = axi_read_beat(beat_addr_t'((r_cur.addr >> 5) + r_cur.done));
         // An error is signalled on one beat or on all of them
         next.r.resp  = (r_cur.done == err_beat || r_cur.resp == AxiRespDecErr) ? r_cur.resp
                                                                                : AxiRespOkay;
-        next.r.last  = (r_cur.done + 1 == r_cur.beats);
+        next.r.last = (r_cur.done + 1 == r_cur.beats);
       end
 
       // Ready backpressure

@@ -9,13 +9,13 @@ module tb_llc
   parameter int unsigned NumCores   = 16,
   parameter int unsigned LlcCredits = 64
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  llc_req_t [NumLlcPorts-1:0]  llc_req_i,
-  output llc_rsp_t [NumLlcPorts-1:0]  llc_rsp_o,
-  output snoop_req_t                  snoop_req_o,
-  input  logic                        snoop_ready_i,
-  input  logic                        snoop_ack_i
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  llc_req_t   [NumLlcPorts-1:0] llc_req_i,
+  output llc_rsp_t   [NumLlcPorts-1:0] llc_rsp_o,
+  output snoop_req_t                   snoop_req_o,
+  input  logic                         snoop_ready_i,
+  input  logic                         snoop_ack_i
 );
 
   typedef struct {
@@ -34,20 +34,20 @@ module tb_llc
     snoop_op_t       op;
   } ack_entry_t;
 
-  llc_entry_t  port_q[NumLlcPorts][$];
-  int unsigned credits_owed[NumLlcPorts];
-  int unsigned outstanding[NumLlcPorts];
-  bit          id_busy[MaxInflight];
-  ack_entry_t  ack_q[$];
-  snoop_op_t   snoop_cur;
+  llc_entry_t      port_q            [NumLlcPorts] [$];
+  int unsigned     credits_owed      [NumLlcPorts];
+  int unsigned     outstanding       [NumLlcPorts];
+  bit              id_busy           [MaxInflight];
+  ack_entry_t      ack_q             [          $];
+  snoop_op_t       snoop_cur;
 
   // Forced race: a write to this line is snooped in its fill cycle or the next
-  line_addr_t  race_addr;
-  bit          race_armed = 1'b0;
-  int          race_offset = 0;
-  bit          race_fire;
-  bit          race_hold = 1'b0;
-  snoop_op_t   race_op;
+  line_addr_t      race_addr;
+  bit              race_armed = 1'b0;
+  int              race_offset = 0;
+  bit              race_fire;
+  bit              race_hold = 1'b0;
+  snoop_op_t       race_op;
   longint unsigned race_fills = 0;
 
   // ==========================================================================
@@ -60,6 +60,7 @@ module tb_llc
         port_q[p].delete();
         credits_owed[p] = 0;
         outstanding[p]  = 0;
+        llc_spent[p]    = 0;
       end
       for (int i = 0; i < MaxInflight; i++) id_busy[i] = 1'b0;
       write_pending.delete();
@@ -67,9 +68,9 @@ module tb_llc
       llc_rsp_o   <= '0;
       snoop_req_o <= '0;
     end else begin
-      llc_rsp_t [NumLlcPorts-1:0] next;
-      snoop_req_t snoop_next;
-      next = '0;
+      llc_rsp_t   [NumLlcPorts-1:0] next;
+      snoop_req_t                   snoop_next;
+      next      = '0;
       race_fire = 1'b0;
       for (int p = 0; p < NumLlcPorts; p++) begin
         // Returned credit and landed response of the last cycle
@@ -84,8 +85,8 @@ module tb_llc
           if (int'(llc_req_i[p].core) >= NumCores)
             tb_error($sformatf("LLC port %0d request for core %0d", p, llc_req_i[p].core));
           if (outstanding[p] >= LlcCredits)
-            tb_error($sformatf("LLC port %0d request without a credit (%0d outstanding)", p,
-                               outstanding[p]));
+            tb_error($sformatf(
+                     "LLC port %0d request without a credit (%0d outstanding)", p, outstanding[p]));
           if (id_busy[llc_req_i[p].id])
             tb_error($sformatf("LLC request reuses in-flight index %0d", llc_req_i[p].id));
           id_busy[llc_req_i[p].id] = 1'b1;
@@ -108,7 +109,8 @@ module tb_llc
           if (!port_q[p][i].served && port_q[p][i].serve <= cycle) begin
             if (write_pending.exists(port_q[p][i].addr)) begin
               port_q[p][i].serve++;
-              if (port_q[p][i].land <= port_q[p][i].serve) port_q[p][i].land = port_q[p][i].serve + 1;
+              if (port_q[p][i].land <= port_q[p][i].serve)
+                port_q[p][i].land = port_q[p][i].serve + 1;
             end else begin
               port_q[p][i].served = 1'b1;
               port_q[p][i].data   = data_read(port_q[p][i].addr);
@@ -131,10 +133,10 @@ module tb_llc
             end
           end
           if (pick >= 0) begin
-            next[p].valid  = 1'b1;
-            next[p].id     = port_q[p][pick].id;
-            next[p].poison = port_q[p][pick].poison;
-            next[p].data   = port_q[p][pick].data;
+            next[p].valid               = 1'b1;
+            next[p].id                  = port_q[p][pick].id;
+            next[p].poison              = port_q[p][pick].poison;
+            next[p].data                = port_q[p][pick].data;
             id_busy[port_q[p][pick].id] = 1'b0;
             if (port_q[p][pick].poison) stat_poisoned++;
             if (race_armed && port_q[p][pick].addr == race_addr) begin
@@ -153,6 +155,7 @@ module tb_llc
         end
       end
       llc_rsp_o <= next;
+      for (int p = 0; p < NumLlcPorts; p++) llc_spent[p] = outstanding[p];
 
       // ======================================================================
       // Snoop generator and acknowledge checker
@@ -207,7 +210,7 @@ module tb_llc
 
       // Next snoop
       if (!snoop_next.valid && snoop_q.size() != 0) begin
-        snoop_cur       = snoop_q.pop_front();
+        snoop_cur            = snoop_q.pop_front();
         snoop_next.valid     = 1'b1;
         snoop_next.addr      = snoop_cur.addr;
         snoop_next.core_mask = snoop_cur.mask;

@@ -16,40 +16,93 @@ package tb_ref_pkg;
   // Buffer model, the lookup rule of the prefetch buffer section
   // ==========================================================================
 
+  // How an issued prefetch ended, and what the trace says about its line
+  typedef enum int {
+    EndUsed,
+    EndLate,
+    EndSnooped,
+    EndPoisoned,
+    EndEvicted,
+    EndLeft,
+    EndMaint,
+    EndKinds
+  } end_kind_e;
+
+  typedef enum int {
+    NoteDemanded,
+    NoteOverrun,
+    NoteDuplicate,
+    NoteBehind,
+    NoteOffPath,
+    NoteKinds
+  } issue_note_e;
+
   typedef struct {
     int unsigned     core;
     line_addr_t      addr;
     int unsigned     port;
     longint unsigned req_cycle;
     bit              alive;
+    issue_note_e     note;
   } flight_t;
 
   typedef struct {
     longint unsigned fill_cycle;
     int unsigned     port;
     bit              maybe_evicted;
+    issue_note_e     note;
   } held_t;
 
-  flight_t         flights[inflight_idx_t];
-  int unsigned     key_flights[key_t];
-  held_t           held[key_t];
+  flight_t flights[inflight_idx_t];
+  int unsigned key_flights[key_t];
+  int unsigned line_flights[line_addr_t];
+  held_t held[key_t];
   longint unsigned last_lookup[key_t];
-  bit              last_lookup_miss[key_t];
-  int unsigned     bank_flights[MaxCores][NumLlcPorts];
+  bit last_lookup_miss[key_t];
+  int unsigned bank_flights[MaxCores][NumLlcPorts];
   longint unsigned bank_frees[MaxCores][NumLlcPorts][$];
+  int unsigned bank_held[MaxCores][NumLlcPorts];
+  int unsigned line_held[line_addr_t];
+  // Last allocation that could have evicted a valid line of the bank
+  longint unsigned bank_full_at[MaxCores][NumLlcPorts];
 
-  function automatic void free_held(key_t key);
+  // Outcome of every issued prefetch, and the per-core counts the counters are checked against
+  longint unsigned pf_end[EndKinds][NoteKinds];
+  longint unsigned tb_late[MaxCores];
+  longint unsigned tb_snooped[MaxCores];
+  longint unsigned tb_poisoned[MaxCores];
+  longint unsigned tb_poison_dead[MaxCores];
+
+  function automatic int key_core(key_t key);
+    return int'(key[LineAddrWidth+:CoreIdWidth]);
+  endfunction
+
+  function automatic void count_end(int core, end_kind_e kind, issue_note_e note);
+    pf_end[kind][note]++;
+    if (kind == EndLate) tb_late[core]++;
+    if (kind == EndSnooped) tb_snooped[core]++;
+    if (kind == EndPoisoned) tb_poisoned[core]++;
+  endfunction
+
+  function automatic void free_held(key_t key, end_kind_e kind);
     if (held.exists(key)) begin
-      bank_frees[int'(key[LineAddrWidth+:CoreIdWidth])][held[key].port].push_back(cycle);
+      bank_frees[key_core(key)][held[key].port].push_back(cycle);
+      bank_held[key_core(key)][held[key].port]--;
+      line_held[key[LineAddrWidth-1:0]]--;
+      if (line_held[key[LineAddrWidth-1:0]] == 0) line_held.delete(key[LineAddrWidth-1:0]);
+      count_end(key_core(key), kind, held[key].note);
       held.delete(key);
     end
   endfunction
 
   // Fills in flight of this key no longer install
-  function automatic void kill_flights(key_t key);
+  function automatic void kill_flights(key_t key, end_kind_e kind);
     if (!key_flights.exists(key)) return;
     foreach (flights[id]) begin
-      if (make_key(flights[id].core, flights[id].addr) == key) flights[id].alive = 1'b0;
+      if (flights[id].alive && make_key(flights[id].core, flights[id].addr) == key) begin
+        flights[id].alive = 1'b0;
+        count_end(flights[id].core, kind, flights[id].note);
+      end
     end
   endfunction
 
@@ -62,32 +115,74 @@ package tb_ref_pkg;
     line_addr_t [SlotsPerLine-1:0] slot;
   } ring_line_t;
 
-  seq_t        cur_seq[MaxCores];
+  typedef struct {
+    line_addr_t addr;
+    asid_t      asid;
+    vmid_t      vmid;
+    bit         maybe_dropped;
+  } rec_t;
+
+  seq_t cur_seq[MaxCores];
   int unsigned cur_slot[MaxCores];
-  line_addr_t  open_line[MaxCores][SlotsPerLine];
-  seq_t        first_valid_seq[MaxCores];
+  line_addr_t open_line[MaxCores][SlotsPerLine];
+  seq_t first_valid_seq[MaxCores];
   int unsigned hint_depth[MaxCores];
-  line_addr_t  last_four[MaxCores][$];
-  line_addr_t  prev_record[MaxCores];
-  bit          prev_valid[MaxCores];
+  rec_t last_four[MaxCores][$];
   longint unsigned model_records[MaxCores];
   longint unsigned model_gated[MaxCores];
   longint unsigned model_dups[MaxCores];
-  bit          ring_check_off[MaxCores];
+  bit ring_check_off[MaxCores];
+
+  // Record FIFO bound, drained at a fair share of four records per cycle
+  localparam int unsigned RecFifoDepth = 8;
+  localparam real FifoMargin = 2.0;
+  real fifo_high[MaxCores];
+  longint unsigned maybe_drops[MaxCores];
+  longint unsigned model_eligible[MaxCores];
+  bit dup_unsure[MaxCores];
+  longint unsigned model_hist_lines;
+  // A history write backlog this large may stall the combiner, set from the write queue size
+  int unsigned stall_lines = 56;
 
   // Expected ring contents, by byte address of the line
-  ring_line_t  ring_expect[phys_addr_t];
+  ring_line_t ring_expect[phys_addr_t];
 
   // Every line recorded since the last invalidate-all
-  bit          vouched[line_addr_t];
+  bit vouched[line_addr_t];
   // Record pairs {a, b}: b was recorded right after a by one core
-  bit          succ_pair[logic [2*LineAddrWidth-1:0]];
+  bit succ_pair[logic [2*LineAddrWidth-1:0]];
   // Last record of a line, for the recurrence oracle
   typedef struct {
     int unsigned core;
     seq_t        seq;
   } last_rec_t;
-  last_rec_t   last_rec[line_addr_t];
+  last_rec_t last_rec[line_addr_t];
+
+  // ==========================================================================
+  // Index model: what the on-chip index holds, where the model can know it
+  // ==========================================================================
+
+  typedef struct {
+    asid_t           asid;
+    vmid_t           vmid;
+    line_addr_t      succ0;
+    longint unsigned formed;
+    bit              sure;
+  } idx_model_t;
+
+  typedef enum int {
+    IdxAbsent,
+    IdxMaybe,
+    IdxResident
+  } idx_state_e;
+
+  // Updates reach the array well within this many cycles of their record
+  localparam longint unsigned IdxSettle = 200;
+
+  idx_model_t idx_model[line_addr_t];
+  int unsigned idx_set_fill[int unsigned];
+  int unsigned idx_sets = 1024;
+  bit idx_flushed;
 
   function automatic seq_t ring_lines(int core);
     return seq_t'(1) << sh_ring_log2[core];
@@ -112,6 +207,56 @@ package tb_ref_pkg;
     return 1'b0;
   endfunction
 
+  function automatic bit write_backlog();
+    return model_hist_lines >= hist_lines_acked + stall_lines;
+  endfunction
+
+  // One cycle of record FIFO drain
+  function automatic void fifo_drain(int num_cores);
+    int unsigned busy = 0;
+    real         share;
+    for (int c = 0; c < num_cores; c++) if (fifo_high[c] > 0.0) busy++;
+    share = (busy <= UpdLanes) ? 1.0 : real'(UpdLanes) / real'(busy);
+    for (int c = 0; c < num_cores; c++)
+    fifo_high[c] = (fifo_high[c] > share) ? fifo_high[c] - share : 0.0;
+  endfunction
+
+  function automatic void idx_update(rec_t entry, line_addr_t succ0, bit unsure);
+    int unsigned set = int'(line_hash(entry.addr)) % idx_sets;
+    idx_model_t  next;
+    next.asid   = entry.asid;
+    next.vmid   = entry.vmid;
+    next.succ0  = succ0;
+    next.formed = cycle;
+    next.sure   = !unsure && sh_pin_sample && sh_sample_exp == 0;
+    if (idx_model.exists(entry.addr)) begin
+      // Two close updates of different cores may land in either order
+      if (idx_model[entry.addr].formed + IdxSettle > cycle && idx_model[entry.addr].succ0 != succ0)
+        next.sure = 1'b0;
+    end else begin
+      if (!idx_set_fill.exists(set)) idx_set_fill[set] = 0;
+      idx_set_fill[set]++;
+    end
+    idx_model[entry.addr] = next;
+  endfunction
+
+  // Index state of a trigger, and its first successor when resident
+  function automatic idx_state_e idx_lookup(line_addr_t addr, vmid_t vmid,
+                                            output line_addr_t succ0);
+    idx_model_t entry;
+    succ0 = '0;
+    if (!idx_model.exists(addr)) return IdxAbsent;
+    entry = idx_model[addr];
+    succ0 = entry.succ0;
+    if (entry.sure && entry.vmid == vmid && !idx_flushed && entry.formed + IdxSettle <= cycle &&
+        idx_set_fill[int'(line_hash(
+            addr
+        ))%idx_sets] <= IndexWays)
+      return IdxResident;
+    if (entry.sure && entry.vmid != vmid && !idx_flushed) return IdxAbsent;
+    return IdxMaybe;
+  endfunction
+
   function automatic void close_line(int core, int unsigned filled);
     ring_line_t line;
     line.tag = cur_seq[core][31:0];
@@ -121,10 +266,12 @@ package tb_ref_pkg;
     ring_expect[ring_addr(core, cur_seq[core])] = line;
     cur_seq[core]++;
     cur_slot[core] = 0;
+    model_hist_lines++;
   endfunction
 
-  function automatic void model_retire(int core, line_addr_t addr);
-    bit dup = 1'b0;
+  function automatic void model_retire(int core, line_addr_t addr, asid_t asid, vmid_t vmid);
+    rec_t record;
+    bit   dup = 1'b0;
     stat_retires++;
     if (!sh_init_done || !sh_enable || !sh_rec_enable[core] || sh_drained[core]) return;
     if (sh_mode[core] == 2'd0) return;
@@ -132,28 +279,59 @@ package tb_ref_pkg;
       model_gated[core]++;
       return;
     end
-    foreach (last_four[core][i]) if (last_four[core][i] == addr) dup = 1'b1;
+    model_eligible[core]++;
+
+    // A match on a record that may have been dropped is a duplicate only if that record was kept
+    foreach (last_four[core][i]) begin
+      if (last_four[core][i].addr == addr) begin
+        dup = 1'b1;
+        if (last_four[core][i].maybe_dropped) dup_unsure[core] = 1'b1;
+      end
+    end
     if (dup) begin
       model_dups[core]++;
       return;
     end
-    last_four[core].push_back(addr);
-    if (last_four[core].size() > 4) void'(last_four[core].pop_front());
+
+    // Record FIFO
+    record.addr          = addr;
+    record.asid          = asid;
+    record.vmid          = vmid;
+    record.maybe_dropped = fifo_high[core] + FifoMargin >= real'(RecFifoDepth) || write_backlog();
+    if (record.maybe_dropped) maybe_drops[core]++;
+    fifo_high[core] += 1.0;
+    if (fifo_high[core] > real'(RecFifoDepth)) fifo_high[core] = real'(RecFifoDepth);
     model_records[core]++;
     stat_records++;
+
+    // Successor pairs, across every record before this one that may have been dropped
+    for (int i = last_four[core].size() - 1; i >= 0; i--) begin
+      succ_pair[{last_four[core][i].addr, addr}] = 1'b1;
+      if (!last_four[core][i].maybe_dropped) break;
+    end
+
+    // Update candidate for the record two back
+    if (last_four[core].size() >= 2) begin
+      rec_t older;
+      rec_t middle;
+      older  = last_four[core][last_four[core].size()-2];
+      middle = last_four[core][last_four[core].size()-1];
+      idx_update(older, middle.addr,
+                 older.maybe_dropped || middle.maybe_dropped ||
+                 record.maybe_dropped || maybe_drops[core] != 0);
+    end
+    last_four[core].push_back(record);
+    if (last_four[core].size() > 4) void'(last_four[core].pop_front());
 
     // Placement in the open line
     open_line[core][cur_slot[core]] = addr;
     begin
       last_rec_t entry;
-      entry.core = core;
-      entry.seq  = cur_seq[core];
+      entry.core     = core;
+      entry.seq      = cur_seq[core];
       last_rec[addr] = entry;
     end
     vouched[addr] = 1'b1;
-    if (prev_valid[core]) succ_pair[{prev_record[core], addr}] = 1'b1;
-    prev_record[core] = addr;
-    prev_valid[core]  = 1'b1;
     cur_slot[core]++;
     if (cur_slot[core] == SlotsPerLine) close_line(core, SlotsPerLine);
   endfunction
@@ -174,8 +352,12 @@ package tb_ref_pkg;
   // ==========================================================================
 
   function automatic void model_reset();
+    foreach (flights[id]) if (flights[id].alive) pf_end[EndMaint][flights[id].note]++;
+    foreach (held[key]) pf_end[EndMaint][held[key].note]++;
     flights.delete();
     key_flights.delete();
+    line_flights.delete();
+    line_held.delete();
     held.delete();
     last_lookup.delete();
     last_lookup_miss.delete();
@@ -183,8 +365,14 @@ package tb_ref_pkg;
     for (int c = 0; c < MaxCores; c++) begin
       for (int p = 0; p < NumLlcPorts; p++) begin
         bank_flights[c][p] = 0;
+        bank_held[c][p]    = 0;
+        bank_full_at[c][p] = 0;
         bank_frees[c][p].delete();
       end
+      tb_late[c]         = 0;
+      tb_snooped[c]      = 0;
+      tb_poisoned[c]     = 0;
+      tb_poison_dead[c]  = 0;
       model_records[c]   = 0;
       model_dups[c]      = 0;
       model_gated[c]     = 0;
@@ -193,29 +381,55 @@ package tb_ref_pkg;
       first_valid_seq[c] = '0;
       hint_depth[c]      = 0;
       last_four[c].delete();
-      prev_valid[c]      = 1'b0;
-      sh_drained[c]      = 1'b0;
-      sh_rec_enable[c]   = 1'b0;
-      sh_pf_enable[c]    = 1'b0;
-      sh_mode[c]         = 2'd0;
-      sh_ring_log2[c]    = 10;
-      sh_ring_base[c]    = '0;
+      fifo_high[c]      = 0.0;
+      maybe_drops[c]    = 0;
+      model_eligible[c] = 0;
+      dup_unsure[c]     = 1'b0;
+      sh_drained[c]     = 1'b0;
+      sh_rec_enable[c]  = 1'b0;
+      sh_pf_enable[c]   = 1'b0;
+      sh_mode[c]        = 2'd0;
+      sh_ring_log2[c]   = 10;
+      sh_ring_base[c]   = '0;
     end
+    model_hist_lines = 0;
+    idx_model.delete();
+    idx_set_fill.delete();
+    idx_flushed   = 1'b0;
     sh_enable     = 1'b0;
     sh_init_done  = 1'b0;
+    sh_pin_sample = 1'b1;
+    sh_sample_exp = 2;
+    sh_maint_busy = 1'b0;
     sh_table_base = '0;
     sh_table_log2 = 0;
   endfunction
 
   // Invalidate-all started: fills in flight are discarded, open lines dropped
   function automatic void model_inv_all_start();
-    foreach (flights[id]) flights[id].alive = 1'b0;
+    foreach (flights[id]) begin
+      if (flights[id].alive) pf_end[EndMaint][flights[id].note]++;
+      flights[id].alive = 1'b0;
+    end
     for (int c = 0; c < MaxCores; c++) cur_slot[c] = 0;
     vouched.delete();
+    idx_model.delete();
+    idx_set_fill.delete();
+    idx_flushed = 1'b0;
+  endfunction
+
+  // A flush clears matching entries, and the in-memory table may bring them back
+  function automatic void model_flush_start();
+    idx_flushed = 1'b1;
   endfunction
 
   function automatic void model_inv_all_done();
+    foreach (held[key]) pf_end[EndMaint][held[key].note]++;
     held.delete();
+    line_held.delete();
+    for (int c = 0; c < MaxCores; c++) begin
+      for (int p = 0; p < NumLlcPorts; p++) bank_held[c][p] = 0;
+    end
     sh_init_done = 1'b1;
   endfunction
 

@@ -7,33 +7,35 @@ module tb_score
   import tb_pkg::*;
   import tb_ref_pkg::*;
 #(
-  parameter int unsigned NumCores  = 16,
-  parameter int unsigned PbufLines = 32
+  parameter int unsigned NumCores   = 16,
+  parameter int unsigned PbufLines  = 32,
+  parameter int unsigned LlcCredits = 64
 ) (
-  input logic                       clk_i,
-  input logic                       rst_ni,
-  input lookup_req_t [NumCores-1:0] lookup_req_i,
-  input logic        [NumCores-1:0] lookup_ready_i,
-  input lookup_rsp_t [NumCores-1:0] lookup_rsp_i,
-  input retire_req_t [NumCores-1:0] retire_req_i,
-  input logic        [NumCores-1:0] retire_ready_i,
-  input hint_req_t   [NumCores-1:0] hint_req_i,
-  input logic        [NumCores-1:0] hint_ready_i,
-  input snoop_req_t                 snoop_req_i,
-  input logic                       snoop_ready_i,
-  input logic                       snoop_ack_i,
-  input llc_req_t [NumLlcPorts-1:0] llc_req_i,
-  input llc_rsp_t [NumLlcPorts-1:0] llc_rsp_i,
-  input axi_req_t                   axi_req_i,
-  input apb_rsp_t                   apb_rsp_i,
-  input logic                       irq_i
+  input logic                          clk_i,
+  input logic                          rst_ni,
+  input lookup_req_t [   NumCores-1:0] lookup_req_i,
+  input logic        [   NumCores-1:0] lookup_ready_i,
+  input lookup_rsp_t [   NumCores-1:0] lookup_rsp_i,
+  input retire_req_t [   NumCores-1:0] retire_req_i,
+  input logic        [   NumCores-1:0] retire_ready_i,
+  input hint_req_t   [   NumCores-1:0] hint_req_i,
+  input logic        [   NumCores-1:0] hint_ready_i,
+  input snoop_req_t                    snoop_req_i,
+  input logic                          snoop_ready_i,
+  input logic                          snoop_ack_i,
+  input llc_req_t    [NumLlcPorts-1:0] llc_req_i,
+  input llc_rsp_t    [NumLlcPorts-1:0] llc_rsp_i,
+  input axi_req_t                      axi_req_i,
+  input apb_rsp_t                      apb_rsp_i,
+  input logic                          irq_i
 );
 
-  localparam int unsigned BankLines   = PbufLines / 2;
+  localparam int unsigned BankLines = PbufLines / 2;
   localparam int unsigned BoundCycles = 6;
   localparam int unsigned MatchWindow = 12;
   // Ready outputs are low in reset and the three cycles after release
   localparam int unsigned QuietCycles = 3;
+  localparam int unsigned InflightMax = MaxInflight;
 
   typedef struct {
     longint unsigned cycle;
@@ -41,58 +43,190 @@ module tb_score
     bit              may_hit;
     line_data_t      data;
     bit              recurring;
+    bit              not_pending;
+    issue_note_e     note;
   } lookup_t;
 
+  // A lookup that may be a trigger, judged when its match window closes
   typedef struct {
     longint unsigned cycle;
     line_addr_t      addr;
-    bit              matched;
-    bit              watched;
+    idx_state_e      state;
     line_addr_t      succ;
+    bit              answered;
+    bit              hit;
+    bit              matched;
+    int unsigned     lat;
+    line_addr_t      got;
+    int unsigned     got_port;
     bit              filtered;
+    bit              recent;
+    bit              contended;
+    bit              watched;
   } trigger_t;
 
-  lookup_t         pending[NumCores][$];
-  trigger_t        triggers[NumCores][$];
+  lookup_t         pending           [   NumCores] [$];
+  trigger_t        triggers          [   NumCores] [$];
   longint unsigned since_reset;
-  longint unsigned pf_off_since[NumCores];
-  bit              pf_off[NumCores];
+  longint unsigned pf_off_since      [   NumCores];
+  bit              pf_off            [   NumCores];
+  // Lookups per cycle that could be triggers, by cycle modulo 16
+  int unsigned     cand_count        [         16];
+  bit              cand_resource     [         16];
 
   // Directed tests read these
   longint unsigned lat_samples;
   longint unsigned lat_over;
-  longint unsigned hits_per_core[NumCores];
-  longint unsigned issued_per_core[NumCores];
-  longint unsigned lookups_per_core[NumCores];
+  longint unsigned lat_unexplained;
+  int unsigned     lat_max_checked;
+  longint unsigned over_filtered;
+  longint unsigned over_recent;
+  longint unsigned over_contended;
+  longint unsigned over_offchip;
+  longint unsigned resident_triggers;
+  longint unsigned resident_served;
+  longint unsigned resident_filtered;
+  longint unsigned resident_unserved;
+  longint unsigned trigger_candidates[   NumCores];
+  longint unsigned trigger_misses    [   NumCores];
+  longint unsigned snoop_unsure      [   NumCores];
+  longint unsigned hits_per_core     [   NumCores];
+  longint unsigned issued_per_core   [   NumCores];
+  longint unsigned lookups_per_core  [   NumCores];
+  bit              expect_samples;
   bit              dedup_strict;
   // Stale-pointer tests: the only lines one core may prefetch
   int              watch_core;
-  bit              watch_allowed[line_addr_t];
+  bit              watch_allowed     [line_addr_t];
   // Latency tests: expected first successor of a trigger, by core and line, and outcomes
-  line_addr_t      lat_watch[key_t];
+  line_addr_t      lat_watch         [      key_t];
   longint unsigned watch_triggers;
   longint unsigned watch_matched;
   longint unsigned watch_filtered;
   longint unsigned watch_over;
 
+  // Filter history: last cycle a line was in flight for any core, or held by a core
+  longint unsigned line_busy_until   [line_addr_t];
+  longint unsigned held_until        [      key_t];
+  longint unsigned key_issued        [      key_t];
+
   bit              trace_llc;
   bit              trace_lat;
 
   initial begin
-    trace_llc    = $test$plusargs("trace_llc");
-    trace_lat    = $test$plusargs("trace_lat");
-    dedup_strict = 1'b0;
-    watch_core   = -1;
+    trace_llc      = $test$plusargs("trace_llc");
+    trace_lat      = $test$plusargs("trace_lat");
+    dedup_strict   = 1'b0;
+    expect_samples = 1'b0;
+    watch_core     = -1;
   end
 
-  // Filter conditions of a first successor, from the testbench's own state
+  // The specification's filter rules for line succ of core c, at any cycle from trig_cycle on
   function automatic bit succ_filtered(int core, line_addr_t succ, longint unsigned trig_cycle);
     key_t key;
     key = make_key(core, succ);
     if (held.exists(key)) return 1'b1;
+    if (held_until.exists(key) && held_until[key] >= trig_cycle) return 1'b1;
     if (last_lookup.exists(key) && last_lookup[key] + 2 >= trig_cycle) return 1'b1;
-    foreach (flights[id]) if (flights[id].addr == succ) return 1'b1;
+    if (line_flights.exists(succ)) return 1'b1;
+    if (line_busy_until.exists(succ) && line_busy_until[succ] >= trig_cycle) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // Recent-prefetch filter: its retention is not specified, so any earlier issue may hit it
+  function automatic bit succ_recent(int core, line_addr_t succ, longint unsigned trig_cycle);
+    key_t key;
+    key = make_key(core, succ);
+    return key_issued.exists(key) && key_issued[key] < trig_cycle;
+  endfunction
+
+  // A trigger may be refused when another trigger meets it in its cycle or the retry cycle,
+  // after triggers in eight straight cycles (an array then serves a waiting access), or when
+  // issue resources run short
+  function automatic bit trig_contended(longint unsigned trig_cycle);
+    int unsigned now = int'(trig_cycle % 16);
+    int unsigned prev = int'((trig_cycle + 15) % 16);
+    int unsigned next = int'((trig_cycle + 1) % 16);
+    bit          streak = 1'b1;
+    for (int k = 1; k <= 8; k++) if (cand_count[int'((trig_cycle+16-k)%16)] == 0) streak = 1'b0;
+    return cand_count[now] > 1 || cand_count[prev] > 1 || cand_count[next] > 1 || streak ||
+           cand_resource[now];
+  endfunction
+
+  // Breakdown note of a new prefetch of line addr for core c, from the trace records
+  function automatic issue_note_e issue_note(int core, line_addr_t addr);
+    if (demanded_soon(core, addr)) return NoteDemanded;
+    if (overrun_of(core_piece[core], addr) || overrun_of(core_prev_piece[core], addr))
+      return NoteOverrun;
+    if (line_flights.exists(addr) || line_held.exists(addr)) return NoteDuplicate;
+    if (last_lookup.exists(make_key(core, addr))) return NoteBehind;
+    return NoteOffPath;
+  endfunction
+
+  // Judge one trigger when its window closes
+  function automatic void close_trigger(int core, trigger_t tr);
+    if (!tr.answered || tr.hit) return;
+    if (tr.watched && tr.filtered && !tr.matched) watch_filtered++;
+    if (tr.state == IdxResident) begin
+      resident_triggers++;
+      if (tr.matched && tr.lat <= BoundCycles) resident_served++;
+      else if (tr.filtered || tr.recent) resident_filtered++;
+      else begin
+        resident_unserved++;
+        if (trace_lat)
+          tb_info($sformatf(
+                  "core %0d trigger %h at %0d: index-resident, first successor %h not requested within %0d cycles%s",
+                  core,
+                  tr.addr,
+                  tr.cycle,
+                  tr.succ,
+                  BoundCycles,
+                  tr.contended ? " (possibly refused)" : ""
+                  ));
+      end
+    end
+    if (!tr.matched) return;
+    lat_samples++;
+    if (tr.lat > lat_max) lat_max = tr.lat;
+    if (tr.lat < 32) lat_hist[tr.lat]++;
+    if (tr.watched) watch_matched++;
+    if (tr.lat <= BoundCycles) begin
+      if (tr.lat > lat_max_checked) lat_max_checked = tr.lat;
+      return;
+    end
+    lat_over++;
+    if (tr.filtered) over_filtered++;
+    else if (tr.recent) over_recent++;
+    else if (tr.contended) over_contended++;
+    else if (tr.state == IdxMaybe && idx_set_fill[int'(line_hash(tr.addr))%idx_sets] > IndexWays)
+      over_offchip++;
+    else begin
+      lat_unexplained++;
+      if (tr.watched) watch_over++;
+      tb_error($sformatf(
+               "core %0d trigger %h at %0d (index %s): first successor %h requested on port %0d after %0d cycles",
+               core,
+               tr.addr,
+               tr.cycle,
+               tr.state.name(),
+               tr.got,
+               tr.got_port,
+               tr.lat
+               ));
+    end
+    if (trace_lat)
+      tb_info($sformatf(
+              "core %0d trigger %h at %0d (index %s): successor %h after %0d cycles, filtered %0d recent %0d contended %0d",
+              core,
+              tr.addr,
+              tr.cycle,
+              tr.state.name(),
+              tr.got,
+              tr.lat,
+              tr.filtered,
+              tr.recent,
+              tr.contended
+              ));
   endfunction
 
   // ==========================================================================
@@ -105,13 +239,24 @@ module tb_score
       for (int c = 0; c < NumCores; c++) begin
         pending[c].delete();
         triggers[c].delete();
-        pf_off_since[c] = 0;
-        pf_off[c]       = 1'b1;
+        pf_off_since[c]       = 0;
+        pf_off[c]             = 1'b1;
         // Counters restart at reset, so the testbench counts do too
-        hits_per_core[c]    = 0;
-        issued_per_core[c]  = 0;
-        lookups_per_core[c] = 0;
+        hits_per_core[c]      = 0;
+        issued_per_core[c]    = 0;
+        lookups_per_core[c]   = 0;
+        trigger_candidates[c] = 0;
+        trigger_misses[c]     = 0;
+        snoop_unsure[c]       = 0;
       end
+      llc_strays = 0;
+      for (int i = 0; i < 16; i++) begin
+        cand_count[i]    = 0;
+        cand_resource[i] = 1'b0;
+      end
+      line_busy_until.delete();
+      held_until.delete();
+      key_issued.delete();
       model_reset();
     end else begin
       since_reset++;
@@ -134,8 +279,13 @@ module tb_score
         // One cycle of tolerance: the release cycle may or may not count as one of the three
         if (lookup_ready_i !== '1 || retire_ready_i !== '1 || hint_ready_i !== '1 ||
             snoop_ready_i !== 1'b1)
-          tb_error($sformatf("a never-stall port is not ready (lookup %b retire %b hint %b snoop %b)",
-                             lookup_ready_i, retire_ready_i, hint_ready_i, snoop_ready_i));
+          tb_error($sformatf(
+                   "a never-stall port is not ready (lookup %b retire %b hint %b snoop %b)",
+                   lookup_ready_i,
+                   retire_ready_i,
+                   hint_ready_i,
+                   snoop_ready_i
+                   ));
         if (axi_req_i.b_ready !== 1'b1 || axi_req_i.r_ready !== 1'b1)
           tb_error("AXI b_ready or r_ready low outside reset");
       end
@@ -146,15 +296,23 @@ module tb_score
       for (int c = 0; c < NumCores; c++) begin
         bit due;
         due = pending[c].size() != 0 && pending[c][0].cycle + 2 == cycle;
-        if ($isunknown(lookup_rsp_i[c].valid)) tb_error($sformatf("core %0d response valid unknown", c));
+        if ($isunknown(lookup_rsp_i[c].valid))
+          tb_error($sformatf("core %0d response valid unknown", c));
         if (lookup_rsp_i[c].valid === 1'b1 && !due)
           tb_error($sformatf("core %0d lookup response with no lookup two cycles earlier", c));
         if (due) begin
           lookup_t lk;
           lk = pending[c].pop_front();
+          foreach (triggers[c][i]) begin
+            if (triggers[c][i].cycle == lk.cycle) begin
+              triggers[c][i].answered = lookup_rsp_i[c].valid === 1'b1;
+              triggers[c][i].hit      = lookup_rsp_i[c].hit === 1'b1;
+            end
+          end
           if (lookup_rsp_i[c].valid !== 1'b1) begin
-            tb_error($sformatf("core %0d lookup of %h at %0d not answered in cycle t+2", c,
-                               lk.addr, lk.cycle));
+            tb_error($sformatf(
+                     "core %0d lookup of %h at %0d not answered in cycle t+2", c, lk.addr, lk.cycle
+                     ));
           end else if ($isunknown(lookup_rsp_i[c].hit)) begin
             tb_error($sformatf("core %0d lookup of %h answer unknown", c, lk.addr));
           end else if (lookup_rsp_i[c].hit) begin
@@ -162,13 +320,30 @@ module tb_score
             stat_hits++;
             if (lk.recurring) stat_recurring_hits++;
             if (!lk.may_hit)
-              tb_error($sformatf("core %0d hit on %h at %0d, which no installed prefetch allows", c,
-                                 lk.addr, lk.cycle));
+              tb_error($sformatf(
+                       "core %0d hit on %h at %0d, which no installed prefetch allows",
+                       c,
+                       lk.addr,
+                       lk.cycle
+                       ));
             else if (lookup_rsp_i[c].data !== lk.data)
-              tb_error($sformatf("core %0d hit on %h returned stale or wrong data: %h..%h, expected %h..%h (word 0 names line %h)",
-                                 c, lk.addr, lookup_rsp_i[c].data[511:448], lookup_rsp_i[c].data[63:0],
-                                 lk.data[511:448], lk.data[63:0],
-                                 lookup_rsp_i[c].data[31:0] ^ 32'h9E37_79B9));
+              tb_error($sformatf(
+                       "core %0d hit on %h returned stale or wrong data: %h..%h, expected %h..%h (word 0 names line %h)",
+                       c,
+                       lk.addr,
+                       lookup_rsp_i[c].data[511:448],
+                       lookup_rsp_i[c].data[63:0],
+                       lk.data[511:448],
+                       lk.data[63:0],
+                       lookup_rsp_i[c].data[31:0] ^ 32'h9E37_79B9
+                       ));
+          end else if (lk.not_pending) begin
+            trigger_misses[c]++;
+          end
+          if (lookup_rsp_i[c].valid === 1'b1 && lookup_rsp_i[c].hit === 1'b0 && lk.may_hit) begin
+            // The line was evicted before the lookup
+            pf_end[EndUsed][lk.note]--;
+            pf_end[EndEvicted][lk.note]++;
           end
         end
       end
@@ -182,93 +357,90 @@ module tb_score
           key_t        key;
           flight_t     fl;
           int unsigned upper;
-          c   = int'(llc_req_i[p].core);
-          key = make_key(c, llc_req_i[p].addr);
+          line_addr_t  addr;
+          c    = int'(llc_req_i[p].core);
+          addr = llc_req_i[p].addr;
+          key  = make_key(c, addr);
           stat_issued++;
           if (c < NumCores) issued_per_core[c]++;
           if (c >= NumCores) continue;
 
+          // Latency of index-hit triggers, before this request changes the filter history
+          foreach (triggers[c][i]) begin
+            if (!triggers[c][i].matched && triggers[c][i].cycle < cycle &&
+                (triggers[c][i].watched || triggers[c][i].state != IdxAbsent) &&
+                (triggers[c][i].watched || triggers[c][i].state == IdxResident ?
+                 triggers[c][i].succ == addr : succ_pair.exists(
+                    {triggers[c][i].addr, addr}
+                ))) begin
+              triggers[c][i].matched  = 1'b1;
+              triggers[c][i].lat      = int'(cycle - triggers[c][i].cycle);
+              triggers[c][i].got      = addr;
+              triggers[c][i].got_port = p;
+              if (triggers[c][i].lat > BoundCycles) begin
+                triggers[c][i].filtered = triggers[c][i].filtered ||
+                    succ_filtered(c, addr, triggers[c][i].cycle);
+                triggers[c][i].recent = triggers[c][i].recent ||
+                    succ_recent(c, addr, triggers[c][i].cycle);
+              end
+            end
+          end
+
           // Invariant: one prefetch in flight per line and core, one copy per buffer
           if (key_flights.exists(key))
-            tb_error($sformatf("two prefetches in flight for core %0d line %h", c, llc_req_i[p].addr));
+            tb_error($sformatf("two prefetches in flight for core %0d line %h", c, addr));
           if (held.exists(key)) begin
-            if (!held[key].maybe_evicted)
-              tb_error($sformatf("core %0d line %h prefetched while held in its buffer", c,
-                                 llc_req_i[p].addr));
-            held.delete(key);
+            if (!held[key].maybe_evicted && bank_full_at[c][held[key].port] <= held[key].fill_cycle)
+              tb_error($sformatf("core %0d line %h prefetched while held in its buffer", c, addr));
+            free_held(key, EndEvicted);
           end
 
           // A pending line is never evicted, so a bank holds at most BankLines fills in flight
           if (bank_flights[c][p] + 1 > BankLines)
-            tb_error($sformatf("core %0d bank %0d has %0d prefetches in flight", c, p,
-                               bank_flights[c][p] + 1));
+            tb_error($sformatf(
+                     "core %0d bank %0d has %0d prefetches in flight", c, p, bank_flights[c][p] + 1
+                     ));
 
           // Lines that could be evicted by this allocation
           while (bank_frees[c][p].size() != 0 && bank_frees[c][p][0] + 2 < cycle)
-            void'(bank_frees[c][p].pop_front());
-          upper = bank_flights[c][p] + bank_frees[c][p].size();
-          foreach (held[k]) if (int'(k[LineAddrWidth+:CoreIdWidth]) == c && held[k].port == p) upper++;
-          if (upper >= BankLines) begin
-            foreach (held[k]) begin
-              if (int'(k[LineAddrWidth+:CoreIdWidth]) == c && held[k].port == p)
-                held[k].maybe_evicted = 1'b1;
-            end
-          end
+          void'(bank_frees[c][p].pop_front());
+          upper = bank_flights[c][p] + bank_frees[c][p].size() + bank_held[c][p];
+          if (upper >= BankLines) bank_full_at[c][p] = cycle;
 
           // Demand miss in the previous cycle
           if (last_lookup.exists(key) && last_lookup[key] + 1 == cycle && last_lookup_miss[key])
-            tb_error($sformatf("core %0d line %h prefetched the cycle after its demand miss", c,
-                               llc_req_i[p].addr));
+            tb_error($sformatf(
+                     "core %0d line %h prefetched the cycle after its demand miss", c, addr));
 
           // Invariant: only lines the recorded history vouches for
-          if (!vouched.exists(llc_req_i[p].addr))
-            tb_error($sformatf("core %0d prefetch of %h, never recorded since invalidate-all", c,
-                               llc_req_i[p].addr));
+          if (!vouched.exists(addr))
+            tb_error($sformatf(
+                     "core %0d prefetch of %h, never recorded since invalidate-all", c, addr));
 
           // Only the stored successors may follow a stale pointer
-          if (watch_core == int'(c) && !watch_allowed.exists(llc_req_i[p].addr))
-            tb_error($sformatf("core %0d prefetch of %h beyond the stored successors of a stale pointer",
-                               c, llc_req_i[p].addr));
+          if (watch_core == int'(c) && !watch_allowed.exists(addr))
+            tb_error(
+                $sformatf(
+                "core %0d prefetch of %h beyond the stored successors of a stale pointer", c, addr
+                ));
 
           // Prefetching must be on
           if (pf_off[c] && cycle > pf_off_since[c] + 40)
-            tb_error($sformatf("core %0d prefetch of %h while its prefetching is off", c,
-                               llc_req_i[p].addr));
+            tb_error($sformatf("core %0d prefetch of %h while its prefetching is off", c, addr));
 
-          fl.core      = c;
-          fl.addr      = llc_req_i[p].addr;
-          fl.port      = p;
-          fl.req_cycle = cycle;
-          fl.alive     = 1'b1;
+          fl.core                  = c;
+          fl.addr                  = addr;
+          fl.port                  = p;
+          fl.req_cycle             = cycle;
+          fl.alive                 = 1'b1;
+          fl.note                  = issue_note(c, addr);
           flights[llc_req_i[p].id] = fl;
           if (!key_flights.exists(key)) key_flights[key] = 0;
           key_flights[key]++;
+          if (!line_flights.exists(addr)) line_flights[addr] = 0;
+          line_flights[addr]++;
           bank_flights[c][p]++;
-
-          // Latency of index-hit triggers
-          foreach (triggers[c][i]) begin
-            if (!triggers[c][i].matched && triggers[c][i].cycle + MatchWindow >= cycle &&
-                (triggers[c][i].watched ? triggers[c][i].succ == llc_req_i[p].addr :
-                 succ_pair.exists({triggers[c][i].addr, llc_req_i[p].addr}))) begin
-              int unsigned lat;
-              lat = int'(cycle - triggers[c][i].cycle);
-              triggers[c][i].matched = 1'b1;
-              lat_samples++;
-              if (lat > lat_max) lat_max = lat;
-              if (lat < 32) lat_hist[lat]++;
-              // A filtered first successor has no bound
-              if (lat > BoundCycles && !triggers[c][i].filtered) lat_over++;
-              if (triggers[c][i].watched) begin
-                watch_matched++;
-                if (lat > BoundCycles && !triggers[c][i].filtered) begin
-                  watch_over++;
-                  tb_error($sformatf("core %0d trigger %h at %0d: first successor %h requested in cycle %0d",
-                                     c, triggers[c][i].addr, triggers[c][i].cycle,
-                                     triggers[c][i].succ, lat));
-                end
-              end
-            end
-          end
+          key_issued[key] = cycle;
         end
       end
 
@@ -280,8 +452,13 @@ module tb_score
           if (snoop_req_i.core_mask[c]) begin
             key_t key;
             key = make_key(c, snoop_req_i.addr);
-            free_held(key);
-            kill_flights(key);
+            if (held.exists(key)) begin
+              held_until[key] = cycle;
+              if (held[key].maybe_evicted || bank_full_at[c][held[key].port] > held[key].fill_cycle)
+                snoop_unsure[c]++;
+            end
+            free_held(key, EndSnooped);
+            kill_flights(key, EndSnooped);
           end
         end
       end
@@ -293,15 +470,25 @@ module tb_score
         if (llc_rsp_i[p].valid && flights.exists(llc_rsp_i[p].id)) begin
           flight_t fl;
           key_t    key;
-          fl  = flights[llc_rsp_i[p].id];
-          if (trace_llc) tb_info($sformatf("fill core %0d line %h id %0d poison %0d alive %0d data %h..%h",
-                                           fl.core, fl.addr, llc_rsp_i[p].id, llc_rsp_i[p].poison,
-                                           fl.alive, llc_rsp_i[p].data[511:448],
-                                           llc_rsp_i[p].data[63:0]));
+          fl = flights[llc_rsp_i[p].id];
+          if (trace_llc)
+            tb_info($sformatf(
+                    "fill core %0d line %h id %0d poison %0d alive %0d data %h..%h",
+                    fl.core,
+                    fl.addr,
+                    llc_rsp_i[p].id,
+                    llc_rsp_i[p].poison,
+                    fl.alive,
+                    llc_rsp_i[p].data[511:448],
+                    llc_rsp_i[p].data[63:0]
+                    ));
           key = make_key(fl.core, fl.addr);
           flights.delete(llc_rsp_i[p].id);
           key_flights[key]--;
           if (key_flights[key] == 0) key_flights.delete(key);
+          line_flights[fl.addr]--;
+          if (line_flights[fl.addr] == 0) line_flights.delete(fl.addr);
+          line_busy_until[fl.addr] = cycle;
           bank_flights[fl.core][fl.port]--;
           if (fl.port != p) tb_error("LLC response on the wrong port");
           if (fl.alive && !llc_rsp_i[p].poison) begin
@@ -309,8 +496,16 @@ module tb_score
             h.fill_cycle    = cycle;
             h.port          = fl.port;
             h.maybe_evicted = 1'b0;
+            h.note          = fl.note;
             held[key]       = h;
+            bank_held[fl.core][fl.port]++;
+            if (!line_held.exists(fl.addr)) line_held[fl.addr] = 0;
+            line_held[fl.addr]++;
           end else begin
+            if (llc_rsp_i[p].poison) begin
+              if (fl.alive) count_end(fl.core, EndPoisoned, fl.note);
+              else tb_poison_dead[fl.core]++;
+            end
             bank_frees[fl.core][fl.port].push_back(cycle);
           end
         end
@@ -319,34 +514,40 @@ module tb_score
       // ----------------------------------------------------------------------
       // Lookup handshakes
       // ----------------------------------------------------------------------
+      cand_count[cycle%16] = 0;
+      cand_resource[cycle % 16] = flights.size() + 4 + NumLlcPorts >= InflightMax ||
+                                  llc_spent[0] + 2 >= LlcCredits || llc_spent[1] + 2 >= LlcCredits;
       for (int c = 0; c < NumCores; c++) begin
         while (triggers[c].size() != 0 && triggers[c][0].cycle + MatchWindow < cycle) begin
-          if (trace_lat && !triggers[c][0].matched)
-            tb_info($sformatf("core %0d trigger %h at %0d: no recorded successor requested%s", c,
-                              triggers[c][0].addr, triggers[c][0].cycle,
-                              triggers[c][0].filtered ? " (filtered)" : ""));
-          // A filtered successor is counted once, and only when it was never requested
-          if (triggers[c][0].watched && triggers[c][0].filtered && !triggers[c][0].matched)
-            watch_filtered++;
-          void'(triggers[c].pop_front());
+          trigger_t tr;
+          tr           = triggers[c].pop_front();
+          tr.contended = tr.contended || trig_contended(tr.cycle);
+          close_trigger(c, tr);
         end
 
-        // Watched successors filtered at any time up to the bound
+        // Successors filtered at any time up to the bound
         foreach (triggers[c][i]) begin
-          if (triggers[c][i].watched && !triggers[c][i].matched && !triggers[c][i].filtered &&
-              triggers[c][i].cycle + BoundCycles >= cycle &&
-              succ_filtered(c, triggers[c][i].succ, triggers[c][i].cycle)) begin
-            triggers[c][i].filtered = 1'b1;
+          if (!triggers[c][i].matched && triggers[c][i].cycle + BoundCycles >= cycle &&
+              (triggers[c][i].watched || triggers[c][i].state == IdxResident)) begin
+            if (!triggers[c][i].filtered)
+              triggers[c][i].filtered = succ_filtered(c, triggers[c][i].succ, triggers[c][i].cycle);
+            if (!triggers[c][i].recent)
+              triggers[c][i].recent = succ_recent(c, triggers[c][i].succ, triggers[c][i].cycle);
           end
         end
         if (lookup_req_i[c].valid && lookup_ready_i[c]) begin
           lookup_t lk;
           key_t    key;
-          key          = make_key(c, lookup_req_i[c].addr);
-          lk.cycle     = cycle;
-          lk.addr      = lookup_req_i[c].addr;
-          lk.may_hit   = held.exists(key) && held[key].fill_cycle < cycle;
-          lk.data      = data_read(lookup_req_i[c].addr);
+          bit      pending_line;
+          key = make_key(c, lookup_req_i[c].addr);
+          pending_line = key_flights.exists(key) ||
+              (held.exists(key) && held[key].fill_cycle == cycle);
+          lk.cycle = cycle;
+          lk.addr = lookup_req_i[c].addr;
+          lk.may_hit = held.exists(key) && held[key].fill_cycle < cycle;
+          lk.not_pending = !pending_line;
+          lk.note = held.exists(key) ? held[key].note : NoteDemanded;
+          lk.data = data_read(lookup_req_i[c].addr);
           lk.recurring = recurring(lookup_req_i[c].addr);
           pending[c].push_back(lk);
           lookups_per_core[c]++;
@@ -354,27 +555,44 @@ module tb_score
           if (lk.recurring) stat_recurring++;
 
           // A hit consumes the line, a pending line turns pending-drop
-          free_held(key);
-          kill_flights(key);
+          if (held.exists(key)) held_until[key] = cycle;
+          free_held(key, lk.may_hit ? EndUsed : EndLate);
+          kill_flights(key, EndLate);
           last_lookup[key]      = cycle;
           last_lookup_miss[key] = !lk.may_hit;
-          if (!lk.may_hit) begin
+
+          // A lookup that does not find its line pending may be a trigger
+          if (!pending_line && !pf_off[c]) begin
             trigger_t tr;
             tr.cycle    = cycle;
             tr.addr     = lookup_req_i[c].addr;
+            tr.state    = idx_lookup(tr.addr, lookup_req_i[c].vmid, tr.succ);
+            tr.answered = 1'b0;
+            tr.hit      = 1'b0;
             tr.matched  = 1'b0;
+            tr.lat      = 0;
+            tr.got      = '0;
+            tr.got_port = 0;
             tr.watched  = lat_watch.exists(key);
-            tr.succ     = tr.watched ? lat_watch[key] : '0;
-            tr.filtered = tr.watched && succ_filtered(c, tr.succ, cycle);
+            if (tr.watched) tr.succ = lat_watch[key];
+            tr.filtered = (tr.watched || tr.state == IdxResident) &&
+                succ_filtered(c, tr.succ, cycle);
+            tr.recent = (tr.watched || tr.state == IdxResident) && succ_recent(c, tr.succ, cycle);
+            tr.contended = bank_flights[c][0] + 1 >= BankLines || bank_flights[c][1] + 1 >= BankLines;
             if (tr.watched) watch_triggers++;
             triggers[c].push_back(tr);
+            trigger_candidates[c]++;
+            cand_count[cycle%16]++;
           end
           if (dedup_strict && !lk.may_hit) begin
             for (int p = 0; p < NumLlcPorts; p++) begin
               if (llc_req_i[p].valid && int'(llc_req_i[p].core) == c &&
                   llc_req_i[p].addr == lookup_req_i[c].addr)
-                tb_error($sformatf("core %0d line %h prefetched in the cycle of its demand miss", c,
-                                   lookup_req_i[c].addr));
+                tb_error($sformatf(
+                         "core %0d line %h prefetched in the cycle of its demand miss",
+                         c,
+                         lookup_req_i[c].addr
+                         ));
             end
           end
         end
@@ -383,8 +601,10 @@ module tb_score
       // ----------------------------------------------------------------------
       // Retires, then hints: a hint affects retires from the next cycle
       // ----------------------------------------------------------------------
+      fifo_drain(NumCores);
       for (int c = 0; c < NumCores; c++) begin
-        if (retire_req_i[c].valid && retire_ready_i[c]) model_retire(c, retire_req_i[c].addr);
+        if (retire_req_i[c].valid && retire_ready_i[c])
+          model_retire(c, retire_req_i[c].addr, retire_req_i[c].asid, retire_req_i[c].vmid);
       end
       for (int c = 0; c < NumCores; c++) begin
         if (hint_req_i[c].valid && hint_ready_i[c]) model_hint(c, hint_req_i[c].is_end);
@@ -397,6 +617,43 @@ module tb_score
       end
     end
   end
+
+  // Prefetches still held at the end were evicted or are still resident, unused either way
+  function automatic void close_held();
+    foreach (held[key]) pf_end[EndLeft][held[key].note]++;
+  endfunction
+
+  function automatic void report_breakdown();
+    string kinds[EndKinds] = '{
+        "used",
+        "late",
+        "snooped",
+        "poisoned",
+        "evicted",
+        "unused at end",
+        "maintenance"
+    };
+    string notes[NoteKinds] = '{"demanded next", "overrun", "duplicate", "behind core", "off path"};
+    string line;
+    longint unsigned total = 0;
+    longint unsigned unused = 0;
+    close_held();
+    for (int k = 0; k < EndKinds; k++) begin
+      for (int n = 0; n < NoteKinds; n++) begin
+        total += pf_end[k][n];
+        if (k != EndUsed) unused += pf_end[k][n];
+      end
+    end
+    tb_info($sformatf("breakdown: %0d prefetches ended, %0d not used", total, unused));
+    line = "breakdown:                ";
+    for (int n = 0; n < NoteKinds; n++) line = {line, $sformatf(" %14s", notes[n])};
+    tb_info(line);
+    for (int k = 0; k < EndKinds; k++) begin
+      line = $sformatf("breakdown: %-14s", kinds[k]);
+      for (int n = 0; n < NoteKinds; n++) line = {line, $sformatf(" %14d", pf_end[k][n])};
+      tb_info(line);
+    end
+  endfunction
 
   // ==========================================================================
   // End-of-test checks
@@ -413,19 +670,27 @@ module tb_score
       end
       if (owner < 0 || ring_check_off[owner]) continue;
       begin
-        logic [511:0] got;
-        ring_line_t   exp;
+        logic       [511:0] got;
+        ring_line_t         exp;
         got = axi_read_line(addr);
         exp = ring_expect[addr];
         lines_checked++;
         if (got[511:480] !== exp.tag)
-          tb_error($sformatf("ring line %h of core %0d has tag %h, expected %h", addr, owner,
-                             got[511:480], exp.tag));
+          tb_error(
+              $sformatf(
+              "ring line %h of core %0d has tag %h, expected %h", addr, owner, got[511:480], exp.tag
+              ));
         else begin
           for (int k = 0; k < SlotsPerLine; k++) begin
             if (got[40*k+:40] !== exp.slot[k]) begin
-              tb_error($sformatf("ring line %h of core %0d slot %0d holds %h, expected %h", addr,
-                                 owner, k, got[40*k+:40], exp.slot[k]));
+              tb_error($sformatf(
+                       "ring line %h of core %0d slot %0d holds %h, expected %h",
+                       addr,
+                       owner,
+                       k,
+                       got[40*k+:40],
+                       exp.slot[k]
+                       ));
               break;
             end
           end
@@ -447,13 +712,20 @@ module tb_score
         if (!axi_mem.exists(beat)) continue;
         entry = idx_mem_entry_t'(axi_mem[beat]);
         if (!entry.valid) begin
-          if (axi_mem[beat] != '0) tb_error($sformatf("bucket %0d way %0d invalid but not zero", b, w));
+          if (axi_mem[beat] != '0)
+            tb_error($sformatf("bucket %0d way %0d invalid but not zero", b, w));
           continue;
         end
         entries++;
         if ((int'(line_hash(entry.addr)) & (buckets - 1)) != b)
-          tb_error($sformatf("entry %h in bucket %0d, hash says %0d", entry.addr, b,
-                             int'(line_hash(entry.addr)) & (buckets - 1)));
+          tb_error($sformatf(
+                   "entry %h in bucket %0d, hash says %0d",
+                   entry.addr,
+                   b,
+                   int'(line_hash(
+                       entry.addr
+                   )) & (buckets - 1)
+                   ));
         if (entry.pad != '0) tb_error($sformatf("entry %h has nonzero bits [255:214]", entry.addr));
         if (int'(entry.ptr.core) >= num_cores || entry.ptr.slot >= SlotsPerLine || entry.succ_count > 2)
           tb_error($sformatf("entry %h has a malformed pointer or count", entry.addr));
@@ -462,16 +734,50 @@ module tb_score
         if (entry.succ_count >= 1 && !succ_pair.exists({entry.addr, entry.succ0}))
           tb_error($sformatf("entry %h successor 0 %h never followed it", entry.addr, entry.succ0));
         if (entry.succ_count == 2 && !succ_pair.exists({entry.succ0, entry.succ1}))
-          tb_error($sformatf("entry %h successor 1 %h never followed successor 0", entry.addr,
-                             entry.succ1));
+          tb_error($sformatf(
+                   "entry %h successor 1 %h never followed successor 0", entry.addr, entry.succ1));
       end
     end
     tb_info($sformatf("table check: %0d valid in-memory entries compared", entries));
   endfunction
 
-  function automatic void report_latency();
-    tb_info($sformatf("latency: %0d index-hit trigger samples, maximum %0d cycles, %0d over %0d",
-                      lat_samples, lat_max, lat_over, BoundCycles));
+  // Triggers still open are judged first, so the figures cover the whole test
+  function automatic void report_latency(input longint unsigned refused);
+    for (int c = 0; c < NumCores; c++) begin
+      while (triggers[c].size() != 0) begin
+        trigger_t tr;
+        tr           = triggers[c].pop_front();
+        tr.contended = tr.contended || trig_contended(tr.cycle);
+        if (tr.cycle + MatchWindow < cycle) close_trigger(c, tr);
+      end
+    end
+    tb_info($sformatf(
+            "latency: %0d index-hit trigger samples, maximum %0d cycles, %0d over %0d",
+            lat_samples,
+            lat_max,
+            lat_over,
+            BoundCycles
+            ));
+    tb_info($sformatf(
+            "latency: over %0d, %0d successors filtered, %0d possibly in the recent-prefetch filter, %0d triggers possibly refused, %0d possibly bucket fills, %0d unexplained",
+            BoundCycles,
+            over_filtered,
+            over_recent,
+            over_contended,
+            over_offchip,
+            lat_unexplained
+            ));
+    tb_info($sformatf(
+            "latency: %0d index-resident triggers, %0d served within %0d cycles, %0d filtered, %0d not served (refused, queue match or lost); REFUSED counters %0d",
+            resident_triggers,
+            resident_served,
+            BoundCycles,
+            resident_filtered,
+            resident_unserved,
+            refused
+            ));
+    if (expect_samples && lat_samples == 0)
+      tb_error("no index-hit trigger sample in a test that expects them");
   endfunction
 
 endmodule
