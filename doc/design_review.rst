@@ -58,6 +58,8 @@ table says so and the case is in the known-issues list.
        memory contents kept. Prefetching stays off after reset until an
        invalidate-all completes.
      - top/1/reset_mid with the AXI protocol and snoop-acknowledge checkers,
+       top/1/reset_ports (an access on every core, snoop and APB port in the
+       first ready cycle),
        and the reset tests of every unit (unit/mif/reset, unit/pfq/reset,
        unit/idx/reset_mid, unit/csr/reset_midway,
        unit/pbuf/reset_mid_traffic).
@@ -110,7 +112,7 @@ table says so and the case is in the known-issues list.
      - The flush match is applied for its whole length at update writes,
        fill installs, lookup hits and stream allocation.
      - unit/idx/flush, unit/str/maint, unit/str/head, unit/ifl/flush,
-       top/1/r8_flush.
+       top/1/r8_flush, flush_asid, flush_vmid, flush_both, flush_fill.
    * - R9
      - After reset the sequence restarts, a new line's write fails, and a
        pointer reads the pre-reset line with the same tag. A 32-bit sequence
@@ -188,7 +190,7 @@ listed below with the same columns.
      - Each core keeps a first valid sequence number, set when its ring
        registers are written or its recording is re-enabled. Reads below it
        are stale.
-     - unit/hwc/window_tag, unit/csr/ring_reset.
+     - unit/hwc/window_tag, unit/csr/ring_reset, top/1/drain_resize.
    * - S5
      - A history read of a line is torn by a ring wrap. Beat 0 comes from
        the newer line and beat 1, with the tag, from the old one, so the tag
@@ -251,3 +253,140 @@ tested.
        queued and five or fewer write IDs are free, partial bursts wait, so
        complete groups get the IDs first.
      - unit/hwc/saturation_b120, saturation_b120_c16.
+   * - D5
+     - An AXI error on a table-walk bucket is routed, like any index-table
+       error, to the core named in the request. The walker names core 0, so
+       core 0 loses its recording for an error that is not its own.
+     - Major
+     - Table-walk errors carry their own error source (3) in ERR_STATUS, are
+       logged against core 0 and disable no core's recording.
+       MAINT_STATUS.walk_failed reports the failed command.
+     - unit/ifl/walk_flush, unit/csr/errors.
+   * - D6
+     - During a flush by ASID, a dirty matching entry is evicted on chip
+       before the index walker reaches it, after the table walk has passed
+       its bucket. Its write-back puts the flushed entry back in memory.
+     - Major
+     - A victim that matches a running flush is discarded. Other victims are
+       written, ordered by bucket against the walk, and fills are dropped
+       while the walk runs.
+     - unit/ifl/walk_flush.
+   * - D7
+     - After a flush by ASID and VMID starts, core 0 requests a line of a
+       flushed stream 4 cycles after the MAINT_CMD write. The stream's
+       candidate logic loads a candidate of a stream killed in the same
+       cycle, and the arbiter drops only candidates of reallocated streams.
+     - Major
+     - A killed stream offers nothing in its kill cycle, and a candidate of
+       it that is not taken in that cycle is withdrawn. The kill is carried
+       to the arbiter as a reallocation is, and its candidates leave the
+       input registers, the handshake and the port slots without an event.
+       No LLC request of a killed stream is valid from cycle w+2, where w is
+       the cycle the MAINT_CMD write completes.
+     - unit/pfq/kill, unit/str/maint, top/1/flush_both.
+
+4 Review of the stream run-ahead policy
+=======================================
+
+The run-ahead policy of section 5.2 of the interface specification was
+reviewed after it was written. The findings are listed below with the same
+columns. The arbiter's second selection stage, which moved the drop checks of
+ordinary candidates one cycle later, was added after this review and has not
+been reviewed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P1
+     - Lookahead 2. A new stream issues both stored successors, which the
+       core never looks up because they are still in its L1, so they stay
+       valid and unused in the buffer. Every later miss matches the stream's
+       queue and advances it late, which clears the run-ahead count, but the
+       unresolved count stays at 2 and the stream offers nothing more until
+       the two lines are evicted.
+     - Major
+     - Not fixed. The unresolved count could cover only fills in flight, or
+       a late advance could detach the lines issued before it. Listed as a
+       known weakness.
+     - None yet.
+   * - P2
+     - A context is reallocated four times, so its 2-bit generation wraps,
+       and a hit on a line of the first occupant credits the fourth and
+       drives its unresolved count below the lines it really has in flight.
+     - Major
+     - Already prevented. The buffer unlinks every line of a context in the
+       cycle the context is reallocated, and an unlinked line returns no
+       event, so only lines of the current occupant ever reach the stream.
+     - unit/pbuf/realloc, unit/pbuf/replace_unlinked, unit/str/gen.
+   * - P3
+     - At lookahead 1 an allocation leaves the unresolved and run-ahead
+       counts at 1, so the second stored successor waits for an event of the
+       first. The two stored successors are not issued while the history
+       line is read.
+     - Major
+     - The second stored successor is exempt from the lookahead and
+       run-ahead limits. It is offered whatever the counts and counted in
+       them when taken.
+     - unit/str/lookahead_one (index hit and bucket start at lookahead 1).
+   * - P4
+     - The throttle counts only hits as used. Raising the lookahead needs at
+       least 64 used and late lines in a 64-issue window, and a stream whose
+       lines are all found late lowers its lookahead in every window.
+     - Major
+     - Rules 1 and 3 of section 10 compare used + late with used_lo and
+       used_hi. Rule 3 still needs late >= late_hi.
+     - unit/thr/late_raise, unused_lower, random.
+   * - P5
+     - late_hi_shift of 7 or more gives late_hi = 0, so rule 2 lowers the
+       lookahead in every window and rule 3 never applies. Rules 2 and 3
+       share one threshold.
+     - Minor
+     - Not fixed. A separate evicted threshold would remove the coupling.
+       Listed as a known weakness.
+     - None yet.
+   * - P6
+     - Cores 0 and 1 walk the same recorded leaves 10 cycles apart. Each
+       line goes to whichever core offered it first, because a line in
+       flight for one core is filtered for the other, and the trailing
+       core's misses on those lines count as mismatches and can kill its
+       stream.
+     - Major
+     - No fix. The requirements allow no line two prefetches in flight, so
+       the in-flight filter stays block-wide. Listed as a known weakness
+       with its effect on the overlapping range-scan trace.
+     - accept_scan and accept_mixed report the effect (``make accept``).
+   * - P7
+     - Lines issued before a late advance are hit afterwards and lower the
+       run-ahead count again, so a stream can issue more than its depth of
+       unconfirmed lines after it leaves the demand's path.
+     - Minor
+     - Not fixed. Listed as a known weakness.
+     - None yet.
+   * - P8
+     - The events of an allocation cycle are not specified: the head-path
+       request of the first successor could count as an arbiter take, and a
+       queue match computed against the previous occupant could act on the
+       new stream.
+     - Minor
+     - Not fixed in the specification. Listed as a known weakness.
+     - None yet.
+   * - P9
+     - The arbiter takes X in cycle a and the core looks X up in cycle a.
+       The demand-miss rule suppresses the request, X has left the queue, and
+       the lookup matches nothing, so the correct stream takes a mismatch.
+     - Minor
+     - Not fixed. Listed as a known weakness.
+     - None yet.
+   * - P10
+     - Another core's writes snoop four issued lines ahead of the demand.
+       The demand misses them, matches nothing and kills a stream that is on
+       its path.
+     - Minor
+     - Not fixed. Listed as a known weakness.
+     - None yet.
