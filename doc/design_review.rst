@@ -86,7 +86,8 @@ table says so and the case is in the known-issues list.
        entries. Refused triggers are counted and reported beside the latency
        maximum.
      - unit/idx/conflict, unit/pfq/rsv_grant, unit/pfq/head_latency,
-       top/0/r5_latency.
+       top/0/r5_latency, which fails on its own premise under the run-ahead
+       policy and is a known issue.
    * - R6
      - A dependent 40-leaf chain at 60-cycle LLC latency. Late, evicted,
        snooped or dropped prefetches never return to the stream, so its count

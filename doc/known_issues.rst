@@ -80,6 +80,18 @@ line gives the test, what it shows and the reason.
        an admitted index hit, but no cycle-by-cycle trace has confirmed it.
        The monitor does not classify such a request, and it also misses an
        array hold whose eight cycles include a retry.
+   * - top/0/r5_latency
+     - Review finding R5 at default size (seed 502). The test fails on its
+       own premise: under the run-ahead policy of section 5.2 streams no
+       longer run ahead without demand confirmation, so the background
+       traffic does not bring the in-flight table near full, and the
+       trigger bursts are not measured against a nearly full table. The
+       stimulus must confirm its background streams with lookups.
+   * - top/0/e2e_chain
+     - Default size (seed 200). Core 1 hits 38 of the 39 chain lines after
+       the head, where the test expects every one. The same test passes on
+       build 1. The missing line has not been traced, so it may be a late
+       line under the new arbiter stage or a fault.
    * - top/1/invall_traffic
      - The stimulus misses its own premise (seed 706). The mixed traffic
        before the invalidate-all issued 26 prefetches in all, so no fill was
