@@ -69,12 +69,15 @@ line gives the test, what it shows and the reason.
        recording cores start bucket fills that overflow the eight miss
        entries, and the ports carried 0.88 issues per cycle against 2. The
        fill drops may also break the no-drop rule at default size.
-   * - top/2/random, top/3/random, top/3/reset_mid
-     - Builds 2 and 3 (seeds 302, 303 and 403). The latency monitor reports
-       triggers whose first successor was requested 10 and 13 cycles after
-       the lookup handshake (build 2 core 0, trigger 00411dac60 at cycle
-       12514, build 3 core 13, trigger 00114e8942 at cycle 6505, and core 9,
-       trigger 0011110f24 at cycle 17396). In both cases the trigger line itself is prefetched
+   * - top/0/random, top/0/reset_mid, top/2/random, top/3/random,
+       top/3/reset_mid
+     - Builds 0, 2 and 3 (seeds 300, 400, 302, 303 and 403). The latency
+       monitor reports triggers whose index contents it cannot know for
+       certain and whose first successor was requested 9 to 13 cycles after
+       the lookup handshake (for example build 2 core 0, trigger 00411dac60
+       at cycle 12514, build 3 core 13, trigger 00114e8942 at cycle 6505,
+       and build 0 core 2, trigger 0041b2b13b at cycle 27164, 12 cycles).
+       Until one is traced, these may be violations of the 6-cycle bound. In both cases the trigger line itself is prefetched
        again for the core just before the successor, which points to an
        ordinary issue of a stream that already held both lines rather than
        an admitted index hit, but no cycle-by-cycle trace has confirmed it.
