@@ -1,4 +1,5 @@
 rtl/dpf_pkg.sv
+rtl/dpf_ram_pkg.sv
 rtl/dpf_sync_reset.sv
 rtl/dpf_ram_1rw.sv
 rtl/dpf_ram_1r1w.sv

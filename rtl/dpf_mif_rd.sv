@@ -28,11 +28,6 @@ module dpf_mif_rd
   localparam int unsigned NumRdSlots = NumClients * RdSlots;
   localparam int unsigned RdSlotW = $clog2(NumRdSlots);
 
-  localparam logic [2:0] AxiSize32 = 3'd5;
-  localparam logic [1:0] AxiBurstIncr = 2'b01;
-  localparam logic [3:0] AxiCacheValue = 4'b0011;
-  localparam logic [2:0] AxiProtValue = 3'b000;
-
   typedef logic [NumWrIds-1:0] wr_vec_t;
   typedef logic [RdSlotW-1:0] slot_idx_t;
 
@@ -127,15 +122,7 @@ module dpf_mif_rd
       end
     end
     if (ar_load) begin
-      ar_q <= '{
-          id: slot_q[sel].id,
-          addr: slot_q[sel].addr,
-          len: slot_q[sel].len,
-          size: AxiSize32,
-          burst: AxiBurstIncr,
-          cache: AxiCacheValue,
-          prot: AxiProtValue
-      };
+      ar_q <= axi_ax_beat(slot_q[sel].id, slot_q[sel].addr, slot_q[sel].len);
     end
   end
 
@@ -146,12 +133,11 @@ module dpf_mif_rd
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_ar_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ar_valid_q && !ar_ready_i |=> ar_valid_q && $stable(
-      ar_q
-  ))
+    ar_valid_q && !ar_ready_i |=> ar_valid_q && $stable(ar_q))
   else $error("dpf_mif_rd: AR changed before ready");
   a_gnt_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt))
@@ -163,4 +149,5 @@ module dpf_mif_rd
   end
 `endif
 
+  // verilog_format: on
 endmodule

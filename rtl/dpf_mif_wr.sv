@@ -36,11 +36,6 @@ module dpf_mif_wr
   localparam int unsigned WOrderDepth = 4;
   localparam int unsigned WBufDepth = 2;
 
-  localparam logic [2:0] AxiSize32 = 3'd5;
-  localparam logic [1:0] AxiBurstIncr = 2'b01;
-  localparam logic [3:0] AxiCacheValue = 4'b0011;
-  localparam logic [2:0] AxiProtValue = 3'b000;
-
   typedef logic [NumWrIds-1:0] wr_vec_t;
   typedef logic [WrIdW-1:0] wr_id_t;
 
@@ -140,15 +135,7 @@ module dpf_mif_wr
 
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
-      aw_q <= '{
-          id: q_head[sel].id,
-          addr: q_head[sel].addr,
-          len: q_head[sel].len,
-          size: AxiSize32,
-          burst: AxiBurstIncr,
-          cache: AxiCacheValue,
-          prot: AxiProtValue
-      };
+      aw_q <= axi_ax_beat(q_head[sel].id, q_head[sel].addr, q_head[sel].len);
     end
   end
 
@@ -225,6 +212,7 @@ module dpf_mif_wr
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client_checks
     a_wdata_last :
@@ -235,16 +223,13 @@ module dpf_mif_wr
 
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    aw_valid_q && !aw_ready_i |=> aw_valid_q && $stable(
-      aw_q
-  ))
+    aw_valid_q && !aw_ready_i |=> aw_valid_q && $stable(aw_q))
   else $error("dpf_mif_wr: AW changed before ready");
   a_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    w_valid_o && !w_ready_i |=> w_valid_o && $stable(
-      w_o
-  ))
+    w_valid_o && !w_ready_i |=> w_valid_o && $stable(w_o))
   else $error("dpf_mif_wr: W changed before ready");
 `endif
 
+  // verilog_format: on
 endmodule

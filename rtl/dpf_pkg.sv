@@ -2,6 +2,10 @@
 // dpf_pkg.sv : Downpour-PF configuration, types and formats
 // ============================================================================
 
+// Verible of this release flattens the aligned parameter, struct and literal
+// columns of this file, so it is kept out of the formatter
+// verilog_format: off
+
 package dpf_pkg;
 
   // ==========================================================================
@@ -413,6 +417,25 @@ package dpf_pkg;
     logic [2:0] prot;
   } axi_ax_t;
 
+  // Address beat of every read and write: INCR of 32-byte beats, normal
+  // non-cacheable bufferable, unprivileged secure data
+  localparam logic [2:0] AxiSize32     = 3'd5;
+  localparam logic [1:0] AxiBurstIncr  = 2'b01;
+  localparam logic [3:0] AxiCacheValue = 4'b0011;
+  localparam logic [2:0] AxiProtValue  = 3'b000;
+
+  function automatic axi_ax_t axi_ax_beat(axi_id_t id, axi_addr_t addr, axi_len_t len);
+    axi_ax_t beat;
+    beat.id    = id;
+    beat.addr  = addr;
+    beat.len   = len;
+    beat.size  = AxiSize32;
+    beat.burst = AxiBurstIncr;
+    beat.cache = AxiCacheValue;
+    beat.prot  = AxiProtValue;
+    return beat;
+  endfunction
+
   typedef struct packed {
     axi_data_t data;
     axi_strb_t strb;
@@ -776,3 +799,5 @@ package dpf_pkg;
   } err_cnt_t;
 
 endpackage
+
+// verilog_format: on

@@ -5,7 +5,9 @@
 // Read data one cycle after the request. A read of the address written in the
 // same cycle returns unknown data, as the register-file macros do, so callers
 // forward around it.
-module dpf_ram_1r1w #(
+module dpf_ram_1r1w
+  import dpf_ram_pkg::*;
+#(
   parameter  int unsigned Depth     = 64,
   parameter  int unsigned Width     = 32,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
@@ -24,45 +26,14 @@ module dpf_ram_1r1w #(
   // ASAP7 register-file tiles
   // ==========================================================================
 
-  localparam int unsigned NumMacros = 3;
+  localparam ram_macros_t Macros = '{
+      0: '{depth: 32, width: 46, area: 82413},
+      1: '{depth: 64, width: 64, area: 229324},
+      2: '{depth: 128, width: 64, area: 275188},
+      default: '0
+  };
 
-  // Depth, width and area in thousandths of a square micron
-  localparam int unsigned MacroDepth[NumMacros] = '{32, 64, 128};
-  localparam int unsigned MacroWidth[NumMacros] = '{46, 64, 64};
-  localparam longint unsigned MacroArea[NumMacros] = '{82413, 229324, 275188};
-
-  // Fewest rows first, because every extra row adds a read mux, then least area
-  function automatic int unsigned pick_macro();
-    longint unsigned best_cost;
-    int unsigned     best;
-    best_cost = '1;
-    best      = 0;
-    for (int unsigned i = 0; i < NumMacros; i++) begin
-      longint unsigned rows;
-      longint unsigned cols;
-      longint unsigned cost;
-      rows = (Depth + MacroDepth[i] - 1) / MacroDepth[i];
-      cols = (Width + MacroWidth[i] - 1) / MacroWidth[i];
-      cost = (rows << 40) + rows * cols * MacroArea[i];
-      if (cost < best_cost) begin
-        best_cost = cost;
-        best      = i;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Macro = pick_macro();
-  localparam int unsigned TileDepth = MacroDepth[Macro];
-  localparam int unsigned TileWidth = MacroWidth[Macro];
-  localparam int unsigned TileAddrWidth = $clog2(TileDepth);
-  localparam int unsigned TileRows = (Depth + TileDepth - 1) / TileDepth;
-  localparam int unsigned TileCols = (Width + TileWidth - 1) / TileWidth;
-  localparam int unsigned RowWidth = (TileRows > 1) ? $clog2(TileRows) : 1;
-  localparam int unsigned WideWidth = TileCols * TileWidth;
-
-  // Arrays up to this size stay flops in every build
-  localparam int unsigned FlopMaxBits = 4096;
+  localparam ram_tiles_t Tiles = ram_tiles(Depth, Width, Macros);
   localparam bit UseMacro = Depth * Width > FlopMaxBits;
 `else
   localparam bit UseMacro = 1'b0;
@@ -70,23 +41,27 @@ module dpf_ram_1r1w #(
 
   if (UseMacro) begin : g_macro
 `ifdef DPF_ASAP7_RAM
-    logic [TileAddrWidth-1:0] tile_raddr;
-    logic [TileAddrWidth-1:0] tile_waddr;
-    logic [     RowWidth-1:0] read_row;
-    logic [     RowWidth-1:0] write_row;
-    logic [     RowWidth-1:0] read_row_q;
-    logic [    WideWidth-1:0] wdata_wide;
-    logic [    WideWidth-1:0] row_rdata  [TileRows];
+    typedef logic [Tiles.addr_width-1:0] tile_addr_t;
+    typedef logic [Tiles.row_width-1:0] tile_row_t;
+    typedef logic [Tiles.wide_width-1:0] wide_data_t;
 
-    assign tile_raddr = TileAddrWidth'(raddr_i);
-    assign tile_waddr = TileAddrWidth'(waddr_i);
-    assign wdata_wide = WideWidth'(wdata_i);
+    tile_addr_t tile_raddr;
+    tile_addr_t tile_waddr;
+    tile_row_t  read_row;
+    tile_row_t  write_row;
+    tile_row_t  read_row_q;
+    wide_data_t wdata_wide;
+    wide_data_t row_rdata  [Tiles.rows];
+
+    assign tile_raddr = tile_addr_t'(raddr_i);
+    assign tile_waddr = tile_addr_t'(waddr_i);
+    assign wdata_wide = wide_data_t'(wdata_i);
 
     // The read row is not reset because it only steers read data, which is
     // undefined until the first read.
-    if (TileRows > 1) begin : g_read_row
-      assign read_row  = RowWidth'(raddr_i[AddrWidth-1:TileAddrWidth]);
-      assign write_row = RowWidth'(waddr_i[AddrWidth-1:TileAddrWidth]);
+    if (Tiles.rows > 1) begin : g_read_row
+      assign read_row  = tile_row_t'(raddr_i[AddrWidth-1:Tiles.addr_width]);
+      assign write_row = tile_row_t'(waddr_i[AddrWidth-1:Tiles.addr_width]);
 
       always_ff @(posedge clk_i) begin
         if (re_i) begin
@@ -102,21 +77,21 @@ module dpf_ram_1r1w #(
     assign rdata_o = row_rdata[read_row_q][Width-1:0];
 
     // Tiles
-    for (genvar r = 0; r < TileRows; r++) begin : g_row
+    for (genvar r = 0; r < Tiles.rows; r++) begin : g_row
       logic tile_re;
       logic tile_we;
 
-      assign tile_re = re_i && (read_row == RowWidth'(r));
-      assign tile_we = we_i && (write_row == RowWidth'(r));
+      assign tile_re = re_i && (read_row == tile_row_t'(r));
+      assign tile_we = we_i && (write_row == tile_row_t'(r));
 
-      for (genvar c = 0; c < TileCols; c++) begin : g_col
-        logic [TileWidth-1:0] tile_wdata;
-        logic [TileWidth-1:0] tile_rdata;
+      for (genvar c = 0; c < Tiles.cols; c++) begin : g_col
+        logic [Tiles.width-1:0] tile_wdata;
+        logic [Tiles.width-1:0] tile_rdata;
 
-        assign tile_wdata                           = wdata_wide[c*TileWidth+:TileWidth];
-        assign row_rdata[r][c*TileWidth+:TileWidth] = tile_rdata;
+        assign tile_wdata                               = wdata_wide[c*Tiles.width+:Tiles.width];
+        assign row_rdata[r][c*Tiles.width+:Tiles.width] = tile_rdata;
 
-        case (Macro)
+        case (Tiles.macro)
           0: begin : g_32x46
             fakeregfile_32x46 u_macro (
               .rclk     (clk_i),
@@ -187,6 +162,7 @@ module dpf_ram_1r1w #(
 
 `ifndef SYNTHESIS
   // Assertions
+  // verilog_format: off
   a_raddr_range :
   assert property (@(posedge clk_i) re_i |-> 32'(raddr_i) < Depth)
   else $error("dpf_ram_1r1w: read address out of range");
@@ -195,4 +171,5 @@ module dpf_ram_1r1w #(
   else $error("dpf_ram_1r1w: write address out of range");
 `endif
 
+  // verilog_format: on
 endmodule

@@ -4,7 +4,9 @@
 
 // One access per cycle, whole-word write, read data one cycle after the
 // request. The contents are never reset, so callers keep valid bits in flops.
-module dpf_ram_1rw #(
+module dpf_ram_1rw
+  import dpf_ram_pkg::*;
+#(
   parameter  int unsigned Depth     = 64,
   parameter  int unsigned Width     = 32,
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
@@ -22,55 +24,20 @@ module dpf_ram_1rw #(
   // ASAP7 macro tiles
   // ==========================================================================
 
-  localparam int unsigned NumMacros = 9;
-
-  // Depth, width and area in thousandths of a square micron
-  localparam int unsigned MacroDepth[NumMacros] = '{64, 64, 64, 128, 256, 256, 64, 256, 2048};
-  localparam int unsigned MacroWidth[NumMacros] = '{21, 25, 28, 64, 32, 34, 256, 256, 39};
-  localparam longint unsigned MacroArea[NumMacros] = '{
-      56435,
-      67185,
-      75247,
-      343985,
-      343985,
-      365484,
-      1517411,
-      2751883,
-      3353857
+  localparam ram_macros_t Macros = '{
+      0: '{depth: 64, width: 21, area: 56435},
+      1: '{depth: 64, width: 25, area: 67185},
+      2: '{depth: 64, width: 28, area: 75247},
+      3: '{depth: 128, width: 64, area: 343985},
+      4: '{depth: 256, width: 32, area: 343985},
+      5: '{depth: 256, width: 34, area: 365484},
+      6: '{depth: 64, width: 256, area: 1517411},
+      7: '{depth: 256, width: 256, area: 2751883},
+      8: '{depth: 2048, width: 39, area: 3353857},
+      default: '0
   };
 
-  // Fewest rows first, because every extra row adds a read mux, then least area
-  function automatic int unsigned pick_macro();
-    longint unsigned best_cost;
-    int unsigned     best;
-    best_cost = '1;
-    best      = 0;
-    for (int unsigned i = 0; i < NumMacros; i++) begin
-      longint unsigned rows;
-      longint unsigned cols;
-      longint unsigned cost;
-      rows = (Depth + MacroDepth[i] - 1) / MacroDepth[i];
-      cols = (Width + MacroWidth[i] - 1) / MacroWidth[i];
-      cost = (rows << 40) + rows * cols * MacroArea[i];
-      if (cost < best_cost) begin
-        best_cost = cost;
-        best      = i;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Macro = pick_macro();
-  localparam int unsigned TileDepth = MacroDepth[Macro];
-  localparam int unsigned TileWidth = MacroWidth[Macro];
-  localparam int unsigned TileAddrWidth = $clog2(TileDepth);
-  localparam int unsigned TileRows = (Depth + TileDepth - 1) / TileDepth;
-  localparam int unsigned TileCols = (Width + TileWidth - 1) / TileWidth;
-  localparam int unsigned RowWidth = (TileRows > 1) ? $clog2(TileRows) : 1;
-  localparam int unsigned WideWidth = TileCols * TileWidth;
-
-  // Arrays up to this size stay flops in every build
-  localparam int unsigned FlopMaxBits = 4096;
+  localparam ram_tiles_t Tiles = ram_tiles(Depth, Width, Macros);
   localparam bit UseMacro = Depth * Width > FlopMaxBits;
 `else
   localparam bit UseMacro = 1'b0;
@@ -78,19 +45,23 @@ module dpf_ram_1rw #(
 
   if (UseMacro) begin : g_macro
 `ifdef DPF_ASAP7_RAM
-    logic [TileAddrWidth-1:0] tile_addr;
-    logic [     RowWidth-1:0] tile_row;
-    logic [     RowWidth-1:0] read_row_q;
-    logic [    WideWidth-1:0] wdata_wide;
-    logic [    WideWidth-1:0] row_rdata  [TileRows];
+    typedef logic [Tiles.addr_width-1:0] tile_addr_t;
+    typedef logic [Tiles.row_width-1:0] tile_row_t;
+    typedef logic [Tiles.wide_width-1:0] wide_data_t;
 
-    assign tile_addr  = TileAddrWidth'(addr_i);
-    assign wdata_wide = WideWidth'(wdata_i);
+    tile_addr_t tile_addr;
+    tile_row_t  tile_row;
+    tile_row_t  read_row_q;
+    wide_data_t wdata_wide;
+    wide_data_t row_rdata  [Tiles.rows];
+
+    assign tile_addr  = tile_addr_t'(addr_i);
+    assign wdata_wide = wide_data_t'(wdata_i);
 
     // The read row is not reset because it only steers read data, which is
     // undefined until the first read.
-    if (TileRows > 1) begin : g_read_row
-      assign tile_row = RowWidth'(addr_i[AddrWidth-1:TileAddrWidth]);
+    if (Tiles.rows > 1) begin : g_read_row
+      assign tile_row = tile_row_t'(addr_i[AddrWidth-1:Tiles.addr_width]);
 
       always_ff @(posedge clk_i) begin
         if (req_i && !we_i) begin
@@ -105,19 +76,19 @@ module dpf_ram_1rw #(
     assign rdata_o = row_rdata[read_row_q][Width-1:0];
 
     // Tiles
-    for (genvar r = 0; r < TileRows; r++) begin : g_row
+    for (genvar r = 0; r < Tiles.rows; r++) begin : g_row
       logic tile_ce;
 
-      assign tile_ce = req_i && (tile_row == RowWidth'(r));
+      assign tile_ce = req_i && (tile_row == tile_row_t'(r));
 
-      for (genvar c = 0; c < TileCols; c++) begin : g_col
-        logic [TileWidth-1:0] tile_wdata;
-        logic [TileWidth-1:0] tile_rdata;
+      for (genvar c = 0; c < Tiles.cols; c++) begin : g_col
+        logic [Tiles.width-1:0] tile_wdata;
+        logic [Tiles.width-1:0] tile_rdata;
 
-        assign tile_wdata                           = wdata_wide[c*TileWidth+:TileWidth];
-        assign row_rdata[r][c*TileWidth+:TileWidth] = tile_rdata;
+        assign tile_wdata                               = wdata_wide[c*Tiles.width+:Tiles.width];
+        assign row_rdata[r][c*Tiles.width+:Tiles.width] = tile_rdata;
 
-        case (Macro)
+        case (Tiles.macro)
           0: begin : g_64x21
             fakeram7_64x21 u_macro (
               .clk    (clk_i),
@@ -237,9 +208,11 @@ module dpf_ram_1rw #(
 
 `ifndef SYNTHESIS
   // Assertions
+  // verilog_format: off
   a_addr_range :
   assert property (@(posedge clk_i) req_i |-> 32'(addr_i) < Depth)
   else $error("dpf_ram_1rw: address out of range");
 `endif
 
+  // verilog_format: on
 endmodule

@@ -15,3 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*dpf_top.sv" -match "*snoop_ack*"
 
 // The synchronizer output is the block reset and also the end of its own flop chain
 lint_off -rule SYNCASYNCNET -file "*dpf_sync_reset.sv"
+
+// The flop limit is read only where the macro wrappers are built
+lint_off -rule UNUSEDPARAM -file "*dpf_ram_pkg.sv" -match "*FlopMaxBits*"
