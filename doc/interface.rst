@@ -432,7 +432,8 @@ written however busy the other rings are.
 A lookup that misses the buffer is a trigger when it hits no line with a fill
 in flight and matches none of the first four queued addresses of the core's
 streams, and prefetching of the core is active. At most two triggers are
-admitted per cycle over all cores. A trigger that cannot be admitted is
+admitted per cycle over all cores, and at most one per core in a build with
+one stream context per core. A trigger that cannot be admitted is
 refused and counted. An admitted trigger hits the index when an entry's
 address and VMID equal the lookup's.
 
@@ -446,14 +447,23 @@ core c was handshaked in cycle r-2 or r-1. The second
 successor is queued, and the stream reads the history line holding the
 pointer and continues with the records after the two successors.
 
+A stream started by an index hit never requests its trigger line before its
+two stored successors. An LLC request of core c for the trigger line, valid
+after the lookup handshake, therefore comes from a stream that was running
+before the trigger (one that held the line behind its first four queued
+addresses, or received it from a history read). A successor of the trigger
+line requested after that request is an ordinary issue of that stream, and
+the bound does not apply to it.
+
 A stream offers its queued addresses in order, one per cycle at most, and it
 keeps three counts. The unresolved count is the number of its prefetches not
 yet ended by an event. A prefetch is resolved when its line is hit, found
-late, evicted unused, snooped, poisoned or dropped. The run-ahead count is the
-number of its prefetches not yet confirmed by the demand, and the depth is
-how far the demand lets it run ahead. A stream may offer an address only
-while its unresolved count is below ``lookahead`` (1 to 16) and its run-ahead
-count is below both ``lookahead`` and its depth. The second stored successor
+late, evicted unused, snooped, poisoned or dropped, or when a late advance
+(below) detaches it. The run-ahead count is the number of its prefetches not
+yet confirmed by the demand, and the depth is how far the demand lets it run
+ahead. A stream may offer an address only while its unresolved count is
+below ``lookahead`` (1 to 16) and its run-ahead count is below both
+``lookahead`` and its depth. The second stored successor
 of the index entry that started the stream is exempt from these limits and is
 offered whatever the counts, though it is counted in them when taken. A new
 stream therefore issues its two stored successors at once, at every
@@ -485,20 +495,33 @@ and the depth change as listed below.
      - Set to zero
      - Plus one
 
-The run-ahead count never falls below zero and the depth never rises above
-16. Events of one cycle are summed, except that a late advance leaves the
-run-ahead count at zero whatever else happens in its cycle. Lines that go unused give nothing back, so a
-stream that has left the demand's path issues at most its depth in further
-lines. A count changed in cycle t governs the address chosen in cycle t+1,
-which is offered from cycle t+2. The address taken in cycle t is counted
-before the choice of cycle t.
+The unresolved count rises by one for each address taken by the arbiter and
+falls by one for each event that ends a line. A late advance detaches every
+line the stream has issued, because all of them lie behind the demand, and
+sets the unresolved count to zero. An event does not show whether its line
+was issued before or after the advance, so a later event of a detached line
+lowers the count like any other. Neither the unresolved nor the run-ahead
+count falls below zero, and the depth never rises above 16. Events of one
+cycle are summed, except that a late advance leaves both counts at zero
+whatever else happens in its cycle.
+A count changed in cycle t governs the address chosen in cycle t+1, which is
+offered from cycle t+2. The address taken in cycle t is counted before the
+choice of cycle t.
+
+Lines that go unused give nothing back, so a stream that has left the
+demand's path issues at most its depth in further lines. A detached line
+that the demand finds afterwards is the exception. It takes one from the
+run-ahead count and adds one to the depth, so it lets the stream issue up to
+two more lines.
 
 A demand miss that matches one of the first four queued addresses of a
 stream removes that address and those before it from the stream and counts
 as late. This late advance means that every line the stream has issued lies
 behind the demand. A demand miss that matches nothing raises the mismatch
-count of the core's active streams, and a hit on a line of a stream clears
-that stream's count. A stream is killed when its mismatch count reaches
+count of the core's active streams. A hit on a line of a stream, a demand
+lookup that finds one of its lines pending and a late advance of the stream
+each clear that stream's count, and they outweigh an unmatched miss in the
+same cycle. A stream is killed when its mismatch count reaches
 ``kill_threshold`` (0 disables the rule), when a history read is stale or
 fails, when it reaches an empty slot in a complete line, and by maintenance.
 When a trigger misses on chip and the core is recording, the block reads the
@@ -962,8 +985,12 @@ F(k) = 64 >> k for k up to 6 and 0 above, the thresholds are listed below.
      - F(used_lo_shift)
      - 32
    * - late_hi
-     - F(late_hi_shift)
+     - F(late_hi_shift), at least 1
      - 16
+
+A late_hi_shift above 6 therefore gives late_hi = 1, as 6 does. A late_hi of
+0 would make rule 2 lower the lookahead in every window and keep rule 3 from
+ever applying.
 
 At the end of each window the first matching rule below is applied, three
 cycles after the window closes. A line found late was wanted by the demand,

@@ -93,6 +93,7 @@ module dpf_str_ctx
   logic       [      QCntWidth-1:0] qcount_q;
   line_addr_t [     QueueDepth-1:0] queue_q;
 
+  logic                             confirmed;
   logic                             mismatch_kill;
   logic                             end_kill;
   logic                             kill;
@@ -126,8 +127,9 @@ module dpf_str_ctx
   // Kill decision
   // ==========================================================================
 
+  assign confirmed = (confirm_i != '0) || advance_i;
   assign mismatch_inc = {1'b0, mismatch_q} + 1'b1;
-  assign mismatch_kill = mismatch_i && !credit_i && (kill_threshold_i != '0) &&
+  assign mismatch_kill = mismatch_i && !confirmed && (kill_threshold_i != '0) &&
                          (mismatch_inc >= {1'b0, kill_threshold_i});
   assign end_kill = end_q && (qcount_q == '0);
   assign kill = active_q && !alloc_i && (kill_i || mismatch_kill || end_kill || rsp_kill_i);
@@ -171,7 +173,7 @@ module dpf_str_ctx
       mismatch_q   <= '0;
     end else begin
       // Mismatch count
-      if (credit_i) begin
+      if (confirmed) begin
         mismatch_q <= '0;
       end else if (mismatch_i && active_q && (mismatch_q != '1)) begin
         mismatch_q <= mismatch_inc[KillThreshWidth-1:0];
@@ -207,13 +209,33 @@ module dpf_str_ctx
   end
 
   // Issued but unresolved lines
+  logic [IssueWidth:0] issued_sum;
+  logic                detached_q;
+
+  assign issued_sum = {1'b0, issued_q} + (IssueWidth + 1)'(issue_i);
+
+  // A late advance detaches every line issued so far. Events of detached
+  // lines cannot be told from later ones, so the count stops at zero.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_q <= '0;
     end else if (alloc_i) begin
       issued_q <= alloc_issued_i;
+    end else if (advance_i || ((IssueWidth + 1)'(release_i) >= issued_sum)) begin
+      issued_q <= '0;
     end else begin
-      issued_q <= issued_q + IssueWidth'(issue_i) - IssueWidth'(release_i);
+      issued_q <= IssueWidth'(issued_sum - (IssueWidth + 1)'(release_i));
+    end
+  end
+
+  // Set once a late advance has detached lines of this occupant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      detached_q <= 1'b0;
+    end else if (alloc_i) begin
+      detached_q <= 1'b0;
+    end else if (advance_i) begin
+      detached_q <= 1'b1;
     end
   end
 
@@ -345,9 +367,12 @@ module dpf_str_ctx
 
   // verilog_format: off
   a_issued_no_wrap: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !alloc_i |-> (33'(issued_q) + 33'(issue_i) >= 33'(release_i)) &&
-                 (33'(issued_q) + 33'(issue_i) < 33'(2 ** IssueWidth)))
-    else $error("dpf_str_ctx: issued count wrapped (%0d + %0d - %0d)", issued_q, issue_i, release_i);
+    !alloc_i |-> 33'(issued_q) + 33'(issue_i) < 33'(2 ** IssueWidth))
+    else $error("dpf_str_ctx: issued count wrapped (%0d + %0d)", issued_q, issue_i);
+  a_release_attached: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !alloc_i && !detached_q |-> 33'(issued_q) + 33'(issue_i) >= 33'(release_i))
+    else $error("dpf_str_ctx: %0d releases against %0d + %0d issued lines", release_i, issued_q,
+                issue_i);
   a_pop_within: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !alloc_i && !kill |-> 32'(pop_i) <= 32'(qcount_q))
     else $error("dpf_str_ctx: pop beyond queued addresses");

@@ -52,6 +52,8 @@ module dpf_thr
   localparam sample_exp_t SampleExpReset = 3'd2;
   localparam sample_exp_t SampleExpHigh = '1;
 
+  localparam logic [3:0] LateHiShiftMax = 4'd6;
+
   // 64 >> shift, zero for shifts of 7 and more
   function automatic count_t window_fraction(logic [3:0] shift);
     return (shift > 4'd6) ? '0 : count_t'(WindowSize >> shift);
@@ -74,7 +76,14 @@ module dpf_thr
 
   assign used_hi_limit = WindowSize - window_fraction(cfg_i.used_hi_shift);
   assign used_lo_limit = window_fraction(cfg_i.used_lo_shift);
-  assign late_hi_limit = window_fraction(cfg_i.late_hi_shift);
+
+  // A late_hi of zero would lower the lookahead in every window, so shifts
+  // above 6 act as 6
+  logic [3:0] late_hi_shift;
+
+  assign late_hi_shift = (cfg_i.late_hi_shift > LateHiShiftMax) ? LateHiShiftMax :
+                                                                  cfg_i.late_hi_shift;
+  assign late_hi_limit = window_fraction(late_hi_shift);
 
   // ==========================================================================
   // Per-core windows
@@ -207,6 +216,7 @@ module dpf_thr
     // ========================================================================
     // Assertions
     // ========================================================================
+    // verilog_format: off
 
     a_lookahead_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -223,4 +233,5 @@ module dpf_thr
 `endif
   end
 
+  // verilog_format: on
 endmodule

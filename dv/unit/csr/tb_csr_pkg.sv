@@ -6,14 +6,14 @@ package tb_csr_pkg;
 
   import dpf_pkg::*;
 
-  localparam int CoreCnts   = 15;
+  localparam int CoreCnts = 15;
   localparam int GlobalCnts = 8;
 
-  localparam int OpInvAll    = 1;
+  localparam int OpInvAll = 1;
   localparam int OpFlushAsid = 2;
   localparam int OpFlushVmid = 3;
   localparam int OpFlushBoth = 4;
-  localparam int OpDrain     = 5;
+  localparam int OpDrain = 5;
 
   // Register map and throttle policy, written from the interface specification
   class tb_csr_model;
@@ -31,14 +31,14 @@ package tb_csr_pkg;
     int          m_used_lo;
     int          m_late_hi;
     logic [31:0] m_arg;
-    logic [1:0]  m_irq_enable;
-    logic [1:0]  m_irq_status;
+    logic [ 1:0] m_irq_enable;
+    logic [ 1:0] m_irq_status;
     bit          m_err_valid;
     bit          m_err_overflow;
-    logic [2:0]  m_err_kind;
-    logic [1:0]  m_err_src;
+    logic [ 2:0] m_err_kind;
+    logic [ 1:0] m_err_src;
     bit          m_walk_failed;
-    logic [3:0]  m_err_core;
+    logic [ 3:0] m_err_core;
     logic [45:0] m_err_addr;
     bit          m_busy;
     int          m_busy_op;
@@ -46,34 +46,34 @@ package tb_csr_pkg;
     bit          m_done;
     bit          m_rejected;
     bit          m_init_done;
-    int          m_mode[MaxCores];
-    bit          m_pf_enable[MaxCores];
-    bit          m_rec_enable[MaxCores];
-    bit          m_rec_error[MaxCores];
-    bit          m_drain[MaxCores];
-    bit          m_drained[MaxCores];
-    logic [33:0] m_ring_base[MaxCores];
-    int          m_ring_log2[MaxCores];
-    int          m_ring_resets[MaxCores];
-    logic [31:0] m_core_cnt[MaxCores][CoreCnts];
-    logic [31:0] m_global_cnt[GlobalCnts];
+    int          m_mode         [  MaxCores];
+    bit          m_pf_enable    [  MaxCores];
+    bit          m_rec_enable   [  MaxCores];
+    bit          m_rec_error    [  MaxCores];
+    bit          m_drain        [  MaxCores];
+    bit          m_drained      [  MaxCores];
+    logic [33:0] m_ring_base    [  MaxCores];
+    int          m_ring_log2    [  MaxCores];
+    int          m_ring_resets  [  MaxCores];
+    logic [31:0] m_core_cnt     [  MaxCores] [CoreCnts];
+    logic [31:0] m_global_cnt   [GlobalCnts];
 
     // Throttle model
-    int t_issued[MaxCores];
-    int t_used[MaxCores];
-    int t_late[MaxCores];
-    int t_evicted[MaxCores];
-    int t_la[MaxCores];
-    int t_se[MaxCores];
-    int t_windows[MaxCores];
-    int t_branch[4];
+    int          t_issued       [  MaxCores];
+    int          t_used         [  MaxCores];
+    int          t_late         [  MaxCores];
+    int          t_evicted      [  MaxCores];
+    int          t_la           [  MaxCores];
+    int          t_se           [  MaxCores];
+    int          t_windows      [  MaxCores];
+    int          t_branch       [         4];
 
-    int num_cores;
-    int num_streams;
-    int pbuf_lines;
-    int index_entries;
-    int table_log2_min;
-    int errors;
+    int          num_cores;
+    int          num_streams;
+    int          pbuf_lines;
+    int          index_entries;
+    int          table_log2_min;
+    int          errors;
 
     function new(dpf_cfg_t cfg);
       num_cores      = int'(cfg.NumCores);
@@ -142,10 +142,10 @@ package tb_csr_pkg;
       return value;
     endfunction
 
-    function logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value,
-                                          logic [3:0] strobe);
+    function logic [31:0] merge(logic [31:0] old_value, logic [31:0] new_value, logic [3:0] strobe);
       logic [31:0] result;
-      for (int b = 0; b < 4; b++) result[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+      for (int b = 0; b < 4; b++)
+      result[8*b+:8] = strobe[b] ? new_value[8*b+:8] : old_value[8*b+:8];
       return result;
     endfunction
 
@@ -156,8 +156,7 @@ package tb_csr_pkg;
     endfunction
 
     // Decoded model address: kind 0 unmapped, 1 global, 2 core register, 3 core counter, 4 global counter
-    function void decode(logic [15:0] addr, output int kind, output int core,
-                                   output int offset);
+    function void decode(logic [15:0] addr, output int kind, output int core, output int offset);
       int word;
       word   = {addr[15:2], 2'b00};
       kind   = 0;
@@ -167,7 +166,8 @@ package tb_csr_pkg;
         offset = word;
         case (word)
           'h000, 'h004, 'h008, 'h010, 'h014, 'h018, 'h020, 'h024, 'h030, 'h034, 'h038, 'h040,
-          'h044, 'h048, 'h050, 'h054: kind = 1;
+          'h044, 'h048, 'h050, 'h054:
+          kind = 1;
           default: if (word >= 'h100 && word <= 'h11c) kind = 4;
         endcase
       end else if (word < 'h2000) begin
@@ -190,17 +190,17 @@ package tb_csr_pkg;
       case (kind)
         1: begin
           case (offset)
-            'h000: value = 32'h4450_4631;
+            'h000:   value = 32'h4450_4631;
             'h004: begin
               value[7:0]   = 8'(num_cores);
               value[15:8]  = 8'(num_streams);
               value[23:16] = 8'(pbuf_lines);
               value[28:24] = 5'($clog2(index_entries));
             end
-            'h008: value[0] = m_enable;
-            'h010: value[31:12] = m_table_base[19:0];
-            'h014: value[13:0] = m_table_base[33:20];
-            'h018: value = 32'(m_table_log2);
+            'h008:   value[0] = m_enable;
+            'h010:   value[31:12] = m_table_base[19:0];
+            'h014:   value[13:0] = m_table_base[33:20];
+            'h018:   value = 32'(m_table_log2);
             'h020: begin
               value[0]     = m_pin_la;
               value[8:4]   = 5'(m_la);
@@ -213,7 +213,7 @@ package tb_csr_pkg;
               value[11:8]  = 4'(m_used_lo);
               value[19:16] = 4'(m_late_hi);
             end
-            'h034: value = m_arg;
+            'h034:   value = m_arg;
             'h038: begin
               value[0] = m_busy;
               value[1] = m_done;
@@ -223,16 +223,16 @@ package tb_csr_pkg;
               for (int c = 0; c < num_cores; c++) value[16+c] = m_drained[c];
             end
             'h040: begin
-              value[0]    = m_err_valid;
-              value[1]    = m_err_overflow;
-              value[6:4]  = m_err_kind;
-              value[11:8] = m_err_core;
+              value[0]     = m_err_valid;
+              value[1]     = m_err_overflow;
+              value[6:4]   = m_err_kind;
+              value[11:8]  = m_err_core;
               value[13:12] = m_err_src;
             end
-            'h044: value = m_err_addr[31:0];
-            'h048: value[13:0] = m_err_addr[45:32];
-            'h050: value[1:0] = m_irq_enable;
-            'h054: value[1:0] = m_irq_status;
+            'h044:   value = m_err_addr[31:0];
+            'h048:   value[13:0] = m_err_addr[45:32];
+            'h050:   value[1:0] = m_irq_enable;
+            'h054:   value[1:0] = m_irq_status;
             default: value = '0;
           endcase
         end
@@ -243,9 +243,9 @@ package tb_csr_pkg;
               value[4]   = m_pf_enable[core];
               value[8]   = m_rec_enable[core];
             end
-            'h04: value[31:12] = m_ring_base[core][19:0];
-            'h08: value[13:0] = m_ring_base[core][33:20];
-            'h0c: value = 32'(m_ring_log2[core]);
+            'h04:    value[31:12] = m_ring_base[core][19:0];
+            'h08:    value[13:0] = m_ring_base[core][33:20];
+            'h0c:    value = 32'(m_ring_log2[core]);
             'h10: begin
               value[0]     = m_rec_error[core];
               value[8:4]   = 5'(m_pin_la ? m_la : t_la[core]);
@@ -255,8 +255,8 @@ package tb_csr_pkg;
             default: value = '0;
           endcase
         end
-        3: value = m_core_cnt[core][(offset - 'h40) / 4];
-        4: value = m_global_cnt[(offset - 'h100) / 4];
+        3:       value = m_core_cnt[core][(offset-'h40)/4];
+        4:       value = m_global_cnt[(offset-'h100)/4];
         default: value = '0;
       endcase
       return value;
@@ -311,18 +311,18 @@ package tb_csr_pkg;
       w1c    = data & byte_mask(strobe);
       if (kind == 1) begin
         case (offset)
-          'h008: m_enable = merged[0];
-          'h010: m_table_base[19:0] = merged[31:12];
-          'h014: m_table_base[33:20] = merged[13:0];
-          'h018: m_table_log2 = clamp(int'(merged[4:0]), table_log2_min, 24);
-          'h020: model_throttle(merged);
+          'h008:   m_enable = merged[0];
+          'h010:   m_table_base[19:0] = merged[31:12];
+          'h014:   m_table_base[33:20] = merged[13:0];
+          'h018:   m_table_log2 = clamp(int'(merged[4:0]), table_log2_min, 24);
+          'h020:   model_throttle(merged);
           'h024: begin
             m_used_hi = int'(merged[3:0]);
             m_used_lo = int'(merged[11:8]);
             m_late_hi = int'(merged[19:16]);
           end
-          'h030: model_command(w1c);
-          'h034: m_arg = merged;
+          'h030:   model_command(w1c);
+          'h034:   m_arg = merged;
           'h038: begin
             if (w1c[1]) m_done = 0;
             if (w1c[2]) m_rejected = 0;
@@ -331,8 +331,8 @@ package tb_csr_pkg;
             if (w1c[0]) m_err_valid = 0;
             if (w1c[1]) m_err_overflow = 0;
           end
-          'h050: m_irq_enable = merged[1:0];
-          'h054: m_irq_status = m_irq_status & ~w1c[1:0];
+          'h050:   m_irq_enable = merged[1:0];
+          'h054:   m_irq_status = m_irq_status & ~w1c[1:0];
           default: ;
         endcase
       end else if (kind == 2) begin
@@ -403,19 +403,24 @@ package tb_csr_pkg;
       return (shift >= 7) ? 0 : 64 / (1 << shift);
     endfunction
 
+    // late_hi never falls below one line
+    function int late_part(int shift);
+      return (window_part(shift) < 1) ? 1 : window_part(shift);
+    endfunction
+
     function int saturate(int value);
       return (value > 127) ? 127 : value;
     endfunction
 
     // One cycle of throttle events of one core
     function void model_thr_cycle(int c, int issued, int used, int late, int evicted);
-      int  sum;
-      int  u;
-      int  l;
-      int  e;
-      bit  inaccurate;
-      bit  thrashing;
-      bit  running_late;
+      int sum;
+      int u;
+      int l;
+      int e;
+      bit inaccurate;
+      bit thrashing;
+      bit running_late;
       sum = t_issued[c] + issued;
       u   = saturate(t_used[c] + used);
       l   = saturate(t_late[c] + late);
@@ -432,10 +437,10 @@ package tb_csr_pkg;
       t_late[c]    = 0;
       t_evicted[c] = 0;
       t_windows[c]++;
-      inaccurate   = u + l < window_part(m_used_lo);
-      thrashing    = !inaccurate && e >= window_part(m_late_hi);
-      running_late = !inaccurate && !thrashing && u + l >= 64 - window_part(m_used_hi)
-                  && l >= window_part(m_late_hi);
+      inaccurate = u + l < window_part(m_used_lo);
+      thrashing = !inaccurate && e >= late_part(m_late_hi);
+      running_late = !inaccurate && !thrashing && u + l >= 64 - window_part(m_used_hi) &&
+          l >= late_part(m_late_hi);
       if (inaccurate) t_branch[0]++;
       else if (thrashing) t_branch[1]++;
       else if (running_late) t_branch[2]++;
@@ -464,11 +469,10 @@ package tb_csr_pkg;
       end
     endfunction
 
-    function void check_outputs(csr_cfg_t cfg, maint_t maint, logic [MaxCores-1:0] rec_active,
-                                logic [MaxCores-1:0] pf_active,
-                                lookahead_t [MaxCores-1:0] lookahead,
-                                sample_exp_t [MaxCores-1:0] sample_exp, logic irq,
-                                int ring_reset_pulses[MaxCores]);
+    function void check_outputs(
+        csr_cfg_t cfg, maint_t maint, logic [MaxCores-1:0] rec_active,
+        logic [MaxCores-1:0] pf_active, lookahead_t [MaxCores-1:0] lookahead,
+        sample_exp_t [MaxCores-1:0] sample_exp, logic irq, int ring_reset_pulses[MaxCores]);
       check_eq("cfg.enable", cfg.enable, m_enable);
       check_eq("cfg.table_base", cfg.table_base, m_table_base);
       check_eq("cfg.table_log2", cfg.table_log2, m_table_log2);

@@ -841,26 +841,30 @@ module tb_str;
     tick(2);
 
     case (test_name)
-      "trigger":       test_trigger();
-      "alloc":         test_alloc();
-      "head":          test_head();
-      "fill10":        test_fill(10);
-      "fill11":        test_fill(11);
-      "fill0":         test_fill(0);
-      "partial":       test_partial();
-      "lookahead":     test_lookahead();
-      "lookahead_one": test_lookahead_one();
-      "release":       test_release();
-      "mismatch":      test_mismatch();
-      "stale":         test_hist_kill(0);
-      "tagbad":        test_hist_kill(1);
-      "histerr":       test_hist_kill(2);
-      "emptyslot":     test_empty_slot();
-      "gen":           test_gen();
-      "maint":         test_maint();
-      "r6chain":       test_r6_chain();
-      "r6late":        test_r6_chain(2, 4, 6);
-      "r6fast":        test_r6_chain(1, 1, 1);
+      "trigger":              test_trigger();
+      "alloc":                test_alloc();
+      "head":                 test_head();
+      "fill10":               test_fill(10);
+      "fill11":               test_fill(11);
+      "fill0":                test_fill(0);
+      "partial":              test_partial();
+      "lookahead":            test_lookahead();
+      "lookahead_one":        test_lookahead_one();
+      "release":              test_release();
+      "mismatch":             test_mismatch();
+      "stale":                test_hist_kill(0);
+      "tagbad":               test_hist_kill(1);
+      "histerr":              test_hist_kill(2);
+      "emptyslot":            test_empty_slot();
+      "gen":                  test_gen();
+      "maint":                test_maint();
+      "r6chain":              test_r6_chain();
+      "r6late":               test_r6_chain(2, 4, 6);
+      "r6fast":               test_r6_chain(1, 1, 1);
+      "p1_l1_lines":          test_p1_l1_lines();
+      "p1_off_path":          test_p1_off_path();
+      "p7_detached_hit":      test_p1_off_path(1);
+      "late_clears_mismatch": test_late_clears_mismatch();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});
@@ -872,6 +876,7 @@ module tb_str;
     if (tb_errors == 0 && model.errors == 0) begin
       $display("checked %0d cycles, %0d heads, %0d history reads, late pops %0d, pushes %0d", cyc,
                head_count, hist_req_count, model.n_late_pops, model.n_pushes);
+      $display("events of detached lines absorbed at zero: %0d", model.n_absorbed);
       $display("kills: mismatch %0d, history %0d, end %0d, maintenance %0d",
                model.n_kills_mismatch, model.n_kills_hist, model.n_kills_end, model.n_kills_maint);
       passed = 1'b1;

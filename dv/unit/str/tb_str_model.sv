@@ -75,6 +75,7 @@ module tb_str_model
   bit                       m_wait           [NumStreams];
   bit                       m_busy           [NumStreams];
   bit                       m_end            [NumStreams];
+  bit                       m_detached       [NumStreams];
   int                       m_staged         [  NumCores];
   int                       next_id;
 
@@ -109,6 +110,7 @@ module tb_str_model
   int                       n_kills_maint;
   int                       n_late_pops;
   int                       n_pushes;
+  int                       n_absorbed;
 
   function automatic void fail(string msg);
     errors++;
@@ -146,6 +148,14 @@ module tb_str_model
     return (a < 0) ? 0 : a;
   endfunction
 
+  // Unresolved count, cleared by a late advance and never below zero
+  function automatic int issued_next(int s, bit issue, int releases, bit advance);
+    int n;
+    if (advance) return 0;
+    n = m_issued[s] + int'(issue) - releases;
+    return (n < 0) ? 0 : n;
+  endfunction
+
   function automatic int depth_next(int s, int confirms, bit advance);
     return min_int(DepthMax, m_depth[s] + confirms + int'(advance));
   endfunction
@@ -161,6 +171,7 @@ module tb_str_model
       m_slot[s]   = 0;
       m_q[s].delete();
       m_issued[s]     = 0;
+      m_detached[s]   = 0;
       m_ahead[s]      = 0;
       m_depth[s]      = 0;
       m_exempt[s]     = -1;
@@ -205,6 +216,7 @@ module tb_str_model
     n_kills_maint    = 0;
     n_late_pops      = 0;
     n_pushes         = 0;
+    n_absorbed       = 0;
     reset_model();
   end
 
@@ -227,6 +239,8 @@ module tb_str_model
     int                       late_pop        [NumStreams];
     int                       rel             [NumStreams];
     bit                       credit          [NumStreams];
+    bit                       on_path         [NumStreams];
+    bit                       late_seen       [NumStreams];
     int                       confirm         [NumStreams];
     int                       refund          [NumStreams];
     bit                       inc             [NumStreams];
@@ -353,6 +367,7 @@ module tb_str_model
       late_pop[s]  = 0;
       rel[s]       = 0;
       credit[s]    = 0;
+      late_seen[s] = 0;
       confirm[s]   = 0;
       refund[s]    = 0;
       inc[s]       = 0;
@@ -408,6 +423,7 @@ module tb_str_model
         if (s < NumStreams && core_of(s) == c && evs[e].gen == m_gen[s]) begin
           rel[s]++;
           if (evs[e].kind == EvUsed) credit[s] = 1;
+          if (evs[e].kind == EvLate) late_seen[s] = 1;
           if (evs[e].kind == EvUsed || evs[e].kind == EvLate) confirm[s]++;
           if (evs[e].kind == EvDropped) refund[s]++;
         end
@@ -562,15 +578,16 @@ module tb_str_model
           end
 
           // The second stored successor is offered whatever the counts
-          m_exempt[s] = (sc == 2) ? m_q[s][m_q[s].size()-1].id : -1;
-          m_issued[s] = (head_issue && !dropped) ? 1 : 0;
-          m_ahead[s]  = m_issued[s];
-          m_depth[s]  = DepthStart;
-          m_mism[s]   = 0;
-          m_pend[s]   = 1;
-          m_wait[s]   = 0;
-          m_end[s]    = 0;
-          m_age[s]    = cyc;
+          m_exempt[s]   = (sc == 2) ? m_q[s][m_q[s].size()-1].id : -1;
+          m_issued[s]   = (head_issue && !dropped) ? 1 : 0;
+          m_detached[s] = 0;
+          m_ahead[s]    = m_issued[s];
+          m_depth[s]    = DepthStart;
+          m_mism[s]     = 0;
+          m_pend[s]     = 1;
+          m_wait[s]     = 0;
+          m_end[s]      = 0;
+          m_age[s]      = cyc;
           for (int cc = 0; cc < NumCores; cc++)
           if (m_staged[cc] >= 0 && cand_o[cc].valid && int'(cand_o[cc].stream) == s)
             m_staged[cc] = -1;
@@ -609,6 +626,10 @@ module tb_str_model
       end
     end
 
+    // A hit, a line found pending and a late advance clear the mismatch count
+    for (int s = 0; s < NumStreams; s++)
+      on_path[s] = credit[s] || late_seen[s] || (late_pop[s] != 0);
+
     // Kills
     for (int s = 0; s < NumStreams; s++) begin
       int c;
@@ -618,7 +639,7 @@ module tb_str_model
       if (!m_active[s] || alloc_now[s]) continue;
       maint_k = maint_i.inv_all || (maint_i.flush_start && flush_hit(m_asid[s], m_vmid[s])) ||
           drain_start[c] || drain_start[m_ring[s]] || !pf_active_i[c];
-      mism_k  = mism_core[c] && !credit[s] && (cfg_i.kill_threshold != 0) &&
+      mism_k  = mism_core[c] && !on_path[s] && (cfg_i.kill_threshold != 0) &&
                 (m_mism[s] + 1 >= int'(cfg_i.kill_threshold));
       if (maint_k) n_kills_maint++;
       else if (mism_k) n_kills_mismatch++;
@@ -647,7 +668,7 @@ module tb_str_model
         pops = (late_pop[s] != 0) ? late_pop[s] : int'(hs_pop[s]);
         if (m_q[s].size() <= pops) continue;
         exempt = (m_q[s][pops].id == m_exempt[s]);
-        if (!exempt && (m_issued[s] + int'(inc[s]) - rel[s] >= la_limit(c))) continue;
+        if (!exempt && (issued_next(s, inc[s], rel[s], late_pop[s] != 0) >= la_limit(c))) continue;
         if (!exempt && (ahead_next(
                 s, inc[s], confirm[s], refund[s], late_pop[s] != 0
             ) >= min_int(
@@ -690,11 +711,15 @@ module tb_str_model
       int c;
       c = core_of(s);
       if (alloc_now[s]) continue;
-      if (m_issued[s] + int'(inc[s]) - rel[s] < 0)
+      // Only events of detached lines may outnumber the lines issued
+      if (!m_detached[s] && m_issued[s] + int'(inc[s]) - rel[s] < 0)
         fail($sformatf("stream %0d issued count below zero", s));
-      m_issued[s] = m_issued[s] + int'(inc[s]) - rel[s];
-      m_ahead[s]  = ahead_next(s, inc[s], confirm[s], refund[s], late_pop[s] != 0);
-      m_depth[s]  = depth_next(s, confirm[s], late_pop[s] != 0);
+      if (late_pop[s] == 0 && m_issued[s] + int'(inc[s]) - rel[s] < 0)
+        n_absorbed += rel[s] - m_issued[s] - int'(inc[s]);
+      m_issued[s] = issued_next(s, inc[s], rel[s], late_pop[s] != 0);
+      if (late_pop[s] != 0) m_detached[s] = 1;
+      m_ahead[s] = ahead_next(s, inc[s], confirm[s], refund[s], late_pop[s] != 0);
+      m_depth[s] = depth_next(s, confirm[s], late_pop[s] != 0);
       if (kill_now[s]) begin
         m_active[s] = 0;
         m_q[s].delete();
@@ -704,9 +729,9 @@ module tb_str_model
         m_mism[s] = 0;
         continue;
       end
-      if (credit[s]) begin
+      if (credit[s]) m_age[s] = cyc;
+      if (on_path[s]) begin
         m_mism[s] = 0;
-        m_age[s]  = cyc;
       end else if (mism_core[c] && m_active[s] && m_mism[s] < 15) begin
         m_mism[s]++;
       end

@@ -846,6 +846,245 @@ task automatic test_r6_chain(int la = 8, int hit_wait = 12, int late_wait = 20);
 endtask
 
 // ==========================================================================
+// Lines detached by a late advance
+// ==========================================================================
+
+// Lines of stream s in the buffer model, valid or pending
+function automatic int held_lines(int c, int s);
+  int n;
+  n = 0;
+  foreach (pbuf_model[c][a]) if (pbuf_model[c][a].stream == s && !pbuf_model[c][a].drop) n++;
+  return n;
+endfunction
+
+// Lookahead 2. The core holds both stored successors in its L1 and never
+// looks them up, so they stay valid in the buffer. Its next miss advances the
+// stream late, which detaches them, and the walk goes on hitting.
+task automatic test_p1_l1_lines();
+  line_addr_t q    [$];
+  idx_entry_t e;
+  int         s;
+  int         hits;
+  int         late;
+
+  coherent_pbuf = 1;
+  llc_latency   = 20;
+  lookahead[0]  = 5'd2;
+  run_addrs(150, 40, q);
+  record_run(0, 1500, q, 0, e);
+  trigger_stream(0, e, s);
+  tick(60);
+  check(cand_log[s].size() == 1 && head_count == 1, $sformatf(
+        "%0d heads and %0d candidates before the walk, expected 1 and 1",
+        head_count,
+        cand_log[s].size()
+        ));
+  check(held_lines(0, s) == 2, $sformatf(
+        "%0d stored successors held in the buffer, expected 2", held_lines(0, s)));
+
+  // The first miss behind the L1 lines is late, every later one must hit
+  hits = 0;
+  late = 0;
+  for (int i = 3; i < 30; i++) begin
+    do_lookup(0, q[i]);
+    tick();
+    if (lookup[0].hit) hits++;
+    else if (lookup[0].pending) late++;
+    tick(40);
+  end
+  check(model.m_cnt_late[0] == 1, $sformatf(
+        "%0d late advances in the walk, expected 1", model.m_cnt_late[0]));
+  check(hits == 26 && late == 0, $sformatf(
+        "%0d hits and %0d pending lines in the walk of 26 lines after the advance", hits, late));
+  check(dut.active[s], "walked stream was killed");
+
+  // Evictions of the detached lines arrive after newer lines were issued
+  pbuf_flush_all();
+  tick(30);
+  check(dut.active[s], "stream killed by the evictions");
+  check(issued_of(s) == 0, $sformatf("issued count %0d after the evictions", issued_of(s)));
+  for (int round = 0; round < 100 && (dut.qcount[s] != 0 || held_lines(0, s) != 0); round++) begin
+    pbuf_flush_all();
+    tick(30);
+  end
+  coherent_pbuf = 0;
+  wait_quiet();
+endtask
+
+// A stream that deepened on the demand's path, is advanced late and then left
+// issues exactly its depth in further lines and stops, even after its
+// detached lines are evicted. With find_detached set the demand hits one
+// detached line after leaving, which lets the stream issue two more.
+task automatic test_p1_off_path(bit find_detached = 0);
+  line_addr_t q        [$];
+  idx_entry_t e;
+  int         s;
+  int         depth;
+  int         lines;
+  int         hits;
+  int         extra;
+  longint     advanced;
+
+  coherent_pbuf      = 1;
+  llc_latency        = 20;
+  lookahead[0]       = 5'd16;
+  cfg.kill_threshold = 4'd0;
+  run_addrs(160, 60, q);
+  record_run(0, 1600, q, 0, e);
+  trigger_stream(0, e, s);
+
+  // Six hits: the depth rises from 2 to 8
+  hits = 0;
+  for (int i = 1; i <= 6; i++) begin
+    tick(40);
+    do_lookup(0, q[i]);
+    tick();
+    if (lookup[0].hit) hits++;
+  end
+  check(hits == 6, $sformatf("%0d hits on the path, expected 6", hits));
+  tick(40);
+  check(held_lines(0, s) == 8, $sformatf(
+        "%0d unconfirmed lines at depth 8, expected 8", held_lines(0, s)));
+
+  // The demand skips to the second queued address, then leaves the path
+  depth = 2 + hits + 1;
+  extra = 0;
+  do_lookup(0, dut.front[s][1]);
+  tick();
+  advanced = cyc;
+  check(lookup[0].valid && !lookup[0].hit && !lookup[0].pending, "skip lookup not a plain miss");
+  for (int i = 0; i < 40; i++) begin
+    tick(9);
+    if (find_detached && i == 20) begin
+      do_lookup(0, q[7]);
+      tick();
+      check(lookup[0].hit, "detached line not hit");
+      depth++;
+      extra = 1;
+    end else begin
+      do_lookup(0, la_of(5000 + i));
+    end
+  end
+  tick(200);
+  lines = 0;
+  foreach (issued_log[i]) if (issued_log[i].stream == s && issued_log[i].cycle >= advanced) lines++;
+  check(int'(dut.depth[s]) == depth, $sformatf("depth %0d, expected %0d", dut.depth[s], depth));
+  check(lines == depth + extra, $sformatf(
+        "%0d lines issued after the stream left the path, expected %0d", lines, depth + extra));
+
+  // Evictions end lines but confirm nothing
+  pbuf_flush_all();
+  tick(200);
+  lines = 0;
+  foreach (issued_log[i]) if (issued_log[i].stream == s && issued_log[i].cycle >= advanced) lines++;
+  check(lines == depth + extra, $sformatf(
+        "%0d lines after the evictions, expected %0d", lines, depth + extra));
+  check(dut.active[s] && dut.qcount[s] != 0, "stream has nothing left to hold back");
+  coherent_pbuf = 0;
+  wait_quiet();
+endtask
+
+// ==========================================================================
+// Mismatch count on a late walk
+// ==========================================================================
+
+// Kill threshold 4, lookahead 8, LLC latency 60. The core walks the stream's
+// path with misses 10 cycles apart and misses one unrelated line between
+// each two, so the first path lines are found pending, and the stream must
+// outlive the unrelated misses. The same holds when the core skips ahead on
+// the path, which advances the stream late. Once the demand has stopped, four
+// unrelated misses in a row must still kill it.
+task automatic test_late_clears_mismatch();
+  line_addr_t q         [$];
+  idx_entry_t e;
+  int         s;
+  int         hits;
+  int         pending;
+  int         late0;
+  int         late1;
+  int         kills0;
+  int         unrelated;
+
+  coherent_pbuf = 1;
+  llc_latency   = 60;
+  run_addrs(170, 120, q);
+  record_run(0, 1700, q, 0, e);
+  trigger_stream(0, e, s);
+  late0     = model.m_cnt_late[0];
+
+  // Walk with an unrelated miss between each two path misses
+  hits      = 0;
+  pending   = 0;
+  unrelated = 0;
+  for (int i = 1; i <= 12; i++) begin
+    do_lookup(0, q[i]);
+    tick();
+    if (lookup[0].hit) hits++;
+    else if (lookup[0].pending) pending++;
+    tick(4);
+    do_lookup(0, la_of(6000 + i));
+    tick();
+    unrelated++;
+    if (unrelated == 4) begin
+      check(hits == 0, $sformatf("%0d path hits before the fourth unrelated miss", hits));
+      check(pending + model.m_cnt_late[0] - late0 == 4, $sformatf(
+            "%0d pending and %0d late path misses of 4 before the fourth unrelated miss",
+            pending,
+            model.m_cnt_late[0] - late0
+            ));
+      check(dut.active[s], "stream killed at the fourth unrelated miss of a late walk");
+    end
+    tick(4);
+  end
+  late1 = model.m_cnt_late[0];
+  do_lookup(0, q[13]);
+  tick();
+  check(lookup[0].hit || lookup[0].pending || model.m_cnt_late[0] != late1,
+        "last path miss of the walk confirmed nothing");
+  check(dut.active[s], "stream killed by unrelated misses of a late walk");
+
+  // Skips ahead on the path advance the stream late between unrelated misses
+  tick(100);
+  late1 = model.m_cnt_late[0];
+  for (int i = 0; i < 4; i++) begin
+    check(dut.qcount[s] != 0, "no queued address to skip to");
+    do_lookup(0, dut.front[s][0]);
+    tick(10);
+    do_lookup(0, la_of(6050 + i));
+    tick(10);
+  end
+  check(model.m_cnt_late[0] - late1 == 4, $sformatf(
+        "%0d late advances of 4 skips", model.m_cnt_late[0] - late1));
+  do_lookup(0, dut.front[s][0]);
+  tick();
+  check(dut.active[s], "stream killed by unrelated misses between late advances");
+  check(model.n_kills_mismatch == 0, "a stream was killed on its mismatch count");
+
+  // Unrelated misses with no confirmation between them
+  tick(100);
+  kills0 = model.n_kills_mismatch;
+  for (int i = 0; i < 3; i++) begin
+    do_lookup(0, la_of(6100 + i));
+    tick(3);
+  end
+  check(dut.active[s], "stream killed before the kill threshold");
+  do_lookup(0, la_of(6103));
+  tick(3);
+  check(!dut.active[s], "stream not killed at the kill threshold");
+  check(model.n_kills_mismatch == kills0 + 1, $sformatf(
+        "%0d mismatch kills, expected 1", model.n_kills_mismatch - kills0));
+  $display("late walk: %0d path hits, %0d pending, %0d late advances", hits, pending,
+           model.m_cnt_late[0] - late0);
+
+  for (int round = 0; round < 100 && held_lines(0, s) != 0; round++) begin
+    pbuf_flush_all();
+    tick(30);
+  end
+  coherent_pbuf = 0;
+  wait_quiet();
+endtask
+
+// ==========================================================================
 // Random traffic
 // ==========================================================================
 

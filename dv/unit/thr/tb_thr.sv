@@ -87,7 +87,7 @@ module tb_thr;
     evicted = saturate(w.evicted);
     used_hi = WindowIssues - fraction(int'(cfg.used_hi_shift));
     used_lo = fraction(int'(cfg.used_lo_shift));
-    late_hi = fraction(int'(cfg.late_hi_shift));
+    late_hi = (fraction(int'(cfg.late_hi_shift)) < 1) ? 1 : fraction(int'(cfg.late_hi_shift));
 
     if (used + late < used_lo) begin
       if (m_lookahead[c] > 1) m_lookahead[c]--;
@@ -206,6 +206,26 @@ module tb_thr;
     end
   endtask
 
+  // Shifts of 7 and more keep late_hi at one, so a window without evicted
+  // lines can raise the lookahead and a single evicted line lowers it
+  task automatic test_late_hi_clamp();
+    window_t w[NumCores];
+    for (int shift = 6; shift <= 15; shift += 3) begin
+      cfg.late_hi_shift = 4'(shift);
+      for (int c = 0; c < NumCores; c++) w[c] = make_window(50, 2, 0, 0);
+      run_window(w, $sformatf("late window at late_hi_shift %0d", shift));
+      for (int c = 0; c < NumCores; c++) w[c] = make_window(50, 0, 0, 0);
+      run_window(w, $sformatf("window without late lines at late_hi_shift %0d", shift));
+      for (int c = 0; c < NumCores; c++) w[c] = make_window(50, 8, 0, 1);
+      run_window(w, $sformatf("window with one evicted line at late_hi_shift %0d", shift));
+    end
+    if (m_lookahead[0] != 8 || int'(lookahead[0]) != 8) begin
+      $display("ERROR late_hi_clamp: lookahead %0d, model %0d, expected 8", lookahead[0],
+               m_lookahead[0]);
+      errors++;
+    end
+  endtask
+
   // Random windows and thresholds, one pattern per core
   task automatic test_random();
     window_t w[NumCores];
@@ -278,9 +298,10 @@ module tb_thr;
     end
 
     case (test)
-      "late_raise":   test_late_raise();
-      "unused_lower": test_unused_lower();
-      "random":       test_random();
+      "late_raise":    test_late_raise();
+      "unused_lower":  test_unused_lower();
+      "random":        test_random();
+      "late_hi_clamp": test_late_hi_clamp();
       default: begin
         $display("ERROR unknown test %s", test);
         errors++;
