@@ -31,6 +31,7 @@ module dpf_idx_admit
   // ==========================================================================
 
   localparam int unsigned ArrayBits = 3;
+  localparam int unsigned Spc = Cfg.NumStreams / NumCores;
 
   typedef logic [NumCores-1:0] core_vec_t;
   typedef logic [SetWidth-1:0] set_t;
@@ -43,6 +44,8 @@ module dpf_idx_admit
 
   core_vec_t                 new_req;
   core_vec_t                 new_inactive;
+  core_vec_t                 new_blocked;
+  core_vec_t                 retry_block;
   logic                      retry_ok;
   logic                      retry_inactive;
   core_vec_t                 first_masked;
@@ -69,15 +72,25 @@ module dpf_idx_admit
   // Requests
   // ==========================================================================
 
+  assign retry_ok       = retry_q && pf_active_i[CoreSel'(retry_core_q)];
+  assign retry_inactive = retry_q && !pf_active_i[CoreSel'(retry_core_q)];
+
+  // With one stream context per core, a new trigger of the retried core
+  // would hit the index without a context for its stream, so it is refused
   always_comb begin
-    for (int unsigned c = 0; c < NumCores; c++) begin
-      new_req[c]      = trig_i[c].valid && pf_active_i[c];
-      new_inactive[c] = trig_i[c].valid && !pf_active_i[c];
+    retry_block = '0;
+    if (Spc < 2 && retry_ok) begin
+      retry_block[CoreSel'(retry_core_q)] = 1'b1;
     end
   end
 
-  assign retry_ok = retry_q && pf_active_i[CoreSel'(retry_core_q)];
-  assign retry_inactive = retry_q && !pf_active_i[CoreSel'(retry_core_q)];
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      new_req[c]      = trig_i[c].valid && pf_active_i[c] && !retry_block[c];
+      new_blocked[c]  = trig_i[c].valid && pf_active_i[c] && retry_block[c];
+      new_inactive[c] = trig_i[c].valid && !pf_active_i[c];
+    end
+  end
 
   // ==========================================================================
   // Round robin, first two cores from the pointer
@@ -167,7 +180,7 @@ module dpf_idx_admit
 
   always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
-      refused_o[c] = 2'(new_inactive[c]) + 2'(new_req[c] && !picked[c]);
+      refused_o[c] = 2'(new_inactive[c]) + 2'(new_blocked[c]) + 2'(new_req[c] && !picked[c]);
       for (int unsigned l = 0; l < TrigLanes; l++) begin
         if (((lane_read[l] && !rsv_gnt_i[l]) || (lane_valid[l] && lane_hold[l])) &&
             lane_core[l] == core_id_t'(c)) begin
@@ -208,6 +221,7 @@ module dpf_idx_admit
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_retry_lane0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -238,9 +252,17 @@ module dpf_idx_admit
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_read & lane_hold) == '0)
   else $error("dpf_idx_admit: trigger read on a held array");
 
+  if (Spc < 2) begin : g_single_context
+    a_one_lane_per_core :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_read[0] && lane_read[1] |-> lane_core[0] != lane_core[1])
+    else $error("dpf_idx_admit: two triggers of a single-context core read in one cycle");
+  end
+
   a_loser_is_new :
   assert property (@(posedge clk_i) disable iff (!rst_ni) conflict |-> (first_pick != '0))
   else $error("dpf_idx_admit: a retried trigger lost an array");
 `endif
 
+  // verilog_format: on
 endmodule
