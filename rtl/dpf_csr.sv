@@ -664,6 +664,7 @@ module dpf_csr
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_pready_in_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -681,4 +682,5 @@ module dpf_csr
   else $error("dpf_csr: lookahead register out of range");
 `endif
 
+  // verilog_format: on
 endmodule

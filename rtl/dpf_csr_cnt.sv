@@ -198,6 +198,7 @@ module dpf_csr_cnt
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   // Two LLC ports and four update lanes bound the increments
   for (genvar c = 0; c < NumCores; c++) begin : g_core_checks
@@ -212,4 +213,5 @@ module dpf_csr_cnt
   else $error("dpf_csr_cnt: more sampled updates than update lanes");
 `endif
 
+  // verilog_format: on
 endmodule

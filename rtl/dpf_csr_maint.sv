@@ -310,6 +310,7 @@ module dpf_csr_maint
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_inv_all_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_all_q |=> !inv_all_q)
@@ -330,10 +331,10 @@ module dpf_csr_maint
   else $error("dpf_csr_maint: drained core without drain level");
 
   a_irq_level :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == $past(
-      |(irq_status_q & irq_enable_i)
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    irq_o == $past(|(irq_status_q & irq_enable_i)))
   else $error("dpf_csr_maint: interrupt does not follow status and enable");
 `endif
 
+  // verilog_format: on
 endmodule

@@ -3,8 +3,8 @@
 // ============================================================================
 
 module dpf_fifo #(
-  parameter type         T     = logic,
-  parameter int unsigned Depth = 4,
+  parameter  type         T          = logic,
+  parameter  int unsigned Depth      = 4,
   localparam int unsigned PtrWidth   = (Depth > 1) ? $clog2(Depth) : 1,
   localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
@@ -20,9 +20,9 @@ module dpf_fifo #(
   output logic [CountWidth-1:0] count_o
 );
 
-  T                      mem_q [Depth];
-  logic [PtrWidth-1:0]   rd_ptr_q;
-  logic [PtrWidth-1:0]   wr_ptr_q;
+  T                      mem_q    [Depth];
+  logic [  PtrWidth-1:0] rd_ptr_q;
+  logic [  PtrWidth-1:0] wr_ptr_q;
   logic [CountWidth-1:0] count_q;
   logic                  push;
   logic                  pop;
@@ -64,6 +64,7 @@ module dpf_fifo #(
 
 `ifndef SYNTHESIS
   // Assertions
+  // verilog_format: off
   a_no_overflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(count_q) <= Depth)
     else $error("dpf_fifo: count above depth");
@@ -75,4 +76,5 @@ module dpf_fifo #(
     else $error("dpf_fifo: count did not follow push");
 `endif
 
+  // verilog_format: on
 endmodule

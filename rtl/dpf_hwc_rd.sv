@@ -5,58 +5,58 @@
 module dpf_hwc_rd
   import dpf_pkg::*;
 #(
-  parameter dpf_cfg_t    Cfg        = DefaultCfg,
-  parameter int unsigned CloseDepth = 8,
+  parameter  dpf_cfg_t    Cfg        = DefaultCfg,
+  parameter  int unsigned CloseDepth = 8,
   localparam int unsigned QueueLines = Cfg.WriteQueueLines,
   localparam int unsigned EntryWidth = $clog2(QueueLines)
 ) (
-  input  logic                                          clk_i,
-  input  logic                                          rst_ni,
-  input  csr_cfg_t                                      cfg_i,
-  input  hist_req_t                                     hist_req_i,
-  output logic                                          hist_req_ready_o,
-  output hist_rsp_t                                     hist_rsp_o,
-  input  seq_t       [Cfg.NumCores-1:0]                 seq_i,
-  input  seq_t       [Cfg.NumCores-1:0]                 first_valid_i,
-  input  logic       [Cfg.NumCores-1:0]                 failed_i,
+  input  logic                                            clk_i,
+  input  logic                                            rst_ni,
+  input  csr_cfg_t                                        cfg_i,
+  input  hist_req_t                                       hist_req_i,
+  output logic                                            hist_req_ready_o,
+  output hist_rsp_t                                       hist_rsp_o,
+  input  seq_t       [Cfg.NumCores-1:0]                   seq_i,
+  input  seq_t       [Cfg.NumCores-1:0]                   first_valid_i,
+  input  logic       [Cfg.NumCores-1:0]                   failed_i,
   input  line_addr_t [Cfg.NumCores-1:0][SlotsPerLine-1:0] open_slot_i,
-  input  slot_t      [Cfg.NumCores-1:0]                 open_count_i,
-  input  logic       [CloseDepth-1:0]                   close_valid_i,
-  input  core_id_t   [CloseDepth-1:0]                   close_core_i,
-  input  seq_t       [CloseDepth-1:0]                   close_seq_i,
-  input  hist_line_t [CloseDepth-1:0]                   close_line_i,
-  output core_id_t                                      lookup_core_o,
-  output seq_t                                          lookup_seq_o,
-  input  logic                                          lookup_hit_i,
-  input  logic       [EntryWidth-1:0]                   lookup_entry_i,
-  output logic                                          read_valid_o,
-  output logic       [EntryWidth-1:0]                   read_entry_o,
-  input  logic                                          read_grant_i,
-  input  line_data_t                                    read_data_i,
-  output logic       [QueueLines-1:0]                   pinned_o,
-  output logic                                          rd_req_valid_o,
-  output mif_req_t                                      rd_req_o,
-  input  logic                                          rd_req_ready_i,
-  input  logic                                          rdata_valid_i,
-  input  mif_rdata_t                                    rdata_i
+  input  slot_t      [Cfg.NumCores-1:0]                   open_count_i,
+  input  logic       [  CloseDepth-1:0]                   close_valid_i,
+  input  core_id_t   [  CloseDepth-1:0]                   close_core_i,
+  input  seq_t       [  CloseDepth-1:0]                   close_seq_i,
+  input  hist_line_t [  CloseDepth-1:0]                   close_line_i,
+  output core_id_t                                        lookup_core_o,
+  output seq_t                                            lookup_seq_o,
+  input  logic                                            lookup_hit_i,
+  input  logic       [  EntryWidth-1:0]                   lookup_entry_i,
+  output logic                                            read_valid_o,
+  output logic       [  EntryWidth-1:0]                   read_entry_o,
+  input  logic                                            read_grant_i,
+  input  line_data_t                                      read_data_i,
+  output logic       [  QueueLines-1:0]                   pinned_o,
+  output logic                                            rd_req_valid_o,
+  output mif_req_t                                        rd_req_o,
+  input  logic                                            rd_req_ready_i,
+  input  logic                                            rdata_valid_i,
+  input  mif_rdata_t                                      rdata_i
 );
 
   // ==========================================================================
   // Parameters and types
   // ==========================================================================
 
-  localparam int unsigned NumCores       = Cfg.NumCores;
-  localparam int unsigned CoreSelWidth   = (NumCores > 1) ? $clog2(NumCores) : 1;
-  localparam int unsigned ReadTags       = 24;
-  localparam int unsigned ReadTagWidth   = $clog2(ReadTags);
-  localparam int unsigned AnswerDepth    = 4;
+  localparam int unsigned NumCores = Cfg.NumCores;
+  localparam int unsigned CoreSelWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
+  localparam int unsigned ReadTags = 24;
+  localparam int unsigned ReadTagWidth = $clog2(ReadTags);
+  localparam int unsigned AnswerDepth = 4;
   localparam int unsigned AnswerPtrWidth = $clog2(AnswerDepth);
   localparam int unsigned AnswerCntWidth = $clog2(AnswerDepth + 1);
   localparam int unsigned RingIndexWidth = RingLog2Max;
 
   localparam logic [3:0] FullLine = 4'(SlotsPerLine);
 
-  typedef logic [EntryWidth-1:0]   entry_t;
+  typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [ReadTagWidth-1:0] read_tag_t;
   typedef logic [CoreSelWidth-1:0] core_sel_t;
 
@@ -93,60 +93,60 @@ module dpf_hwc_rd
   // ==========================================================================
 
   // Lookup stage
-  hist_req_t                          req_q;
-  core_sel_t                          req_core;
-  logic                               req_core_ok;
-  seq_t                               cur_seq;
-  logic                               stale;
-  logic                               open_hit;
-  logic                               close_hit;
-  logic    [CloseDepth-1:0]           close_match;
-  hist_line_t                         close_line;
-  logic                               to_memory;
-  logic                               lookup_done;
-  answer_t                            answer_new;
+  hist_req_t                       req_q;
+  core_sel_t                       req_core;
+  logic                            req_core_ok;
+  seq_t                            cur_seq;
+  logic                            stale;
+  logic                            open_hit;
+  logic                            close_hit;
+  logic       [    CloseDepth-1:0] close_match;
+  hist_line_t                      close_line;
+  logic                            to_memory;
+  logic                            lookup_done;
+  answer_t                         answer_new;
 
   // Answer queue
-  answer_t [AnswerDepth-1:0]          answer_q;
-  logic    [AnswerDepth-1:0]          answer_ram_q;
-  logic                               answer_new_ram;
-  logic                               head_need_ram;
-  logic    [AnswerPtrWidth-1:0]       answer_head_q;
-  logic    [AnswerPtrWidth-1:0]       answer_tail_q;
-  logic    [AnswerCntWidth-1:0]       answer_count_q;
-  logic                               answer_push;
-  logic                               answer_pop;
-  answer_t                            answer_head;
-  logic                               ram_wait_q;
+  answer_t    [   AnswerDepth-1:0] answer_q;
+  logic       [   AnswerDepth-1:0] answer_ram_q;
+  logic                            answer_new_ram;
+  logic                            head_need_ram;
+  logic       [AnswerPtrWidth-1:0] answer_head_q;
+  logic       [AnswerPtrWidth-1:0] answer_tail_q;
+  logic       [AnswerCntWidth-1:0] answer_count_q;
+  logic                            answer_push;
+  logic                            answer_pop;
+  answer_t                         answer_head;
+  logic                            ram_wait_q;
 
   // Memory reads
-  logic       [ReadTags-1:0]          tag_busy_q;
-  logic       [ReadTags-1:0]          tag_err_q;
-  read_meta_t [ReadTags-1:0]          tag_meta_q;
-  logic                               tag_free_any;
-  read_tag_t                          tag_free;
-  logic                               rd_valid_q;
-  mif_req_t                           rd_req_q;
-  logic                               rd_accept;
-  read_tag_t                          beat_tag;
-  logic                               beat_first;
-  logic                               beat_last;
-  logic                               last_valid_q;
-  read_tag_t                          last_tag_q;
-  logic                               last_err_q;
-  axi_data_t                          last_data_q;
-  read_meta_t                         last_meta_q;
-  axi_data_t                          first_beat;
-  core_sel_t                          last_core;
-  logic                               last_stale;
-  hist_rsp_t                          mem_rsp;
+  logic       [      ReadTags-1:0] tag_busy_q;
+  logic       [      ReadTags-1:0] tag_err_q;
+  read_meta_t [      ReadTags-1:0] tag_meta_q;
+  logic                            tag_free_any;
+  read_tag_t                       tag_free;
+  logic                            rd_valid_q;
+  mif_req_t                        rd_req_q;
+  logic                            rd_accept;
+  read_tag_t                       beat_tag;
+  logic                            beat_first;
+  logic                            beat_last;
+  logic                            last_valid_q;
+  read_tag_t                       last_tag_q;
+  logic                            last_err_q;
+  axi_data_t                       last_data_q;
+  read_meta_t                      last_meta_q;
+  axi_data_t                       first_beat;
+  core_sel_t                       last_core;
+  logic                            last_stale;
+  hist_rsp_t                       mem_rsp;
 
   // Output
-  logic                               rsp_valid_q;
-  rsp_body_t                          rsp_q;
+  logic                            rsp_valid_q;
+  rsp_body_t                       rsp_q;
 
   // Only the ring registers of the built cores are read here
-  logic unused_cfg;
+  logic                            unused_cfg;
   assign unused_cfg = ^{cfg_i.enable, cfg_i.mode, cfg_i.pf_enable, cfg_i.table_base,
                         cfg_i.table_log2, cfg_i.pin_lookahead, cfg_i.lookahead,
                         cfg_i.pin_sample, cfg_i.sample_exp, cfg_i.kill_threshold,
@@ -210,14 +210,13 @@ module dpf_hwc_rd
   // Lookup
   // ==========================================================================
 
-  assign req_core    = core_sel_t'(req_q.core);
+  assign req_core = core_sel_t'(req_q.core);
   assign req_core_ok = (32'(req_q.core) < NumCores);
-  assign cur_seq     = seq_i[req_core];
+  assign cur_seq = seq_i[req_core];
 
-  assign stale = !req_core_ok
-              || window_fail(cur_seq, req_q.seq, cfg_i.ring_log2[req_core])
-              || (req_q.seq < first_valid_i[req_core])
-              || failed_i[req_core];
+  assign stale = !req_core_ok || window_fail(
+      cur_seq, req_q.seq, cfg_i.ring_log2[req_core]
+  ) || (req_q.seq < first_valid_i[req_core]) || failed_i[req_core];
 
   assign open_hit = (req_q.seq == cur_seq);
 
@@ -233,21 +232,21 @@ module dpf_hwc_rd
     end
   end
 
-  assign close_hit = (close_match != '0);
+  assign close_hit     = (close_match != '0);
 
   assign lookup_core_o = req_q.core;
   assign lookup_seq_o  = req_q.seq;
 
-  assign to_memory = !stale && !open_hit && !close_hit && !lookup_hit_i;
+  assign to_memory     = !stale && !open_hit && !close_hit && !lookup_hit_i;
 
   always_comb begin
-    answer_new          = '0;
-    answer_new.stream   = req_q.stream;
-    answer_new.gen      = req_q.gen;
-    answer_new.status   = HistOk;
-    answer_new.filled   = FullLine;
-    answer_new.entry    = lookup_entry_i;
-    answer_new_ram      = 1'b0;
+    answer_new        = '0;
+    answer_new.stream = req_q.stream;
+    answer_new.gen    = req_q.gen;
+    answer_new.status = HistOk;
+    answer_new.filled = FullLine;
+    answer_new.entry  = lookup_entry_i;
+    answer_new_ram    = 1'b0;
     if (stale) begin
       answer_new.status = HistStale;
       answer_new.filled = '0;
@@ -269,15 +268,15 @@ module dpf_hwc_rd
   // Answer queue
   // ==========================================================================
 
-  assign answer_push = lookup_done && !to_memory;
+  assign answer_push   = lookup_done && !to_memory;
   assign answer_head   = answer_q[answer_head_q];
   assign head_need_ram = answer_ram_q[answer_head_q];
 
   // Memory responses cannot wait, so local answers take the free cycles
-  assign answer_pop  = (answer_count_q != '0) && !head_need_ram && !last_valid_q;
+  assign answer_pop    = (answer_count_q != '0) && !head_need_ram && !last_valid_q;
 
-  assign read_valid_o = (answer_count_q != '0) && head_need_ram && !ram_wait_q;
-  assign read_entry_o = answer_head.entry;
+  assign read_valid_o  = (answer_count_q != '0) && head_need_ram && !ram_wait_q;
+  assign read_entry_o  = answer_head.entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -293,8 +292,7 @@ module dpf_hwc_rd
       if (answer_pop) begin
         answer_head_q <= answer_head_q + 1'b1;
       end
-      answer_count_q <= answer_count_q + AnswerCntWidth'(answer_push)
-                                       - AnswerCntWidth'(answer_pop);
+      answer_count_q <= answer_count_q + AnswerCntWidth'(answer_push) - AnswerCntWidth'(answer_pop);
     end
   end
 
@@ -332,7 +330,7 @@ module dpf_hwc_rd
     pinned_o = '0;
     for (int unsigned i = 0; i < AnswerDepth; i++) begin
       if ((AnswerCntWidth'(i) < answer_count_q) && answer_ram_q[answer_head_q + AnswerPtrWidth'(i)]) begin
-        pinned_o[answer_q[answer_head_q + AnswerPtrWidth'(i)].entry] = 1'b1;
+        pinned_o[answer_q[answer_head_q+AnswerPtrWidth'(i)].entry] = 1'b1;
       end
     end
   end
@@ -355,10 +353,11 @@ module dpf_hwc_rd
 
   always_ff @(posedge clk_i) begin
     if (lookup_done && to_memory) begin
-      rd_req_q.addr <= ring_addr(cfg_i.ring_base[req_core], cfg_i.ring_log2[req_core],
-                                 req_q.seq[RingIndexWidth-1:0]);
-      rd_req_q.len  <= axi_len_t'(AxiBeatsPerLine - 1);
-      rd_req_q.tag  <= mif_tag_t'(tag_free);
+      rd_req_q.addr <= ring_addr(
+          cfg_i.ring_base[req_core], cfg_i.ring_log2[req_core], req_q.seq[RingIndexWidth-1:0]
+      );
+      rd_req_q.len <= axi_len_t'(AxiBeatsPerLine - 1);
+      rd_req_q.tag <= mif_tag_t'(tag_free);
       rd_req_q.core <= req_q.core;
     end
   end
@@ -370,9 +369,9 @@ module dpf_hwc_rd
   // Read tags
   // ==========================================================================
 
-  assign beat_tag   = read_tag_t'(rdata_i.tag);
-  assign beat_first = rdata_valid_i && !rdata_i.last;
-  assign beat_last  = rdata_valid_i && rdata_i.last;
+  assign beat_tag       = read_tag_t'(rdata_i.tag);
+  assign beat_first     = rdata_valid_i && !rdata_i.last;
+  assign beat_last      = rdata_valid_i && rdata_i.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -441,10 +440,10 @@ module dpf_hwc_rd
 
   // Window repeated against the current seq, so a ring that wrapped during
   // the read never returns a torn line
-  assign last_core  = core_sel_t'(last_meta_q.core);
-  assign last_stale = window_fail(seq_i[last_core], last_meta_q.seq, cfg_i.ring_log2[last_core])
-                   || (last_meta_q.seq < first_valid_i[last_core])
-                   || failed_i[last_core];
+  assign last_core = core_sel_t'(last_meta_q.core);
+  assign last_stale = window_fail(
+      seq_i[last_core], last_meta_q.seq, cfg_i.ring_log2[last_core]
+  ) || (last_meta_q.seq < first_valid_i[last_core]) || failed_i[last_core];
 
   always_comb begin
     mem_rsp          = '0;
@@ -508,6 +507,7 @@ module dpf_hwc_rd
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_answer_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
     answer_push |-> 32'(answer_count_q) < AnswerDepth)
@@ -529,4 +529,5 @@ module dpf_hwc_rd
     else $error("dpf_hwc_rd: read request overwritten");
 `endif
 
+  // verilog_format: on
 endmodule

@@ -566,6 +566,7 @@ module dpf_hwc_wq
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   logic [QueueLines-1:0] group_last;
 
@@ -576,9 +577,8 @@ module dpf_hwc_wq
   end
 
   a_order_covers_waiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(order_count) >= 32'($countones(
-      waiting_q
-  )))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(order_count) >= 32'($countones(waiting_q)))
   else $error("dpf_hwc_wq: waiting line missing from the arrival order");
   a_head_in_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -590,9 +590,7 @@ module dpf_hwc_wq
   else $error("dpf_hwc_wq: first line counted without a formed request");
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
-      wr_req_o
-  ))
+    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))
   else $error("dpf_hwc_wq: write request changed before acceptance");
   a_write_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_valid_i |-> write_ready_o)
@@ -624,10 +622,10 @@ module dpf_hwc_wq
     order_valid && waiting_q[order_head] && head_aged |-> !requeue)
   else $error("dpf_hwc_wq: aged line sent back behind later lines");
   a_ends_waiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ends_waiting_q) == 32'($countones(
-      waiting_q & group_last
-  )))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(ends_waiting_q) == 32'($countones(waiting_q & group_last)))
   else $error("dpf_hwc_wq: count of waiting group ends wrong");
 `endif
 
+  // verilog_format: on
 endmodule

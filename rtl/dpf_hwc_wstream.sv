@@ -163,6 +163,7 @@ module dpf_hwc_wstream
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_prefetch_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -179,4 +180,5 @@ module dpf_hwc_wstream
   else $error("dpf_hwc_wstream: W beat not owed");
 `endif
 
+  // verilog_format: on
 endmodule

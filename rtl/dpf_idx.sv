@@ -574,12 +574,11 @@ module dpf_idx
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_install_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (install_valid_q && !install_take) |=> install_valid_q && $stable(
-      install_entry_q
-  ))
+    (install_valid_q && !install_take) |=> install_valid_q && $stable(install_entry_q))
   else $error("dpf_idx: install lost before it was taken");
 
   a_merge_backlog :
@@ -601,4 +600,5 @@ module dpf_idx
   else $error("dpf_idx: walk done while running");
 `endif
 
+  // verilog_format: on
 endmodule

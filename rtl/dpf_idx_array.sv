@@ -502,6 +502,7 @@ module dpf_idx_array
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_pend_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -547,4 +548,5 @@ module dpf_idx_array
   endfunction
 `endif
 
+  // verilog_format: on
 endmodule

@@ -255,6 +255,7 @@ module dpf_idx_place
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   always_comb begin
     a_one_op :
@@ -266,4 +267,5 @@ module dpf_idx_place
   end
 `endif
 
+  // verilog_format: on
 endmodule

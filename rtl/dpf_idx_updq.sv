@@ -10,33 +10,33 @@ module dpf_idx_updq
   localparam int unsigned Rows     = index_rows(Cfg),
   localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
-  input  logic      [UpdLanes-1:0]            push_i,
-  input  upd_cand_t [UpdLanes-1:0]            push_cand_i,
-  input  logic      [UpdLanes-1:0]            push_parity_i,
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+  input  logic      [UpdLanes-1:0]               push_i,
+  input  upd_cand_t [UpdLanes-1:0]               push_cand_i,
+  input  logic      [UpdLanes-1:0]               push_parity_i,
   input  logic      [UpdLanes-1:0][RowWidth-1:0] push_row_i,
-  output logic      [UpdLanes-1:0]            push_drop_o,
-  output logic      [1:0]                     pop_valid_o,
-  output logic      [1:0]                     pop_pair_o,
-  output upd_cand_t [1:0]                     pop_first_o,
-  output upd_cand_t [1:0]                     pop_second_o,
-  output logic      [1:0][RowWidth-1:0]       pop_row_o,
-  input  logic      [1:0]                     pop_take_i
+  output logic      [UpdLanes-1:0]               push_drop_o,
+  output logic      [         1:0]               pop_valid_o,
+  output logic      [         1:0]               pop_pair_o,
+  output upd_cand_t [         1:0]               pop_first_o,
+  output upd_cand_t [         1:0]               pop_second_o,
+  output logic      [         1:0][RowWidth-1:0] pop_row_o,
+  input  logic      [         1:0]               pop_take_i
 );
 
   // ==========================================================================
   // Storage
   // ==========================================================================
 
-  typedef logic [Depth-1:0]    slot_vec_t;
+  typedef logic [Depth-1:0] slot_vec_t;
   typedef logic [RowWidth-1:0] row_t;
 
-  slot_vec_t               valid_q;
-  slot_vec_t [Depth-1:0]   older_q;
-  upd_cand_t [Depth-1:0]   cand_q;
-  logic      [Depth-1:0]   parity_q;
-  row_t      [Depth-1:0]   row_q;
+  slot_vec_t                valid_q;
+  slot_vec_t [   Depth-1:0] older_q;
+  upd_cand_t [   Depth-1:0] cand_q;
+  logic      [   Depth-1:0] parity_q;
+  row_t      [   Depth-1:0] row_q;
 
   // ==========================================================================
   // Slot allocation, up to UpdLanes pushes a cycle
@@ -199,6 +199,7 @@ module dpf_idx_updq
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_pop_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
     pop_take_i[0] |-> pop_valid_o[0])
@@ -225,4 +226,5 @@ module dpf_idx_updq
     else $error("dpf_idx_updq: drop with a free slot");
 `endif
 
+  // verilog_format: on
 endmodule

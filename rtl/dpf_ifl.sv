@@ -669,6 +669,7 @@ module dpf_ifl
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   initial begin
     assert (NumEntries <= (1 << IflTagEntryWidth) && NumEntries > 2)
@@ -677,9 +678,7 @@ module dpf_ifl
 
   a_rd_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rd_valid_q && !rd_req_ready_i |=> rd_valid_q && $stable(
-      rd_q
-  ))
+    rd_valid_q && !rd_req_ready_i |=> rd_valid_q && $stable(rd_q))
   else $error("dpf_ifl: read request changed before ready");
   a_rdata_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -716,4 +715,5 @@ module dpf_ifl
   end
 `endif
 
+  // verilog_format: on
 endmodule

@@ -131,6 +131,7 @@ module dpf_ifl_walk
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_take_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_take_i |-> req_valid_o)
@@ -144,4 +145,5 @@ module dpf_ifl_walk
   else $error("dpf_ifl_walk: buckets taken before the drain ended");
 `endif
 
+  // verilog_format: on
 endmodule

@@ -287,18 +287,15 @@ module dpf_ifl_wb
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_wr_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
-      wr_req_o
-  ))
+    wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))
   else $error("dpf_ifl_wb: write request changed before ready");
   a_install_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    install_o.valid && !install_ready_i |=> install_o.valid && $stable(
-      install_o
-  ))
+    install_o.valid && !install_ready_i |=> install_o.valid && $stable(install_o))
   else $error("dpf_ifl_wb: install changed before ready");
   a_stage_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -309,4 +306,5 @@ module dpf_ifl_wb
   else $error("dpf_ifl_wb: two reads of the bucket buffer in one cycle");
 `endif
 
+  // verilog_format: on
 endmodule

@@ -599,6 +599,7 @@ module dpf_mif
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   for (genvar c = 0; c < NumClients; c++) begin : g_client_checks
     a_rd_group :
@@ -631,4 +632,5 @@ module dpf_mif
   else $error("dpf_mif: more than one error granted");
 `endif
 
+  // verilog_format: on
 endmodule

@@ -535,6 +535,7 @@ module dpf_pbuf
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   logic [      Lines-1:0] duplicate_tag;
   logic [NumLlcPorts-1:0] alloc_held;
@@ -587,19 +588,18 @@ module dpf_pbuf
   else $error("dpf_pbuf: lookup not answered two cycles after its handshake");
 
   a_answer_has_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_rsp_o.valid |-> $past(
-      lookup_fire, 2
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_rsp_o.valid |-> $past(lookup_fire, 2))
   else $error("dpf_pbuf: answer without a lookup two cycles before");
 
   a_ack_two_cycles :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_i.valid && port_ready_i |-> ##2 snoop_ack_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_i.valid && port_ready_i |-> ##2 snoop_ack_o)
   else $error("dpf_pbuf: snoop not acknowledged two cycles after its handshake");
 
   a_ack_has_snoop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) snoop_ack_o |-> $past(
-      snoop_i.valid && port_ready_i, 2
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_ack_o |-> $past(snoop_i.valid && port_ready_i, 2))
   else $error("dpf_pbuf: acknowledge without a snoop two cycles before");
 
   for (genvar b = 0; b < NumLlcPorts; b++) begin : g_bank_asserts
@@ -639,4 +639,5 @@ module dpf_pbuf
   else $error("dpf_pbuf: two allocations of one address in a cycle");
 `endif
 
+  // verilog_format: on
 endmodule

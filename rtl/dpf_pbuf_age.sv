@@ -127,6 +127,7 @@ module dpf_pbuf_age #(
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_victim_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) found_o |-> $onehot(victim_o))
@@ -141,4 +142,5 @@ module dpf_pbuf_age #(
   else $error("dpf_pbuf_age: allocation order of unlinked lines is not total");
 `endif
 
+  // verilog_format: on
 endmodule

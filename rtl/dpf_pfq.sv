@@ -333,6 +333,7 @@ module dpf_pfq
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   // Every request is counted once, against the core it names
   for (genvar p = 0; p < NumLlcPorts; p++) begin : g_count_checks
@@ -344,10 +345,10 @@ module dpf_pfq
   end
 
   a_issue_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
-      issuing
-  ) == 32'(llc_req_o[0].valid) + 32'(llc_req_o[1].valid))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $countones(issuing) == 32'(llc_req_o[0].valid) + 32'(llc_req_o[1].valid))
   else $error("dpf_pfq: issue counts differ from the LLC requests");
 `endif
 
+  // verilog_format: on
 endmodule

@@ -12,9 +12,9 @@ module dpf_pfq_filter
   input  logic                    clk_i,
   input  logic                    rst_ni,
   input  logic                    clear_i,
-  input  core_id_t   [Reads-1:0]  rd_core_i,
-  input  line_addr_t [Reads-1:0]  rd_addr_i,
-  output logic       [Reads-1:0]  rd_hit_o,
+  input  core_id_t   [ Reads-1:0] rd_core_i,
+  input  line_addr_t [ Reads-1:0] rd_addr_i,
+  output logic       [ Reads-1:0] rd_hit_o,
   input  logic       [Writes-1:0] wr_valid_i,
   input  core_id_t   [Writes-1:0] wr_core_i,
   input  line_addr_t [Writes-1:0] wr_addr_i
@@ -24,17 +24,17 @@ module dpf_pfq_filter
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned Sets      = Cfg.FilterSets;
-  localparam int unsigned Ways      = Cfg.FilterWays;
-  localparam int unsigned TagBits   = Cfg.FilterTagWidth;
-  localparam int unsigned SetWidth  = (Sets > 1) ? $clog2(Sets) : 1;
-  localparam int unsigned WayWidth  = (Ways > 1) ? $clog2(Ways) : 1;
+  localparam int unsigned Sets = Cfg.FilterSets;
+  localparam int unsigned Ways = Cfg.FilterWays;
+  localparam int unsigned TagBits = Cfg.FilterTagWidth;
+  localparam int unsigned SetWidth = (Sets > 1) ? $clog2(Sets) : 1;
+  localparam int unsigned WayWidth = (Ways > 1) ? $clog2(Ways) : 1;
   localparam int unsigned FoldWidth = SetWidth + TagBits;
-  localparam int unsigned FlopBits  = Sets * Ways * (1 + TagBits) + Sets * WayWidth;
+  localparam int unsigned FlopBits = Sets * Ways * (1 + TagBits) + Sets * WayWidth;
 
-  typedef logic [SetWidth-1:0]  set_t;
-  typedef logic [WayWidth-1:0]  way_t;
-  typedef logic [TagBits-1:0]   tag_t;
+  typedef logic [SetWidth-1:0] set_t;
+  typedef logic [WayWidth-1:0] way_t;
+  typedef logic [TagBits-1:0] tag_t;
   typedef logic [FoldWidth-1:0] hash_bits_t;
 
   // XOR fold of the line, with the core in the top tag bits. Keeping the core
@@ -53,15 +53,15 @@ module dpf_pfq_filter
   // Storage
   // ==========================================================================
 
-  logic [Sets-1:0][Ways-1:0] valid_q;
-  tag_t [Sets-1:0][Ways-1:0] tag_q;
-  way_t [Sets-1:0]           next_way_q;
+  logic       [ Sets-1:0][Ways-1:0] valid_q;
+  tag_t       [ Sets-1:0][Ways-1:0] tag_q;
+  way_t       [ Sets-1:0]           next_way_q;
 
   // ==========================================================================
   // Reads
   // ==========================================================================
 
-  hash_bits_t [Reads-1:0] rd_hash;
+  hash_bits_t [Reads-1:0]           rd_hash;
 
   always_comb begin
     for (int unsigned r = 0; r < Reads; r++) begin
@@ -125,6 +125,7 @@ module dpf_pfq_filter
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   for (genvar i = 0; i < Writes; i++) begin : g_write_checks
     a_insert_lands: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -148,4 +149,5 @@ module dpf_pfq_filter
   end
 `endif
 
+  // verilog_format: on
 endmodule

@@ -5,34 +5,34 @@
 module dpf_pfq_inflight
   import dpf_pkg::*;
 #(
-  parameter dpf_cfg_t    Cfg     = DefaultCfg,
-  parameter int unsigned Queries = 4,
+  parameter  dpf_cfg_t    Cfg        = DefaultCfg,
+  parameter  int unsigned Queries    = 4,
   localparam int unsigned CountWidth = $clog2(Cfg.InflightMax + 1)
 ) (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
-  output logic          [CountWidth-1:0]           free_count_o,
-  output inflight_idx_t [NumLlcPorts-1:0]          free_idx_o,
-  input  logic          [NumLlcPorts-1:0]          alloc_valid_i,
-  input  core_id_t      [NumLlcPorts-1:0]          alloc_core_i,
-  input  line_addr_t    [NumLlcPorts-1:0]          alloc_addr_i,
-  input  logic          [NumLlcPorts-1:0]          line_valid_i,
-  input  inflight_idx_t [NumLlcPorts-1:0]          line_idx_i,
-  input  pbuf_idx_t     [NumLlcPorts-1:0]          line_i,
-  input  line_addr_t    [Queries-1:0]              query_addr_i,
-  output logic          [Queries-1:0]              query_hit_o,
-  input  logic          [NumLlcPorts-1:0]          rsp_valid_i,
-  input  inflight_idx_t [NumLlcPorts-1:0]          rsp_idx_i,
-  output logic          [NumLlcPorts-1:0]          rsp_hit_o,
-  output core_id_t      [NumLlcPorts-1:0]          rsp_core_o,
-  output pbuf_idx_t     [NumLlcPorts-1:0]          rsp_line_o
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  output logic          [ CountWidth-1:0] free_count_o,
+  output inflight_idx_t [NumLlcPorts-1:0] free_idx_o,
+  input  logic          [NumLlcPorts-1:0] alloc_valid_i,
+  input  core_id_t      [NumLlcPorts-1:0] alloc_core_i,
+  input  line_addr_t    [NumLlcPorts-1:0] alloc_addr_i,
+  input  logic          [NumLlcPorts-1:0] line_valid_i,
+  input  inflight_idx_t [NumLlcPorts-1:0] line_idx_i,
+  input  pbuf_idx_t     [NumLlcPorts-1:0] line_i,
+  input  line_addr_t    [    Queries-1:0] query_addr_i,
+  output logic          [    Queries-1:0] query_hit_o,
+  input  logic          [NumLlcPorts-1:0] rsp_valid_i,
+  input  inflight_idx_t [NumLlcPorts-1:0] rsp_idx_i,
+  output logic          [NumLlcPorts-1:0] rsp_hit_o,
+  output core_id_t      [NumLlcPorts-1:0] rsp_core_o,
+  output pbuf_idx_t     [NumLlcPorts-1:0] rsp_line_o
 );
 
   // ==========================================================================
   // Sizes
   // ==========================================================================
 
-  localparam int unsigned Entries    = Cfg.InflightMax;
+  localparam int unsigned Entries = Cfg.InflightMax;
   localparam int unsigned TreeLeaves = 1 << InflightIdxWidth;
   localparam int unsigned MatchWidth = 16;
 
@@ -54,10 +54,10 @@ module dpf_pfq_inflight
   // Storage
   // ==========================================================================
 
-  logic       [Entries-1:0] valid_q;
-  core_id_t   [Entries-1:0] core_q;
-  pbuf_idx_t  [Entries-1:0] line_q;
-  match_key_t [Entries-1:0] key_q;
+  logic       [   Entries-1:0] valid_q;
+  core_id_t   [   Entries-1:0] core_q;
+  pbuf_idx_t  [   Entries-1:0] line_q;
+  match_key_t [   Entries-1:0] key_q;
   logic       [CountWidth-1:0] free_count_q;
 
   assign free_count_o = free_count_q;
@@ -166,6 +166,7 @@ module dpf_pfq_inflight
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_alloc_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
     alloc_valid_i[0] |-> low_valid[1] && !valid_q[free_idx_o[0]])
@@ -189,4 +190,5 @@ module dpf_pfq_inflight
   end
 `endif
 
+  // verilog_format: on
 endmodule

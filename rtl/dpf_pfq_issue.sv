@@ -324,6 +324,7 @@ module dpf_pfq_issue
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   for (genvar l = 0; l < TrigLanes; l++) begin : g_lane_checks
     a_head_port :
@@ -338,15 +339,7 @@ module dpf_pfq_issue
       a_no_request_after_lookup :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         issue_valid_q[p] && (issue_q[p].core == core_id_t'(c)) |->
-          !($past(
-          raw_lookup[c]
-      ) && ($past(
-          lookup_req_i[c].addr
-      ) == issue_q[p].addr)) && !($past(
-          lookup_i[c].valid
-      ) && ($past(
-          lookup_i[c].addr
-      ) == issue_q[p].addr)))
+          !($past(raw_lookup[c]) && ($past(lookup_req_i[c].addr) == issue_q[p].addr)) && !($past(lookup_i[c].valid) && ($past(lookup_i[c].addr) == issue_q[p].addr)))
       else $error("dpf_pfq_issue: request for a line of a recent lookup");
     end
   end
@@ -367,4 +360,5 @@ module dpf_pfq_issue
   else $error("dpf_pfq_issue: both slots hold one core");
 `endif
 
+  // verilog_format: on
 endmodule

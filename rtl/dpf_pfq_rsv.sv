@@ -165,6 +165,7 @@ module dpf_pfq_rsv
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   for (genvar l = 0; l < TrigLanes; l++) begin : g_lane_checks
     a_rsv_port :
@@ -217,4 +218,5 @@ module dpf_pfq_rsv
   else $error("dpf_pfq_rsv: reservation total differs from the lanes");
 `endif
 
+  // verilog_format: on
 endmodule

@@ -245,13 +245,12 @@ module dpf_pfq_sel
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core_checks
     a_cand_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cand_i[c].valid && !cand_ready_o[c] && !cand_killed[c] |=> cand_i[c].valid && $stable(
-        cand_i[c]
-    ))
+      cand_i[c].valid && !cand_ready_o[c] && !cand_killed[c] |=> cand_i[c].valid && $stable(cand_i[c]))
     else $error("dpf_pfq_sel: candidate changed while not accepted");
   end
 
@@ -264,4 +263,5 @@ module dpf_pfq_sel
   else $error("dpf_pfq_sel: both slots hold one core");
 `endif
 
+  // verilog_format: on
 endmodule

@@ -28,32 +28,32 @@ module dpf_rec
   // ==========================================================================
 
   localparam int unsigned HintDepthWidth = 8;
-  localparam int unsigned RecentLines    = 4;
+  localparam int unsigned RecentLines = 4;
   localparam int unsigned FifoCountWidth = $clog2(Cfg.RecFifoDepth + 1);
 
   localparam logic [HintDepthWidth-1:0] HintDepthMax = '1;
 
-  logic [HintDepthWidth-1:0]   hint_depth_q;
-  logic                        hint_fire;
-  logic                        retire_fire;
-  logic                        mode_on;
-  logic                        gate_open;
+  logic       [HintDepthWidth-1:0] hint_depth_q;
+  logic                            hint_fire;
+  logic                            retire_fire;
+  logic                            mode_on;
+  logic                            gate_open;
 
-  logic                        stage_valid_q;
-  logic                        stage_gated_q;
-  rec_entry_t                  stage_entry_q;
+  logic                            stage_valid_q;
+  logic                            stage_gated_q;
+  rec_entry_t                      stage_entry_q;
 
-  line_addr_t [RecentLines-1:0] recent_addr_q;
-  logic       [RecentLines-1:0] recent_valid_q;
-  logic       [RecentLines-1:0] recent_match;
-  logic                         duplicate;
+  line_addr_t [   RecentLines-1:0] recent_addr_q;
+  logic       [   RecentLines-1:0] recent_valid_q;
+  logic       [   RecentLines-1:0] recent_match;
+  logic                            duplicate;
 
-  logic                        push_valid;
-  logic                        push_ready;
-  logic                        pushed;
-  logic                        dropped;
-  logic [FifoCountWidth-1:0]   fifo_count;
-  rec_cnt_t                    cnt_q;
+  logic                            push_valid;
+  logic                            push_ready;
+  logic                            pushed;
+  logic                            dropped;
+  logic       [FifoCountWidth-1:0] fifo_count;
+  rec_cnt_t                        cnt_q;
 
   // ==========================================================================
   // Hint depth
@@ -175,6 +175,7 @@ module dpf_rec
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   a_one_outcome: assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0({cnt_q.records, cnt_q.dropped, cnt_q.duplicates, cnt_q.gated}))
@@ -190,4 +191,5 @@ module dpf_rec
     else $error("dpf_rec: record captured while inactive");
 `endif
 
+  // verilog_format: on
 endmodule

@@ -5,23 +5,23 @@
 // One-hot grant among the requests. The priority pointer moves past the
 // granted requester when advance_i is set.
 module dpf_rr_arb #(
-  parameter int unsigned N = 4,
+  parameter  int unsigned N        = 4,
   localparam int unsigned IdxWidth = (N > 1) ? $clog2(N) : 1
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
-  input  logic [N-1:0]        req_i,
+  input  logic [       N-1:0] req_i,
   input  logic                advance_i,
-  output logic [N-1:0]        gnt_o,
+  output logic [       N-1:0] gnt_o,
   output logic [IdxWidth-1:0] gnt_idx_o,
   output logic                valid_o
 );
 
-  logic [N-1:0]   mask_q;
-  logic [N-1:0]   req_masked;
-  logic [N-1:0]   gnt_masked;
-  logic [N-1:0]   gnt_plain;
-  logic [N-1:0]   mask_next;
+  logic [N-1:0] mask_q;
+  logic [N-1:0] req_masked;
+  logic [N-1:0] gnt_masked;
+  logic [N-1:0] gnt_plain;
+  logic [N-1:0] mask_next;
 
   assign req_masked = req_i & mask_q;
 
@@ -53,6 +53,7 @@ module dpf_rr_arb #(
 
 `ifndef SYNTHESIS
   // Assertions
+  // verilog_format: off
   a_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(gnt_o))
     else $error("dpf_rr_arb: grant not one-hot");
@@ -64,4 +65,5 @@ module dpf_rr_arb #(
     else $error("dpf_rr_arb: requests without a grant");
 `endif
 
+  // verilog_format: on
 endmodule

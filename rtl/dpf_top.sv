@@ -471,6 +471,7 @@ module dpf_top
   // ==========================================================================
   // Assertions
   // ==========================================================================
+  // verilog_format: off
 
   localparam int unsigned QuietCycles = 3;
   localparam int unsigned CreditW = $clog2(Cfg.LlcCredits + 1);
@@ -525,9 +526,8 @@ module dpf_top
     else $error("dpf_top: lookup of core %0d not answered in two cycles", c);
 
     a_lookup_no_extra :
-    assert property (@(posedge clk_i) disable iff (!rst_sync_n) lookup_rsp_o[c].valid |-> $past(
-        lookup_req_i[c].valid && lookup_ready_o[c], 2
-    ))
+    assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+      lookup_rsp_o[c].valid |-> $past(lookup_req_i[c].valid && lookup_ready_o[c], 2))
     else $error("dpf_top: lookup answer of core %0d without a lookup", c);
   end
 
@@ -537,9 +537,8 @@ module dpf_top
   else $error("dpf_top: snoop not acknowledged in two cycles");
 
   a_snoop_no_extra :
-  assert property (@(posedge clk_i) disable iff (!rst_sync_n) snoop_ack_o |-> $past(
-      snoop_req_i.valid && snoop_ready_o, 2
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_sync_n)
+    snoop_ack_o |-> $past(snoop_req_i.valid && snoop_ready_o, 2))
   else $error("dpf_top: snoop acknowledge without a snoop");
 
   // LLC credits as seen at the ports
@@ -605,4 +604,5 @@ module dpf_top
   else $error("dpf_top: AW with an ID already outstanding");
 `endif
 
+  // verilog_format: on
 endmodule

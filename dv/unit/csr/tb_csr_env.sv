@@ -10,37 +10,37 @@ module tb_csr_env
   parameter string    EnvName = "default"
 ) ();
 
-  localparam int NumCores    = Cfg.NumCores;
+  localparam int NumCores = Cfg.NumCores;
   localparam int ClockPeriod = 10;
 
   // ==========================================================================
   // Register map, written from the interface specification
   // ==========================================================================
 
-  localparam logic [15:0] AddrId          = 16'h0000;
-  localparam logic [15:0] AddrBuild       = 16'h0004;
-  localparam logic [15:0] AddrCtrl        = 16'h0008;
+  localparam logic [15:0] AddrId = 16'h0000;
+  localparam logic [15:0] AddrBuild = 16'h0004;
+  localparam logic [15:0] AddrCtrl = 16'h0008;
   localparam logic [15:0] AddrTableBaseLo = 16'h0010;
   localparam logic [15:0] AddrTableBaseHi = 16'h0014;
-  localparam logic [15:0] AddrTableSize   = 16'h0018;
-  localparam logic [15:0] AddrThrottle    = 16'h0020;
-  localparam logic [15:0] AddrThrLimits   = 16'h0024;
-  localparam logic [15:0] AddrMaintCmd    = 16'h0030;
-  localparam logic [15:0] AddrMaintArg    = 16'h0034;
+  localparam logic [15:0] AddrTableSize = 16'h0018;
+  localparam logic [15:0] AddrThrottle = 16'h0020;
+  localparam logic [15:0] AddrThrLimits = 16'h0024;
+  localparam logic [15:0] AddrMaintCmd = 16'h0030;
+  localparam logic [15:0] AddrMaintArg = 16'h0034;
   localparam logic [15:0] AddrMaintStatus = 16'h0038;
-  localparam logic [15:0] AddrErrStatus   = 16'h0040;
-  localparam logic [15:0] AddrErrAddrLo   = 16'h0044;
-  localparam logic [15:0] AddrErrAddrHi   = 16'h0048;
-  localparam logic [15:0] AddrIrqEnable   = 16'h0050;
-  localparam logic [15:0] AddrIrqStatus   = 16'h0054;
-  localparam logic [15:0] AddrGlobalCnt   = 16'h0100;
+  localparam logic [15:0] AddrErrStatus = 16'h0040;
+  localparam logic [15:0] AddrErrAddrLo = 16'h0044;
+  localparam logic [15:0] AddrErrAddrHi = 16'h0048;
+  localparam logic [15:0] AddrIrqEnable = 16'h0050;
+  localparam logic [15:0] AddrIrqStatus = 16'h0054;
+  localparam logic [15:0] AddrGlobalCnt = 16'h0100;
 
-  localparam int OffCoreCtrl   = 'h00;
+  localparam int OffCoreCtrl = 'h00;
   localparam int OffRingBaseLo = 'h04;
   localparam int OffRingBaseHi = 'h08;
-  localparam int OffRingSize   = 'h0c;
+  localparam int OffRingSize = 'h0c;
   localparam int OffCoreStatus = 'h10;
-  localparam int OffCoreCnt    = 'h40;
+  localparam int OffCoreCnt = 'h40;
 
 
   function automatic logic [15:0] core_addr(int core, int offset);
@@ -51,64 +51,64 @@ module tb_csr_env
   // Clock, reset and DUT
   // ==========================================================================
 
-  bit   active;
-  logic clk;
-  logic rst_ni;
+  bit                           active;
+  logic                         clk;
+  logic                         rst_ni;
 
-  apb_req_t                         apb_req;
-  apb_rsp_t                         apb_rsp;
-  logic                             irq;
-  csr_cfg_t                         cfg;
-  maint_t                           maint;
-  logic          [NumCores-1:0]     rec_active;
-  logic          [NumCores-1:0]     pf_active;
-  logic                             port_ready;
-  logic                             idx_walk_done;
-  logic                             ifl_walk_done;
-  logic                             ifl_walk_failed;
-  logic          [NumCores-1:0]     drain_done;
-  mif_err_t                         err;
-  lookahead_t    [NumCores-1:0]     lookahead;
-  sample_exp_t   [NumCores-1:0]     sample_exp;
-  rec_cnt_t      [NumCores-1:0]     rec_cnt;
-  str_cnt_t      [NumCores-1:0]     str_cnt;
-  idx_core_cnt_t [NumCores-1:0]     idx_core_cnt;
-  idx_cnt_t                         idx_cnt;
-  pfq_core_cnt_t [NumCores-1:0]     pfq_core_cnt;
-  pbuf_cnt_t     [NumCores-1:0]     pbuf_cnt;
-  ifl_cnt_t                         ifl_cnt;
-  err_cnt_t                         pfq_err_cnt;
-  err_cnt_t                         mif_err_cnt;
+  apb_req_t                     apb_req;
+  apb_rsp_t                     apb_rsp;
+  logic                         irq;
+  csr_cfg_t                     cfg;
+  maint_t                       maint;
+  logic          [NumCores-1:0] rec_active;
+  logic          [NumCores-1:0] pf_active;
+  logic                         port_ready;
+  logic                         idx_walk_done;
+  logic                         ifl_walk_done;
+  logic                         ifl_walk_failed;
+  logic          [NumCores-1:0] drain_done;
+  mif_err_t                     err;
+  lookahead_t    [NumCores-1:0] lookahead;
+  sample_exp_t   [NumCores-1:0] sample_exp;
+  rec_cnt_t      [NumCores-1:0] rec_cnt;
+  str_cnt_t      [NumCores-1:0] str_cnt;
+  idx_core_cnt_t [NumCores-1:0] idx_core_cnt;
+  idx_cnt_t                     idx_cnt;
+  pfq_core_cnt_t [NumCores-1:0] pfq_core_cnt;
+  pbuf_cnt_t     [NumCores-1:0] pbuf_cnt;
+  ifl_cnt_t                     ifl_cnt;
+  err_cnt_t                     pfq_err_cnt;
+  err_cnt_t                     mif_err_cnt;
 
   dpf_csr #(
     .Cfg(Cfg)
   ) u_dut (
-    .clk_i          (clk),
-    .rst_ni         (rst_ni),
-    .apb_req_i      (apb_req),
-    .apb_rsp_o      (apb_rsp),
-    .irq_o          (irq),
-    .cfg_o          (cfg),
-    .maint_o        (maint),
-    .rec_active_o   (rec_active),
-    .pf_active_o    (pf_active),
-    .port_ready_o   (port_ready),
-    .idx_walk_done_i(idx_walk_done),
-    .ifl_walk_done_i(ifl_walk_done),
+    .clk_i            (clk),
+    .rst_ni           (rst_ni),
+    .apb_req_i        (apb_req),
+    .apb_rsp_o        (apb_rsp),
+    .irq_o            (irq),
+    .cfg_o            (cfg),
+    .maint_o          (maint),
+    .rec_active_o     (rec_active),
+    .pf_active_o      (pf_active),
+    .port_ready_o     (port_ready),
+    .idx_walk_done_i  (idx_walk_done),
+    .ifl_walk_done_i  (ifl_walk_done),
     .ifl_walk_failed_i(ifl_walk_failed),
-    .drain_done_i   (drain_done),
-    .err_i          (err),
-    .lookahead_i    (lookahead),
-    .sample_exp_i   (sample_exp),
-    .rec_cnt_i      (rec_cnt),
-    .str_cnt_i      (str_cnt),
-    .idx_core_cnt_i (idx_core_cnt),
-    .idx_cnt_i      (idx_cnt),
-    .pfq_core_cnt_i (pfq_core_cnt),
-    .pbuf_cnt_i     (pbuf_cnt),
-    .ifl_cnt_i      (ifl_cnt),
-    .pfq_err_cnt_i  (pfq_err_cnt),
-    .mif_err_cnt_i  (mif_err_cnt)
+    .drain_done_i     (drain_done),
+    .err_i            (err),
+    .lookahead_i      (lookahead),
+    .sample_exp_i     (sample_exp),
+    .rec_cnt_i        (rec_cnt),
+    .str_cnt_i        (str_cnt),
+    .idx_core_cnt_i   (idx_core_cnt),
+    .idx_cnt_i        (idx_cnt),
+    .pfq_core_cnt_i   (pfq_core_cnt),
+    .pbuf_cnt_i       (pbuf_cnt),
+    .ifl_cnt_i        (ifl_cnt),
+    .pfq_err_cnt_i    (pfq_err_cnt),
+    .mif_err_cnt_i    (mif_err_cnt)
   );
 
   dpf_thr #(
@@ -148,10 +148,10 @@ module tb_csr_env
 
   // Loop bounds add this zero, so the testbench loops around bus tasks are
   // not unrolled and the generated model stays small
-  int unroll_guard;
+  int          unroll_guard;
   tb_csr_model m;
-  int cycle;
-  int watchdog_limit;
+  int          cycle;
+  int          watchdog_limit;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -166,10 +166,10 @@ module tb_csr_env
 
   int inv_all_pulses;
   int flush_start_pulses;
-  int ring_reset_pulses[MaxCores];
+  int ring_reset_pulses  [MaxCores];
   bit inv_all_last;
   bit flush_start_last;
-  bit ring_reset_last[NumCores];
+  bit ring_reset_last    [NumCores];
 
   // Pulses are counted, and a pulse longer than one cycle is an error
   always @(posedge clk) begin
@@ -207,17 +207,17 @@ module tb_csr_env
     idx_walk_done   = 1'b0;
     ifl_walk_done   = 1'b0;
     ifl_walk_failed = 1'b0;
-    drain_done    = '0;
-    err           = '0;
-    rec_cnt       = '0;
-    str_cnt       = '0;
-    idx_core_cnt  = '0;
-    idx_cnt       = '0;
-    pfq_core_cnt  = '0;
-    pbuf_cnt      = '0;
-    ifl_cnt       = '0;
-    pfq_err_cnt   = '0;
-    mif_err_cnt   = '0;
+    drain_done      = '0;
+    err             = '0;
+    rec_cnt         = '0;
+    str_cnt         = '0;
+    idx_core_cnt    = '0;
+    idx_cnt         = '0;
+    pfq_core_cnt    = '0;
+    pbuf_cnt        = '0;
+    ifl_cnt         = '0;
+    pfq_err_cnt     = '0;
+    mif_err_cnt     = '0;
   endtask
 
   // Inputs change one time unit after the rising edge
@@ -326,9 +326,24 @@ module tb_csr_env
 
   task automatic check_all_registers();
     logic [15:0] list[$];
-    list = '{AddrId, AddrBuild, AddrCtrl, AddrTableBaseLo, AddrTableBaseHi, AddrTableSize,
-             AddrThrottle, AddrThrLimits, AddrMaintCmd, AddrMaintArg, AddrMaintStatus,
-             AddrErrStatus, AddrErrAddrLo, AddrErrAddrHi, AddrIrqEnable, AddrIrqStatus};
+    list = '{
+        AddrId,
+        AddrBuild,
+        AddrCtrl,
+        AddrTableBaseLo,
+        AddrTableBaseHi,
+        AddrTableSize,
+        AddrThrottle,
+        AddrThrLimits,
+        AddrMaintCmd,
+        AddrMaintArg,
+        AddrMaintStatus,
+        AddrErrStatus,
+        AddrErrAddrLo,
+        AddrErrAddrHi,
+        AddrIrqEnable,
+        AddrIrqStatus
+    };
     foreach (list[i]) csr_check(list[i]);
     for (int i = 0; i < GlobalCnts + unroll_guard; i++) csr_check(16'(AddrGlobalCnt + 4 * i));
     for (int c = 0; c < NumCores + unroll_guard; c++) begin
@@ -345,8 +360,8 @@ module tb_csr_env
   task automatic check_outputs();
     lookahead_t  [MaxCores-1:0] lookahead_wide;
     sample_exp_t [MaxCores-1:0] sample_exp_wide;
-    lookahead_wide  = '0;
-    sample_exp_wide = '0;
+    lookahead_wide                = '0;
+    sample_exp_wide               = '0;
     lookahead_wide[NumCores-1:0]  = lookahead;
     sample_exp_wide[NumCores-1:0] = sample_exp;
     m.check_outputs(cfg, maint, MaxCores'(rec_active), MaxCores'(pf_active), lookahead_wide,
@@ -363,7 +378,8 @@ module tb_csr_env
     ifl_walk_failed = 1'b0;
   endtask
 
-  task automatic inject_error(int core, logic [45:0] addr, logic [2:0] kind, logic [1:0] src = 2'd0);
+  task automatic inject_error(int core, logic [45:0] addr, logic [2:0] kind,
+                              logic [1:0] src = 2'd0);
     err.valid = 1'b1;
     err.core  = 4'(core);
     err.addr  = addr;
@@ -379,23 +395,23 @@ module tb_csr_env
     int late_total;
     for (int c = 0; c < NumCores + unroll_guard; c++) begin
       late_total = int'(pbuf_cnt[c].late) + int'(str_cnt[c].late);
-      m.m_core_cnt[c][0]  += 32'(rec_cnt[c].records);
-      m.m_core_cnt[c][1]  += 32'(rec_cnt[c].dropped);
-      m.m_core_cnt[c][2]  += 32'(rec_cnt[c].duplicates);
-      m.m_core_cnt[c][3]  += 32'(rec_cnt[c].gated);
-      m.m_core_cnt[c][4]  += 32'(str_cnt[c].triggers);
-      m.m_core_cnt[c][5]  += 32'(idx_core_cnt[c].refused);
-      m.m_core_cnt[c][6]  += 32'(idx_core_cnt[c].hits);
-      m.m_core_cnt[c][7]  += 32'(pfq_core_cnt[c].issued);
-      m.m_core_cnt[c][8]  += 32'(pbuf_cnt[c].used);
-      m.m_core_cnt[c][9]  += 32'(late_total);
+      m.m_core_cnt[c][0] += 32'(rec_cnt[c].records);
+      m.m_core_cnt[c][1] += 32'(rec_cnt[c].dropped);
+      m.m_core_cnt[c][2] += 32'(rec_cnt[c].duplicates);
+      m.m_core_cnt[c][3] += 32'(rec_cnt[c].gated);
+      m.m_core_cnt[c][4] += 32'(str_cnt[c].triggers);
+      m.m_core_cnt[c][5] += 32'(idx_core_cnt[c].refused);
+      m.m_core_cnt[c][6] += 32'(idx_core_cnt[c].hits);
+      m.m_core_cnt[c][7] += 32'(pfq_core_cnt[c].issued);
+      m.m_core_cnt[c][8] += 32'(pbuf_cnt[c].used);
+      m.m_core_cnt[c][9] += 32'(late_total);
       m.m_core_cnt[c][10] += 32'(pbuf_cnt[c].evicted);
       m.m_core_cnt[c][11] += 32'(pbuf_cnt[c].snooped);
       m.m_core_cnt[c][12] += 32'(pbuf_cnt[c].poisoned);
       m.m_core_cnt[c][13] += 32'(str_cnt[c].started);
       m.m_core_cnt[c][14] += 32'(str_cnt[c].killed);
       m.model_thr_cycle(c, int'(pfq_core_cnt[c].issued), int'(pbuf_cnt[c].used), late_total,
-                      int'(pbuf_cnt[c].evicted));
+                        int'(pbuf_cnt[c].evicted));
     end
     m.m_global_cnt[0] += 32'(idx_cnt.upd_sampled);
     m.m_global_cnt[1] += 32'(idx_cnt.upd_dropped);
@@ -415,19 +431,20 @@ module tb_csr_env
   // One cycle of random event counts, max_step bounds the wide fields
   task automatic drive_events(int max_step);
     for (int c = 0; c < NumCores + unroll_guard; c++) begin
-      rec_cnt[c]              = 4'($urandom);
-      str_cnt[c].triggers     = 1'($urandom);
-      str_cnt[c].started      = 2'(bounded(max_step, 3));
-      str_cnt[c].killed       = $bits(str_cnt[c].killed)'(bounded(max_step, (1 << $bits(str_cnt[c].killed)) - 1));
-      str_cnt[c].late         = 1'($urandom);
+      rec_cnt[c] = 4'($urandom);
+      str_cnt[c].triggers = 1'($urandom);
+      str_cnt[c].started = 2'(bounded(max_step, 3));
+      str_cnt[c].killed =
+          $bits(str_cnt[c].killed)'(bounded(max_step, (1 << $bits(str_cnt[c].killed)) - 1));
+      str_cnt[c].late = 1'($urandom);
       idx_core_cnt[c].refused = 2'(bounded(max_step, 3));
-      idx_core_cnt[c].hits    = 2'(bounded(max_step, 3));
-      pfq_core_cnt[c].issued  = 2'(bounded(max_step, 2));
-      pbuf_cnt[c].used        = 2'(bounded(max_step, 3));
-      pbuf_cnt[c].late        = 2'(bounded(max_step, 3));
-      pbuf_cnt[c].evicted     = 2'(bounded(max_step, 3));
-      pbuf_cnt[c].snooped     = 2'(bounded(max_step, 3));
-      pbuf_cnt[c].poisoned    = 2'(bounded(max_step, 3));
+      idx_core_cnt[c].hits = 2'(bounded(max_step, 3));
+      pfq_core_cnt[c].issued = 2'(bounded(max_step, 2));
+      pbuf_cnt[c].used = 2'(bounded(max_step, 3));
+      pbuf_cnt[c].late = 2'(bounded(max_step, 3));
+      pbuf_cnt[c].evicted = 2'(bounded(max_step, 3));
+      pbuf_cnt[c].snooped = 2'(bounded(max_step, 3));
+      pbuf_cnt[c].poisoned = 2'(bounded(max_step, 3));
     end
     idx_cnt.upd_sampled = 3'(bounded(max_step, 4));
     idx_cnt.upd_dropped = 3'(bounded(max_step, 7));
@@ -491,16 +508,31 @@ module tb_csr_env
   // --------------------------------------------------------------------------
 
   task automatic test_rw_regs();
-    logic [15:0] targets[$];
+    logic [15:0] targets    [$];
     logic [15:0] addr;
     logic [31:0] data;
-    logic [3:0]  strobe;
+    logic [ 3:0] strobe;
     int          iterations;
     if (!$value$plusargs("ITER=%d", iterations)) iterations = 400;
-    targets = '{AddrId, AddrBuild, AddrCtrl, AddrTableBaseLo, AddrTableBaseHi, AddrTableSize,
-                AddrThrottle, AddrThrLimits, AddrMaintArg, AddrMaintStatus, AddrErrStatus,
-                AddrErrAddrLo, AddrErrAddrHi, AddrIrqEnable, AddrIrqStatus, AddrGlobalCnt,
-                16'(AddrGlobalCnt + 'h1c)};
+    targets = '{
+        AddrId,
+        AddrBuild,
+        AddrCtrl,
+        AddrTableBaseLo,
+        AddrTableBaseHi,
+        AddrTableSize,
+        AddrThrottle,
+        AddrThrLimits,
+        AddrMaintArg,
+        AddrMaintStatus,
+        AddrErrStatus,
+        AddrErrAddrLo,
+        AddrErrAddrHi,
+        AddrIrqEnable,
+        AddrIrqStatus,
+        AddrGlobalCnt,
+        16'(AddrGlobalCnt + 'h1c)
+    };
     for (int c = 0; c < NumCores + unroll_guard; c++) begin
       targets.push_back(core_addr(c, OffCoreCtrl));
       targets.push_back(core_addr(c, OffRingBaseLo));
@@ -510,14 +542,14 @@ module tb_csr_env
       targets.push_back(core_addr(c, OffCoreCnt + 4 * ($urandom % CoreCnts)));
     end
     for (int n = 0; n < iterations + unroll_guard; n++) begin
-      addr = targets[$urandom % targets.size()];
+      addr = targets[$urandom%targets.size()];
       data = $urandom;
       // Edge values of the clamped fields
       case ($urandom % 8)
-        0: data[4:0] = 5'($urandom_range(0, 6));
-        1: data[4:0] = 5'($urandom_range(23, 31));
-        2: data[8:4] = 5'($urandom_range(0, 1));
-        3: data[8:4] = 5'($urandom_range(16, 31));
+        0:       data[4:0] = 5'($urandom_range(0, 6));
+        1:       data[4:0] = 5'($urandom_range(23, 31));
+        2:       data[8:4] = 5'($urandom_range(0, 1));
+        3:       data[8:4] = 5'($urandom_range(16, 31));
         default: ;
       endcase
       strobe = ($urandom % 3 == 0) ? 4'($urandom) : 4'hf;
@@ -575,9 +607,9 @@ module tb_csr_env
     unmapped_seen = 0;
     for (int n = 0; n < iterations + unroll_guard; n++) begin
       case ($urandom % 4)
-        0: addr = 16'($urandom);
-        1: addr = 16'($urandom_range(0, 'h1ff));
-        2: addr = core_addr($urandom % 16, $urandom_range(0, 'hff));
+        0:       addr = 16'($urandom);
+        1:       addr = 16'($urandom_range(0, 'h1ff));
+        2:       addr = core_addr($urandom % 16, $urandom_range(0, 'hff));
         default: addr = 16'($urandom_range('h2000, 'hffff));
       endcase
       if (m.model_mapped(addr)) begin
@@ -953,7 +985,7 @@ module tb_csr_env
 
   task automatic test_counters();
     int steps[4] = '{1, 2, 3, 7};
-      for (int s = 0; s < 4 + unroll_guard; s++) begin
+    for (int s = 0; s < 4 + unroll_guard; s++) begin
       repeat (150 + unroll_guard) drive_events(steps[s]);
       clear_events();
       step(3);
@@ -975,12 +1007,12 @@ module tb_csr_env
     // Preset near the top, then wrap
     for (int c = 0; c < NumCores + unroll_guard; c++) begin
       for (int i = 0; i < CoreCnts + unroll_guard; i++) begin
-        m.m_core_cnt[c][i] = 32'hffff_ffff - 32'($urandom_range(0, 40));
+        m.m_core_cnt[c][i]             = 32'hffff_ffff - 32'($urandom_range(0, 40));
         u_dut.u_cnt.core_count_q[c][i] = m.m_core_cnt[c][i];
       end
     end
     for (int i = 0; i < GlobalCnts + unroll_guard; i++) begin
-      m.m_global_cnt[i] = 32'hffff_ffff - 32'($urandom_range(0, 40));
+      m.m_global_cnt[i]             = 32'hffff_ffff - 32'($urandom_range(0, 40));
       u_dut.u_cnt.global_count_q[i] = m.m_global_cnt[i];
     end
     repeat (60 + unroll_guard) drive_events(3);
@@ -1006,10 +1038,10 @@ module tb_csr_env
       c    = $urandom % NumCores;
       data = $urandom;
       case ($urandom % 5)
-        0: csr_write(core_addr(c, OffRingBaseLo), data, 4'($urandom));
-        1: csr_write(core_addr(c, OffRingBaseHi), data, 4'($urandom));
-        2: csr_write(core_addr(c, OffRingSize), data, 4'($urandom));
-        3: csr_write(core_addr(c, OffCoreStatus), data);
+        0:       csr_write(core_addr(c, OffRingBaseLo), data, 4'($urandom));
+        1:       csr_write(core_addr(c, OffRingBaseHi), data, 4'($urandom));
+        2:       csr_write(core_addr(c, OffRingSize), data, 4'($urandom));
+        3:       csr_write(core_addr(c, OffCoreStatus), data);
         default: csr_write(core_addr(c, OffCoreCtrl), data, 4'($urandom));
       endcase
       step();
@@ -1065,8 +1097,14 @@ module tb_csr_env
 
   task automatic test_thr_pinned();
     logic [31:0] values[$];
-    values = '{32'h0402_1081, 32'h0507_10d1, 32'h0400_1001, 32'h0403_1101, 32'h0406_11f1,
-               32'h0401_1001};
+    values = '{
+        32'h0402_1081,
+        32'h0507_10d1,
+        32'h0400_1001,
+        32'h0403_1101,
+        32'h0406_11f1,
+        32'h0401_1001
+    };
     foreach (values[v]) begin
       csr_write(AddrThrottle, values[v]);
       check_outputs();
@@ -1117,7 +1155,8 @@ module tb_csr_env
     clear_events();
     step(6);
     check_outputs();
-    for (int c = 0; c < NumCores + unroll_guard; c++) m.check_eq("lookahead at the top", lookahead[c], 16);
+    for (int c = 0; c < NumCores + unroll_guard; c++)
+      m.check_eq("lookahead at the top", lookahead[c], 16);
 
     // Saturate downward: inaccurate
     for (int n = 0; n < 20 * 64 + unroll_guard; n++) drive_thr(100, 0, 0, 50);
@@ -1132,17 +1171,26 @@ module tb_csr_env
     // Random profiles and limits
     for (int s = 0; s < segments + unroll_guard; s++) begin
       if (s % 5 == 0) begin
-        csr_write(AddrThrLimits, {12'b0, 4'($urandom_range(0, 8)), 4'b0, 4'($urandom_range(0, 8)),
-                                  4'b0, 4'($urandom_range(0, 8))});
+        csr_write(AddrThrLimits, {
+                  12'b0,
+                  4'($urandom_range(0, 8)),
+                  4'b0,
+                  4'($urandom_range(0, 8)),
+                  4'b0,
+                  4'($urandom_range(0, 8))
+                  });
       end
       profile = $urandom % 4;
-      repeat ($urandom_range(40, 300) + unroll_guard) begin
+      repeat ($urandom_range(
+          40, 300
+      ) + unroll_guard) begin
         case (profile)
           0: drive_thr(80, 95, 40, 2);
           1: drive_thr(60, 10, 5, 40);
           2: drive_thr(70, 70, 10, 30);
-          default: drive_thr($urandom_range(0, 100), $urandom_range(0, 100), $urandom_range(0, 100),
-                             $urandom_range(0, 100));
+          default:
+          drive_thr($urandom_range(0, 100), $urandom_range(0, 100), $urandom_range(0, 100),
+                    $urandom_range(0, 100));
         endcase
       end
       clear_events();
@@ -1258,33 +1306,33 @@ module tb_csr_env
 
   task automatic run_test(string name);
     case (name)
-      "reset_values":  test_reset_values();
-      "rw_regs":       test_rw_regs();
-      "pstrb":         test_pstrb();
-      "unmapped":      test_unmapped();
-      "inv_all":       test_inv_all();
-      "reject":        test_reject();
-      "flush":         test_flush();
-      "drain":         test_drain();
-      "errors":        test_errors();
-      "counters":      test_counters();
-      "ring_reset":    test_ring_reset();
-      "reset_midway":  test_reset_midway();
-      "thr_pinned":    test_thr_pinned();
-      "thr_adaptive":  test_thr_adaptive();
-      "same_cycle":    test_same_cycle();
-      default:         m.fail($sformatf("unknown test %s", name));
+      "reset_values": test_reset_values();
+      "rw_regs":      test_rw_regs();
+      "pstrb":        test_pstrb();
+      "unmapped":     test_unmapped();
+      "inv_all":      test_inv_all();
+      "reject":       test_reject();
+      "flush":        test_flush();
+      "drain":        test_drain();
+      "errors":       test_errors();
+      "counters":     test_counters();
+      "ring_reset":   test_ring_reset();
+      "reset_midway": test_reset_midway();
+      "thr_pinned":   test_thr_pinned();
+      "thr_adaptive": test_thr_adaptive();
+      "same_cycle":   test_same_cycle();
+      default:        m.fail($sformatf("unknown test %s", name));
     endcase
   endtask
 
   initial begin
     string test;
     int    seed;
-    unroll_guard = 0;
-    m = new(Cfg);
-    active = active_from_args();
-    cycle  = 0;
-    rst_ni = 1'b0;
+    unroll_guard  = 0;
+    m             = new(Cfg);
+    active        = active_from_args();
+    cycle         = 0;
+    rst_ni        = 1'b0;
     hook_err      = '0;
     hook_idx_walk = 1'b0;
     hook_ifl_walk = 1'b0;

@@ -19,7 +19,7 @@ module tb_hwc
   endfunction
 
   localparam dpf_cfg_t SmallDeepCfg = with_queue(SmallCfg, DeepQueueLines);
-  localparam dpf_cfg_t WideDeepCfg  = with_queue(DefaultCfg, DeepQueueLines);
+  localparam dpf_cfg_t WideDeepCfg = with_queue(DefaultCfg, DeepQueueLines);
 
   int unsigned cores;
   int unsigned queue_lines;

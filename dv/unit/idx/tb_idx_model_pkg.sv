@@ -18,9 +18,9 @@ package tb_idx_model_pkg;
   class idx_model #(
     parameter int unsigned Sets = 1024
   );
-    idx_entry_t set_q[Sets][$];
-    idx_entry_t victims[$];
-    flush_state_t     flush;
+    idx_entry_t   set_q  [Sets] [$];
+    idx_entry_t   victims[   $];
+    flush_state_t flush;
 
     function new();
       clear_all();
@@ -102,8 +102,8 @@ package tb_idx_model_pkg;
       entry.succ_count = 2;
       entry.succ0      = cand.succ0;
       entry.succ1      = cand.succ1;
-      set = set_of(cand.addr);
-      way = find(set, cand.addr, cand.vmid);
+      set              = set_of(cand.addr);
+      way              = find(set, cand.addr, cand.vmid);
       if (way >= 0) begin
         set_q[set].delete(way);
         set_q[set].push_front(entry);

@@ -6,11 +6,11 @@ module tb_ifl;
   import dpf_pkg::*;
   import tb_axi_pkg::*;
 
-  localparam dpf_cfg_t        Cfg       = SmallCfg;
+  localparam dpf_cfg_t Cfg = SmallCfg;
   localparam longint unsigned TableBase = 64'h0000_0ABC_D000;
-  localparam int unsigned     SrcFill   = 1;
-  localparam int unsigned     SrcVictim = 2;
-  localparam int unsigned     SrcWalk   = 3;
+  localparam int unsigned SrcFill = 1;
+  localparam int unsigned SrcVictim = 2;
+  localparam int unsigned SrcWalk = 3;
 
   // ==========================================================================
   // Clock, reset and DUT
@@ -135,17 +135,17 @@ module tb_ifl;
   // ==========================================================================
 
   typedef struct {
-    bit              is_victim;
-    int unsigned     core;
-    idx_entry_t      entry;
-    bit              killed;
-    bit              read_err;
+    bit          is_victim;
+    int unsigned core;
+    idx_entry_t  entry;
+    bit          killed;
+    bit          read_err;
   } op_t;
 
   typedef struct {
-    int unsigned     core;
-    idx_entry_t      entry;
-    int unsigned     bucket;
+    int unsigned core;
+    idx_entry_t  entry;
+    int unsigned bucket;
   } exp_install_t;
 
   typedef struct {
@@ -155,18 +155,18 @@ module tb_ifl;
     int unsigned     src;
   } exp_err_t;
 
-  idx_mem_entry_t tbl[int unsigned];
-  op_t            ops[int unsigned][$];
-  exp_install_t   exp_install[$];
-  exp_install_t   maybe_install[$];
-  exp_err_t       exp_err[$];
-  int unsigned    install_hold[int unsigned];
-  int unsigned    rd_out[int unsigned];
-  int unsigned    wr_out[int unsigned];
+  idx_mem_entry_t tbl          [int unsigned];
+  op_t            ops          [int unsigned] [$];
+  exp_install_t   exp_install  [ $];
+  exp_install_t   maybe_install[ $];
+  exp_err_t       exp_err      [ $];
+  int unsigned    install_hold [int unsigned];
+  int unsigned    rd_out       [int unsigned];
+  int unsigned    wr_out       [int unsigned];
   int unsigned    rd_tag_bucket[32];
   int unsigned    wr_tag_bucket[32];
-  bit             rd_tag_err[32];
-  int unsigned    rd_tag_beats[32];
+  bit             rd_tag_err   [32];
+  int unsigned    rd_tag_beats [32];
 
   // Counter totals, expected and seen
   int unsigned exp_fills, exp_fills_dropped, exp_victims_written, exp_victims_dropped;
@@ -176,11 +176,11 @@ module tb_ifl;
 
   // Table walk model: 0 none, 1 invalidate-all, 2 flush
   int unsigned walk_mode = 0;
-  int unsigned walk_reads[int unsigned];
-  int unsigned walk_writes[int unsigned];
-  bit          walk_write_due[int unsigned];
-  bit          walk_clear[int unsigned][8];
-  bit          victim_open[int unsigned];
+  int unsigned walk_reads              [int unsigned];
+  int unsigned walk_writes             [int unsigned];
+  bit          walk_write_due          [int unsigned];
+  bit          walk_clear              [int unsigned] [8];
+  bit          victim_open             [int unsigned];
   int unsigned walk_errors;
   int unsigned installs_seen;
   int unsigned errors_seen;
@@ -188,9 +188,9 @@ module tb_ifl;
   int unsigned idx_writes_max;
   longint      cycle;
   longint      cycle_limit = 400000;
-  bit          passed      = 1'b0;
+  bit          passed = 1'b0;
   bit          w_mid_burst = 1'b0;
-  bit          err_en      = 1'b0;
+  bit          err_en = 1'b0;
   int unsigned install_ready_pct = 100;
 
   function automatic int unsigned table_buckets();
@@ -242,7 +242,9 @@ module tb_ifl;
     line_addr_t addr;
     do begin
       addr = {$urandom, $urandom};
-    end while (bucket_of(addr) != bucket);
+    end while (bucket_of(
+        addr
+    ) != bucket);
     return addr;
   endfunction
 
@@ -264,8 +266,8 @@ module tb_ifl;
   endfunction
 
   task automatic put_slot(int unsigned bucket, int unsigned slot, idx_mem_entry_t mem);
-    tbl[bucket * 8 + slot] = mem;
-    u_mem.mem[(bucket_addr(bucket) >> 5) + slot] = beat_data_t'(mem);
+    tbl[bucket*8+slot]                       = mem;
+    u_mem.mem[(bucket_addr(bucket)>>5)+slot] = beat_data_t'(mem);
   endtask
 
   // Every bucket of the table is written, part of the slots valid
@@ -283,7 +285,7 @@ module tb_ifl;
 
   function automatic int model_find(int unsigned bucket, line_addr_t addr, vmid_t vmid);
     for (int k = 0; k < 8; k++) begin
-      if (tbl[bucket * 8 + k].valid && (tbl[bucket * 8 + k].addr == addr) && (tbl[bucket * 8 + k].vmid == vmid))
+      if (tbl[bucket*8+k].valid && (tbl[bucket*8+k].addr == addr) && (tbl[bucket*8+k].vmid == vmid))
         return k;
     end
     return -1;
@@ -298,7 +300,7 @@ module tb_ifl;
     target = model_find(bucket, entry.addr, entry.vmid);
     if (target < 0) begin
       for (int k = 0; k < 8; k++) begin
-        if (!tbl[bucket * 8 + k].valid) begin
+        if (!tbl[bucket*8+k].valid) begin
           target = k;
           break;
         end
@@ -306,19 +308,19 @@ module tb_ifl;
     end
     if (target < 0) begin
       target     = 0;
-      oldest_age = tbl[bucket * 8].age;
+      oldest_age = tbl[bucket*8].age;
       for (int k = 1; k < 8; k++) begin
-        if (tbl[bucket * 8 + k].age > oldest_age) begin
+        if (tbl[bucket*8+k].age > oldest_age) begin
           target     = k;
-          oldest_age = tbl[bucket * 8 + k].age;
+          oldest_age = tbl[bucket*8+k].age;
         end
       end
     end
     for (int k = 0; k < 8; k++) begin
       if (k == target) begin
-        tbl[bucket * 8 + k] = mem_of(entry, 0);
-      end else if (tbl[bucket * 8 + k].valid && (tbl[bucket * 8 + k].age != 7)) begin
-        tbl[bucket * 8 + k].age = tbl[bucket * 8 + k].age + 1;
+        tbl[bucket*8+k] = mem_of(entry, 0);
+      end else if (tbl[bucket*8+k].valid && (tbl[bucket*8+k].age != 7)) begin
+        tbl[bucket*8+k].age = tbl[bucket*8+k].age + 1;
       end
     end
   endtask
@@ -348,8 +350,16 @@ module tb_ifl;
       for (int unsigned k = 0; k < 8; k++) begin
         beat_data_t got;
         got = u_mem.read_beat((bucket_addr(b) >> 5) + k);
-        if (got != beat_data_t'(tbl[b * 8 + k]))
-          $fatal(1, "%s: bucket %0d slot %0d is %h, expected %h", what, b, k, got, beat_data_t'(tbl[b * 8 + k]));
+        if (got != beat_data_t'(tbl[b*8+k]))
+          $fatal(
+              1,
+              "%s: bucket %0d slot %0d is %h, expected %h",
+              what,
+              b,
+              k,
+              got,
+              beat_data_t'(tbl[b*8+k])
+          );
       end
     end
   endtask
@@ -358,10 +368,10 @@ module tb_ifl;
   // Stimulus helpers
   // ==========================================================================
 
-  fill_req_t    [TrigLanes-1:0] fill_next;
-  idx_victim_t                  victim_next;
-  logic                         inv_all_next;
-  logic                         flush_start_next;
+  fill_req_t   [TrigLanes-1:0] fill_next;
+  idx_victim_t                 victim_next;
+  logic                        inv_all_next;
+  logic                        flush_start_next;
 
   task automatic clear_next();
     fill_next        = '0;
@@ -373,15 +383,23 @@ module tb_ifl;
   // Queued for the next clock edge
   task automatic send_fill(int lane, line_addr_t addr, asid_t asid, vmid_t vmid, int unsigned core,
                            bit starts);
-    fill_next[lane] = '{valid: 1'b1, core: core_id_t'(core), addr: addr, asid: asid, vmid: vmid};
+    fill_next[lane] = '{
+        valid: 1'b1,
+        core: core_id_t'(core),
+        addr: addr,
+        asid: asid,
+        vmid: vmid
+    };
     if (starts) begin
-      idx_entry_t probe;
+      idx_entry_t  probe;
+      int unsigned bucket;
       probe      = '0;
       probe.addr = addr;
       probe.asid = asid;
       probe.vmid = vmid;
-      ops[bucket_of(addr)].push_back('{is_victim: 1'b0, core: core, entry: probe, killed: 1'b0,
-                                       read_err: 1'b0});
+      bucket     = bucket_of(addr);
+      ops[bucket].push_back('{is_victim: 1'b0, core: core, entry: probe, killed: 1'b0,
+                            read_err: 1'b0});
     end else begin
       exp_fills_dropped++;
     end
@@ -395,8 +413,9 @@ module tb_ifl;
   task automatic send_victim(idx_entry_t entry, bit starts);
     victim_next = '{valid: 1'b1, entry: entry};
     if (starts) begin
-      ops[bucket_of(entry.addr)].push_back('{is_victim: 1'b1, core: entry.ptr.core, entry: entry,
-                                             killed: 1'b0, read_err: 1'b0});
+      int unsigned bucket = bucket_of(entry.addr);
+      ops[bucket].push_back('{is_victim: 1'b1, core: entry.ptr.core, entry: entry, killed: 1'b0,
+                            read_err: 1'b0});
     end else begin
       exp_victims_dropped++;
     end
@@ -429,9 +448,19 @@ module tb_ifl;
   task automatic check_counts(string what);
     if ((fills_seen != exp_fills) || (fills_dropped_seen != exp_fills_dropped)
         || (victims_written_seen != exp_victims_written) || (victims_dropped_seen != exp_victims_dropped))
-      $fatal(1, "%s: counters fills %0d/%0d dropped %0d/%0d written %0d/%0d victims dropped %0d/%0d", what,
-             fills_seen, exp_fills, fills_dropped_seen, exp_fills_dropped, victims_written_seen,
-             exp_victims_written, victims_dropped_seen, exp_victims_dropped);
+      $fatal(
+          1,
+          "%s: counters fills %0d/%0d dropped %0d/%0d written %0d/%0d victims dropped %0d/%0d",
+          what,
+          fills_seen,
+          exp_fills,
+          fills_dropped_seen,
+          exp_fills_dropped,
+          victims_written_seen,
+          exp_victims_written,
+          victims_dropped_seen,
+          exp_victims_dropped
+      );
   endtask
 
   // ==========================================================================
@@ -441,20 +470,20 @@ module tb_ifl;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       // Stimulus queued during reset is presented in the first cycle after it
-      fill_q          <= fill_next;
-      victim_q        <= victim_next;
+      fill_q              <= fill_next;
+      victim_q            <= victim_next;
       install_ready_q     <= 1'b0;
       maint_q.inv_all     <= 1'b0;
       maint_q.flush_start <= 1'b0;
-      w_mid_burst         = 1'b0;
+      w_mid_burst = 1'b0;
       clear_next();
     end else begin
       cycle++;
       if (cycle > cycle_limit) $fatal(1, "watchdog: %0d cycles", cycle);
 
       // Stimulus, one-cycle pulses
-      fill_q          <= fill_next;
-      victim_q        <= victim_next;
+      fill_q              <= fill_next;
+      victim_q            <= victim_next;
       maint_q.inv_all     <= inv_all_next;
       maint_q.flush_start <= flush_start_next;
       if (inv_all_next) begin
@@ -476,7 +505,8 @@ module tb_ifl;
           if (flush_match(exp_install[i].entry)) begin
             maybe_install.push_back(exp_install[i]);
             install_hold[exp_install[i].bucket]--;
-            if (install_hold[exp_install[i].bucket] == 0) install_hold.delete(exp_install[i].bucket);
+            if (install_hold[exp_install[i].bucket] == 0)
+              install_hold.delete(exp_install[i].bucket);
             exp_install.delete(i);
           end
         end
@@ -493,7 +523,8 @@ module tb_ifl;
         if ((rd_out[b] != 0) || (wr_out[b] != 0)) $fatal(1, "ifl: bucket %0d read while busy", b);
         if (tag_src(rd_req.tag) == SrcWalk) begin
           if (walk_mode != 2) $fatal(1, "ifl: walk read of bucket %0d outside a flush walk", b);
-          if (victim_open.exists(b)) $fatal(1, "ifl: walk read of bucket %0d inside a victim write-back", b);
+          if (victim_open.exists(b))
+            $fatal(1, "ifl: walk read of bucket %0d inside a victim write-back", b);
           if (rd_req.core != 0) $fatal(1, "ifl: walk read with core %0d", rd_req.core);
           if (walk_reads.exists(b)) walk_reads[b]++;
           else walk_reads[b] = 1;
@@ -518,13 +549,21 @@ module tb_ifl;
           rd_out[b]--;
           if (rd_tag_err[rdata.tag]) begin
             exp_err.push_back('{core: 0, addr: bucket_addr(b), src: SrcWalk,
-                                kind: 4 + ((err_region(err_en && !u_mem.err_wr_only, bucket_addr(b)) == ErrDec) ? 1 : 0)});
+                              kind:
+                              4 + (
+                              (
+                              err_region(err_en && !u_mem.err_wr_only, bucket_addr(b)) == ErrDec
+                              ) ?
+                              1
+                              : 0
+                              )
+                              });
             walk_errors++;
           end else begin
             bit any;
             any = 1'b0;
             for (int k = 0; k < 8; k++) begin
-              walk_clear[b][k] = walk_match(tbl[b * 8 + k]);
+              walk_clear[b][k] = walk_match(tbl[b*8+k]);
               any |= walk_clear[b][k];
             end
             if (any) walk_write_due[b] = 1'b1;
@@ -536,16 +575,16 @@ module tb_ifl;
           if (rd_tag_err[rdata.tag]) begin
             int unsigned region;
             region = err_region(err_en && !u_mem.err_wr_only, bucket_addr(b));
-            exp_err.push_back('{core: op.core, addr: bucket_addr(b), src: op.is_victim ? SrcVictim : SrcFill,
-                                kind: 4 + ((region == ErrDec) ? 1 : 0)});
+            exp_err.push_back('{core: op.core, addr: bucket_addr(b),
+                              src: op.is_victim ? SrcVictim : SrcFill,
+                              kind: 4 + ((region == ErrDec) ? 1 : 0)});
             void'(ops[b].pop_front());
           end else if (!op.is_victim) begin
             int slot;
             exp_fills++;
             slot = model_find(b, op.entry.addr, op.entry.vmid);
-            if ((slot >= 0) && !op.killed && !flush_match(chip_of(tbl[b * 8 + slot])))
-            begin
-              exp_install.push_back('{core: op.core, entry: chip_of(tbl[b * 8 + slot]), bucket: b});
+            if ((slot >= 0) && !op.killed && !flush_match(chip_of(tbl[b*8+slot]))) begin
+              exp_install.push_back('{core: op.core, entry: chip_of(tbl[b*8+slot]), bucket: b});
               install_hold[b]++;
             end
             void'(ops[b].pop_front());
@@ -561,11 +600,13 @@ module tb_ifl;
         b = addr_bucket(64'(wr_req.addr));
         if ((64'(wr_req.addr) != bucket_addr(b)) || (wr_req.len != 7))
           $fatal(1, "ifl: write %h/%0d is not a bucket", wr_req.addr, wr_req.len);
-        if ((rd_out[b] != 0) || (wr_out[b] != 0)) $fatal(1, "ifl: bucket %0d written while busy", b);
+        if ((rd_out[b] != 0) || (wr_out[b] != 0))
+          $fatal(1, "ifl: bucket %0d written while busy", b);
         if (tag_src(wr_req.tag) == SrcWalk) begin
           if (wr_req.core != 0) $fatal(1, "ifl: walk write with core %0d", wr_req.core);
           if (walk_mode == 2) begin
-            if (!walk_write_due.exists(b)) $fatal(1, "ifl: walk wrote bucket %0d without a matching entry", b);
+            if (!walk_write_due.exists(b))
+              $fatal(1, "ifl: walk wrote bucket %0d without a matching entry", b);
             walk_write_due.delete(b);
           end else if (walk_mode != 1) begin
             $fatal(1, "ifl: walk write of bucket %0d outside a walk", b);
@@ -573,7 +614,8 @@ module tb_ifl;
           if (walk_writes.exists(b)) walk_writes[b]++;
           else walk_writes[b] = 1;
         end else begin
-          if ((ops[b].size() == 0) || !ops[b][0].is_victim) $fatal(1, "ifl: write of bucket %0d without a victim", b);
+          if ((ops[b].size() == 0) || !ops[b][0].is_victim)
+            $fatal(1, "ifl: write of bucket %0d without a victim", b);
           if (wr_req.core != core_id_t'(ops[b][0].core))
             $fatal(1, "ifl: write core %0d, victim core %0d", wr_req.core, ops[b][0].core);
           if (tag_src(wr_req.tag) != SrcVictim) $fatal(1, "ifl: victim write tag %h", wr_req.tag);
@@ -591,13 +633,14 @@ module tb_ifl;
           int unsigned region;
           region = err_region(err_en, bucket_addr(b));
           exp_err.push_back('{core: walk ? 0 : ops[b][0].core, addr: bucket_addr(b),
-                              src: walk ? SrcWalk : SrcVictim, kind: 6 + ((region == ErrDec) ? 1 : 0)});
+                            src: walk ? SrcWalk : SrcVictim,
+                            kind: 6 + ((region == ErrDec) ? 1 : 0)});
           if (walk) walk_errors++;
         end
         if (walk) begin
           if (!wrsp.err) begin
             for (int k = 0; k < 8; k++) begin
-              if ((walk_mode == 1) || walk_clear[b][k]) tbl[b * 8 + k] = '0;
+              if ((walk_mode == 1) || walk_clear[b][k]) tbl[b*8+k] = '0;
             end
           end
         end else begin
@@ -628,7 +671,8 @@ module tb_ifl;
         foreach (exp_install[i]) begin
           if ((exp_install[i].core == install.core) && (exp_install[i].entry == install.entry)) begin
             install_hold[exp_install[i].bucket]--;
-            if (install_hold[exp_install[i].bucket] == 0) install_hold.delete(exp_install[i].bucket);
+            if (install_hold[exp_install[i].bucket] == 0)
+              install_hold.delete(exp_install[i].bucket);
             exp_install.delete(i);
             found = 1'b1;
             break;
@@ -640,7 +684,8 @@ module tb_ifl;
             found = 1'b1;
           end
         end
-        if (!found) $fatal(1, "ifl: unexpected install of %h for core %0d", install.entry.addr, install.core);
+        if (!found)
+          $fatal(1, "ifl: unexpected install of %h for core %0d", install.entry.addr, install.core);
         installs_seen++;
       end
 
@@ -657,26 +702,38 @@ module tb_ifl;
           end
         end
         if (!found)
-          $fatal(1, "unexpected err_o core %0d addr %h kind %0d source %0d", err.core, err.addr, err.kind, err.src);
+          $fatal(
+              1,
+              "unexpected err_o core %0d addr %h kind %0d source %0d",
+              err.core,
+              err.addr,
+              err.kind,
+              err.src
+          );
         errors_seen++;
       end
-      if (hist_rdata_valid || hist_wrsp_valid || (err_cnt.stray != 0)) $fatal(1, "traffic on the history side");
+      if (hist_rdata_valid || hist_wrsp_valid || (err_cnt.stray != 0))
+        $fatal(1, "traffic on the history side");
 
       // Counters
-      fills_seen           += cnt.fills;
-      fills_dropped_seen   += cnt.fills_dropped;
+      fills_seen += cnt.fills;
+      fills_dropped_seen += cnt.fills_dropped;
       victims_written_seen += cnt.victims_written;
       victims_dropped_seen += cnt.victims_dropped;
-      walk_done_seen       += walk_done;
-      walk_failed_seen     += walk_done && walk_failed;
+      walk_done_seen += walk_done;
+      walk_failed_seen += walk_done && walk_failed;
       if (walk_done) begin
         if (walk_mode == 0) $fatal(1, "ifl: walk done without a walk");
         if (walk_failed != (walk_errors != 0))
-          $fatal(1, "ifl: walk failed flag %0d after %0d failed transactions", walk_failed, walk_errors);
+          $fatal(
+              1, "ifl: walk failed flag %0d after %0d failed transactions", walk_failed, walk_errors
+          );
         if (walk_mode == 2) begin
-          if (walk_write_due.size() != 0) $fatal(1, "ifl: %0d walk writes missing", walk_write_due.size());
+          if (walk_write_due.size() != 0)
+            $fatal(1, "ifl: %0d walk writes missing", walk_write_due.size());
           for (int unsigned b = 0; b < table_buckets(); b++) begin
-            if (!walk_reads.exists(b) || (walk_reads[b] != 1)) $fatal(1, "ifl: bucket %0d not read once by the walk", b);
+            if (!walk_reads.exists(b) || (walk_reads[b] != 1))
+              $fatal(1, "ifl: bucket %0d not read once by the walk", b);
           end
           maint_q.flush = 1'b0;
         end else begin
@@ -695,7 +752,7 @@ module tb_ifl;
   // ==========================================================================
 
   task automatic test_fill();
-    line_addr_t present[$];
+    line_addr_t present     [$];
     vmid_t      present_vmid[$];
     preload(60);
     foreach (tbl[i]) begin
@@ -710,7 +767,8 @@ module tb_ifl;
       pick = $urandom % present.size();
       kind = $urandom % 4;
       if (kind <= 1) send_fill(0, present[pick], 2, present_vmid[pick], $urandom % 4, 1'b1);
-      else if (kind == 2) send_fill(0, present[pick], 2, present_vmid[pick] ^ 16'h3, $urandom % 4, 1'b1);
+      else if (kind == 2)
+        send_fill(0, present[pick], 2, present_vmid[pick] ^ 16'h3, $urandom % 4, 1'b1);
       else send_fill(0, {$urandom, $urandom}, 2, 1, $urandom % 4, 1'b1);
       step();
       wait_idle("fill");
@@ -729,11 +787,11 @@ module tb_ifl;
   endtask
 
   task automatic test_merge();
-    idx_entry_t  entry;
-    line_addr_t  addr;
+    idx_entry_t entry;
+    line_addr_t addr;
     preload(100);
     // Same address in slot 3 of bucket 1
-    entry = chip_of(tbl[1 * 8 + 3]);
+    entry = chip_of(tbl[1*8+3]);
     entry = random_entry(entry.addr, entry.vmid);
     send_victim(entry, 1'b1);
     step();
@@ -752,7 +810,7 @@ module tb_ifl;
     // Oldest of a full bucket
     for (int k = 0; k < 8; k++) begin
       idx_mem_entry_t mem;
-      mem     = tbl[3 * 8 + k];
+      mem     = tbl[3*8+k];
       mem.age = 3'(k == 2 ? 7 : (k == 6 ? 7 : k % 5));
       put_slot(3, k, mem);
     end
@@ -770,9 +828,9 @@ module tb_ifl;
       if ($urandom % 3 == 0) begin
         int unsigned k;
         k = $urandom % 8;
-        if (tbl[b * 8 + k].valid) addr = tbl[b * 8 + k].addr;
+        if (tbl[b*8+k].valid) addr = tbl[b*8+k].addr;
         else addr = addr_in_bucket(b);
-        entry = random_entry(addr, tbl[b * 8 + k].valid ? tbl[b * 8 + k].vmid : 1);
+        entry = random_entry(addr, tbl[b*8+k].valid ? tbl[b*8+k].vmid : 1);
       end else begin
         entry = random_entry(addr_in_bucket(b), 1 + $urandom % 2);
       end
@@ -791,7 +849,7 @@ module tb_ifl;
     u_mem.r_lat_min = 20;
     u_mem.r_lat_max = 40;
     // Three victims on one bucket, a fill between them, another bucket alongside
-    first = random_entry(addr_in_bucket(4), 1);
+    first           = random_entry(addr_in_bucket(4), 1);
     send_victim(first, 1'b1);
     step();
     send_fill(0, addr_in_bucket(4), 0, 1, 2, 1'b0);
@@ -824,7 +882,7 @@ module tb_ifl;
     preload(0);
     u_mem.r_lat_min = 300;
     u_mem.r_lat_max = 400;
-    b = 0;
+    b               = 0;
     // Two fills a cycle, eight start and the rest find no entry
     for (int n = 0; n < 20; n++) begin
       send_fill(0, addr_in_bucket(b), 0, 1, 1, (n < 4));
@@ -855,7 +913,7 @@ module tb_ifl;
     u_mem.err_en = 1'b1;
     preload(100);
     // Failed reads: no install, no write
-    send_fill(0, tbl[13 * 8 + 2].addr, 0, tbl[13 * 8 + 2].vmid, 3, 1'b1);
+    send_fill(0, tbl[13*8+2].addr, 0, tbl[13*8+2].vmid, 3, 1'b1);
     send_victim(random_entry(addr_in_bucket(14), 1), 1'b1);
     step();
     wait_idle("errors read");
@@ -870,7 +928,7 @@ module tb_ifl;
     send_victim(entry, 1'b1);
     step();
     wait_idle("errors write");
-    send_fill(0, tbl[14 * 8 + 5].addr, 0, tbl[14 * 8 + 5].vmid, 1, 1'b1);
+    send_fill(0, tbl[14*8+5].addr, 0, tbl[14*8+5].vmid, 1, 1'b1);
     step();
     wait_idle("errors write");
     check_table("errors write");
@@ -885,8 +943,8 @@ module tb_ifl;
     // A fill in flight when the walk starts installs nothing
     u_mem.r_lat_min = 30;
     u_mem.r_lat_max = 30;
-    send_fill(0, tbl[7 * 8 + 1].valid ? tbl[7 * 8 + 1].addr : addr_in_bucket(7), 0,
-              tbl[7 * 8 + 1].vmid, 2, 1'b1);
+    send_fill(0, tbl[7*8+1].valid ? tbl[7*8+1].addr : addr_in_bucket(7), 0, tbl[7*8+1].vmid, 2,
+              1'b1);
     step();
     step();
     inv_all_next = 1'b1;
@@ -905,7 +963,8 @@ module tb_ifl;
     repeat (50) step();
     if (walk_done_seen != 1) $fatal(1, "walk: %0d done pulses", walk_done_seen);
     check_table("walk");
-    if (idx_writes_max != 2) $fatal(1, "walk: %0d index writes at once, 2 expected", idx_writes_max);
+    if (idx_writes_max != 2)
+      $fatal(1, "walk: %0d index writes at once, 2 expected", idx_writes_max);
     // Write errors do not stop the walk, and they are reported
     preload(50);
     err_en            = 1'b1;
@@ -940,7 +999,7 @@ module tb_ifl;
     maint_q.flush_use_vmid = 1'b0;
     maint_q.flush_asid     = 16'h77;
     for (int n = 0; n < 8; n++) begin
-      send_fill(0, tbl[n * 8 + 4].addr, 16'h12, tbl[n * 8 + 4].vmid, 1, 1'b1);
+      send_fill(0, tbl[n*8+4].addr, 16'h12, tbl[n*8+4].vmid, 1, 1'b1);
       step();
       wait_idle("flush asid");
     end
@@ -949,7 +1008,7 @@ module tb_ifl;
     maint_q.flush_use_vmid = 1'b1;
     maint_q.flush_vmid     = 16'h2;
     for (int n = 0; n < 8; n++) begin
-      send_fill(1, tbl[n * 8 + 4].addr, 16'h12, tbl[n * 8 + 4].vmid, 2, 1'b1);
+      send_fill(1, tbl[n*8+4].addr, 16'h12, tbl[n*8+4].vmid, 2, 1'b1);
       step();
       wait_idle("flush vmid");
     end
@@ -980,7 +1039,9 @@ module tb_ifl;
       bit failed_bucket;
       failed_bucket = allow_failed && (err_region(1'b1, bucket_addr(b)) != ErrNone);
       for (int unsigned k = 0; k < 8; k++) begin
-        if (!failed_bucket && walk_match(idx_mem_entry_t'(u_mem.read_beat((bucket_addr(b) >> 5) + k))))
+        if (!failed_bucket && walk_match(
+                idx_mem_entry_t'(u_mem.read_beat((bucket_addr(b) >> 5) + k))
+            ))
           $fatal(1, "%s: bucket %0d slot %0d still matches the flush", what, b, k);
       end
     end
@@ -1015,8 +1076,8 @@ module tb_ifl;
     preload_tenants(60);
 
     // A fill of a matching bucket is in flight when the walk starts
-    b0 = 5 + $urandom % 8;
-    k0 = $urandom % 8;
+    b0         = 5 + $urandom % 8;
+    k0         = $urandom % 8;
     entry      = random_entry(addr_in_bucket(b0), 1);
     entry.asid = 16'h77;
     put_slot(b0, k0, mem_of(entry, 2));
@@ -1033,7 +1094,8 @@ module tb_ifl;
 
     // Fills are dropped during the walk, victims are written or discarded
     for (int n = 0; n < 60; n++) begin
-      if (n % 3 == 0) send_fill(n % 2, addr_in_bucket($urandom % table_buckets()), 16'h12, 1, 1, 1'b0);
+      if (n % 3 == 0)
+        send_fill(n % 2, addr_in_bucket($urandom % table_buckets()), 16'h12, 1, 1, 1'b0);
       if (n % 7 == 0) begin
         entry      = random_entry(addr_in_bucket($urandom % table_buckets()), 1);
         entry.asid = (n % 14 == 0) ? 16'h77 : 16'h12;
@@ -1070,8 +1132,10 @@ module tb_ifl;
     maint_q.flush_use_vmid = 1'b1;
     maint_q.flush_vmid     = 16'h2;
     check_flushed("walk vmid", 1'b1);
-    if (walk_failed_seen != 1) $fatal(1, "walk vmid: %0d failed walks, 1 expected", walk_failed_seen);
-    if (errors_seen - errors_before != 8) $fatal(1, "walk vmid: %0d errors, 8 expected", errors_seen - errors_before);
+    if (walk_failed_seen != 1)
+      $fatal(1, "walk vmid: %0d failed walks, 1 expected", walk_failed_seen);
+    if (errors_seen - errors_before != 8)
+      $fatal(1, "walk vmid: %0d errors, 8 expected", errors_seen - errors_before);
 
     // Both fields, with write errors only
     preload_tenants(70);
@@ -1114,10 +1178,14 @@ module tb_ifl;
     for (int n = 0; n < 8000; n++) begin
       if ((live_ops() < 6) && ($urandom % 2 == 0)) begin
         line_addr_t addr;
-        addr = pool[$urandom % pool.size()];
+        addr = pool[$urandom%pool.size()];
         if ($urandom % 2 == 0) begin
           send_victim(random_entry(addr, 1 + $urandom % 2), 1'b1);
-        end else if ((ops[bucket_of(addr)].size() == 0) && !install_hold.exists(bucket_of(addr))) begin
+        end else if ((ops[bucket_of(
+                addr
+            )].size() == 0) && !install_hold.exists(
+                bucket_of(addr)
+            )) begin
           send_fill($urandom % 2, addr, 0, 1 + $urandom % 2, $urandom % 4, 1'b1);
         end
       end
@@ -1134,10 +1202,14 @@ module tb_ifl;
     for (int n = 0; n < steps; n++) begin
       if ((live_ops() < 6) && ($urandom % 2 == 0)) begin
         line_addr_t addr;
-        addr = pool[$urandom % pool.size()];
+        addr = pool[$urandom%pool.size()];
         if ($urandom % 2 == 0) begin
           send_victim(random_entry(addr, 1 + $urandom % 2), 1'b1);
-        end else if ((ops[bucket_of(addr)].size() == 0) && !install_hold.exists(bucket_of(addr))) begin
+        end else if ((ops[bucket_of(
+                addr
+            )].size() == 0) && !install_hold.exists(
+                bucket_of(addr)
+            )) begin
           send_fill($urandom % 2, addr, 0, 1 + $urandom % 2, $urandom % 4, 1'b1);
         end
       end
@@ -1167,15 +1239,15 @@ module tb_ifl;
       wr_out.delete();
       for (int unsigned b = 0; b < table_buckets(); b++) begin
         for (int unsigned k = 0; k < 8; k++) begin
-          tbl[b * 8 + k] = idx_mem_entry_t'(u_mem.read_beat((bucket_addr(b) >> 5) + k));
+          tbl[b*8+k] = idx_mem_entry_t'(u_mem.read_beat((bucket_addr(b) >> 5) + k));
         end
       end
       fills_seen           = exp_fills;
       fills_dropped_seen   = exp_fills_dropped;
       victims_written_seen = exp_victims_written;
       victims_dropped_seen = exp_victims_dropped;
-      send_fill(0, tbl[5 * 8 + 2].valid ? tbl[5 * 8 + 2].addr : pool[5], 0,
-                tbl[5 * 8 + 2].valid ? tbl[5 * 8 + 2].vmid : 1, 2, 1'b1);
+      send_fill(0, tbl[5*8+2].valid ? tbl[5*8+2].addr : pool[5], 0,
+                tbl[5*8+2].valid ? tbl[5*8+2].vmid : 1, 2, 1'b1);
       send_victim(random_entry(pool[6], 1), 1'b1);
       step();
       @(negedge clk);
@@ -1193,58 +1265,59 @@ module tb_ifl;
     if (!$value$plusargs("TEST=%s", test)) test = "fill";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    cycle   = 0;
-    cfg     = '0;
-    maint_q = '0;
+    cycle          = 0;
+    cfg            = '0;
+    maint_q        = '0;
     cfg.table_base = page_base_t'(TableBase >> 12);
     cfg.table_log2 = 4;
     clear_next();
-    exp_fills = 0;
-    exp_fills_dropped = 0;
-    exp_victims_written = 0;
-    exp_victims_dropped = 0;
-    fills_seen = 0;
-    fills_dropped_seen = 0;
+    exp_fills            = 0;
+    exp_fills_dropped    = 0;
+    exp_victims_written  = 0;
+    exp_victims_dropped  = 0;
+    fills_seen           = 0;
+    fills_dropped_seen   = 0;
     victims_written_seen = 0;
     victims_dropped_seen = 0;
-    walk_done_seen = 0;
-    walk_failed_seen = 0;
-    walk_errors = 0;
-    installs_seen = 0;
-    errors_seen = 0;
-    idx_writes_out = 0;
-    idx_writes_max = 0;
-    u_mem.r_lat_min = 2;
-    u_mem.r_lat_max = 12;
-    u_mem.b_lat_min = 2;
-    u_mem.b_lat_max = 12;
-    u_mem.ar_ready_pct = 80;
-    u_mem.aw_ready_pct = 80;
-    u_mem.w_ready_pct  = 80;
-    install_ready_pct  = 70;
-    rst_n = 1'b0;
+    walk_done_seen       = 0;
+    walk_failed_seen     = 0;
+    walk_errors          = 0;
+    installs_seen        = 0;
+    errors_seen          = 0;
+    idx_writes_out       = 0;
+    idx_writes_max       = 0;
+    u_mem.r_lat_min      = 2;
+    u_mem.r_lat_max      = 12;
+    u_mem.b_lat_min      = 2;
+    u_mem.b_lat_max      = 12;
+    u_mem.ar_ready_pct   = 80;
+    u_mem.aw_ready_pct   = 80;
+    u_mem.w_ready_pct    = 80;
+    install_ready_pct    = 70;
+    rst_n                = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     repeat (3) step();
 
     case (test)
-      "fill":   test_fill();
-      "merge":  test_merge();
-      "serial": test_serial();
-      "full":   test_full();
-      "errors": test_errors();
-      "walk":   test_walk();
+      "fill":                              test_fill();
+      "merge":                             test_merge();
+      "serial":                            test_serial();
+      "full":                              test_full();
+      "errors":                            test_errors();
+      "walk":                              test_walk();
       "walk_flush", "walk_flush_seed_two": test_walk_flush();
-      "flush":  test_flush();
-      "random": test_random();
-      "reset":  test_reset();
-      default:  $fatal(1, "unknown test %s", test);
+      "flush":                             test_flush();
+      "random":                            test_random();
+      "reset":                             test_reset();
+      default:                             $fatal(1, "unknown test %s", test);
     endcase
 
-    $display("%s: fills %0d dropped %0d, victims written %0d dropped %0d, installs %0d, errors %0d, %0d cycles",
-             test, fills_seen, fills_dropped_seen, victims_written_seen, victims_dropped_seen, installs_seen,
-             errors_seen, cycle);
+    $display(
+        "%s: fills %0d dropped %0d, victims written %0d dropped %0d, installs %0d, errors %0d, %0d cycles",
+        test, fills_seen, fills_dropped_seen, victims_written_seen, victims_dropped_seen,
+        installs_seen, errors_seen, cycle);
     passed = 1'b1;
     $finish;
   end

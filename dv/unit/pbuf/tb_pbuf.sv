@@ -9,12 +9,12 @@ module tb_pbuf;
   // Configuration
   // ==========================================================================
 
-  localparam dpf_cfg_t    Cfg       = SmallCfg;
-  localparam int unsigned CoreId    = 1;
-  localparam int unsigned Lines     = Cfg.PbufLines;
+  localparam dpf_cfg_t Cfg = SmallCfg;
+  localparam int unsigned CoreId = 1;
+  localparam int unsigned Lines = Cfg.PbufLines;
   localparam int unsigned BankLines = Lines / 2;
-  localparam int unsigned Ids       = MaxInflight;
-  localparam int unsigned PoolMax   = 64;
+  localparam int unsigned Ids = MaxInflight;
+  localparam int unsigned PoolMax = 64;
 
   typedef enum int {
     StInvalid,
@@ -27,11 +27,11 @@ module tb_pbuf;
   // Clock, reset and watchdog
   // ==========================================================================
 
-  logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic            clk_i = 1'b0;
+  logic            rst_ni = 1'b0;
   longint unsigned cycle = 0;
   longint unsigned watchdog_limit = 200000;
-  bit clock_run = 1'b1;
+  bit              clock_run = 1'b1;
 
   // The run ends when the clock stops, so TEST PASSED stays the last line
   initial begin
@@ -57,13 +57,13 @@ module tb_pbuf;
   pbuf_lookup_t                           lookup_o;
   snoop_req_t                             snoop_i;
   logic                                   snoop_ack_o;
-  pbuf_alloc_t     [NumLlcPorts-1:0]      alloc_i;
-  pbuf_idx_t       [NumLlcPorts-1:0]      alloc_line_o;
-  pbuf_fill_t      [NumLlcPorts-1:0]      fill_i;
-  line_addr_t      [PbufProbes-1:0]       probe_addr_i;
-  logic            [PbufProbes-1:0]       probe_hit_o;
-  pbuf_idx_t       [NumLlcPorts-1:0]      free_o;
-  pf_event_t       [PbufEventLanes-1:0]   event_o;
+  pbuf_alloc_t     [     NumLlcPorts-1:0] alloc_i;
+  pbuf_idx_t       [     NumLlcPorts-1:0] alloc_line_o;
+  pbuf_fill_t      [     NumLlcPorts-1:0] fill_i;
+  line_addr_t      [      PbufProbes-1:0] probe_addr_i;
+  logic            [      PbufProbes-1:0] probe_hit_o;
+  pbuf_idx_t       [     NumLlcPorts-1:0] free_o;
+  pf_event_t       [  PbufEventLanes-1:0] event_o;
   stream_realloc_t [StreamAllocLanes-1:0] realloc_i;
   maint_t                                 maint_i;
   pbuf_cnt_t                              cnt_o;
@@ -96,11 +96,11 @@ module tb_pbuf;
   // Memory and home node
   // ==========================================================================
 
-  line_addr_t      pool [PoolMax];
+  line_addr_t      pool           [    PoolMax];
   int unsigned     pool_size = 24;
-  int unsigned     version [line_addr_t];
-  bit              owning [line_addr_t];
-  longint unsigned own_ack [line_addr_t];
+  int unsigned     version        [line_addr_t];
+  bit              owning         [line_addr_t];
+  longint unsigned own_ack        [line_addr_t];
 
   function automatic line_data_t line_value(line_addr_t addr, int unsigned ver);
     line_data_t value;
@@ -130,21 +130,21 @@ module tb_pbuf;
     line_data_t      data;
   } flight_t;
 
-  flight_t    flight [Ids];
-  pbuf_fill_t fill_next [NumLlcPorts];
+  flight_t     flight         [           Ids];
+  pbuf_fill_t  fill_next      [   NumLlcPorts];
 
   // ==========================================================================
   // Reference model of the buffer
   // ==========================================================================
 
-  ref_state_e  m_state  [Lines];
-  line_addr_t  m_addr   [Lines];
-  int unsigned m_infl   [Lines];
-  int unsigned m_stream [Lines];
-  int unsigned m_gen    [Lines];
-  bit          m_linked [Lines];
-  line_data_t  m_data   [Lines];
-  int unsigned m_order  [NumLlcPorts][$];
+  ref_state_e  m_state        [         Lines];
+  line_addr_t  m_addr         [         Lines];
+  int unsigned m_infl         [         Lines];
+  int unsigned m_stream       [         Lines];
+  int unsigned m_gen          [         Lines];
+  bit          m_linked       [         Lines];
+  line_data_t  m_data         [         Lines];
+  int unsigned m_order        [   NumLlcPorts] [$];
 
   bit          m_lookup_valid;
   line_addr_t  m_lookup_addr;
@@ -160,9 +160,9 @@ module tb_pbuf;
   line_data_t  x_answer_data;
   line_addr_t  x_answer_addr;
   bit          x_ack;
-  pf_event_t   x_event [PbufEventLanes];
+  pf_event_t   x_event        [PbufEventLanes];
   int unsigned x_used, x_late, x_evicted, x_snooped, x_poisoned;
-  int unsigned x_free [NumLlcPorts];
+  int unsigned x_free         [NumLlcPorts];
   bit          x_valid = 1'b0;
 
   // Statistics
@@ -231,21 +231,21 @@ module tb_pbuf;
     int          lk;
     int          sn;
     bit          hit;
-    int          victim [NumLlcPorts];
+    int          victim         [NumLlcPorts];
     bit          lookup_snooped;
     pf_event_t   ev_lookup;
     pf_event_t   ev_snoop;
-    pf_event_t   ev_evict [NumLlcPorts];
-    pf_event_t   ev_poison [NumLlcPorts];
+    pf_event_t   ev_evict       [NumLlcPorts];
+    pf_event_t   ev_poison      [NumLlcPorts];
     int unsigned evictions;
     int unsigned poisons;
 
-    lk = m_lookup_valid ? find_line(m_lookup_addr) : -1;
-    sn = m_snoop_valid ? find_line(m_snoop_addr) : -1;
+    lk             = m_lookup_valid ? find_line(m_lookup_addr) : -1;
+    sn             = m_snoop_valid ? find_line(m_snoop_addr) : -1;
     lookup_snooped = (lk >= 0) && (lk == sn);
 
     // lookup seen by the stream engine
-    hit = (lk >= 0) && !lookup_snooped && m_state[lk] == StValid;
+    hit            = (lk >= 0) && !lookup_snooped && m_state[lk] == StValid;
     if (lookup_o.valid !== m_lookup_valid) fail("lookup_o.valid");
     if (m_lookup_valid) begin
       if (lookup_o.addr !== m_lookup_addr || lookup_o.asid !== m_lookup_asid ||
@@ -273,11 +273,11 @@ module tb_pbuf;
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
       victim[b] = -1;
       if (alloc_i[b].valid) begin
-        int          chosen = alloc_line_o[b];
-        bit          any_invalid = 1'b0;
-        int          oldest = -1;
-        int          oldest_unlinked = -1;
-        bit          any_free = 1'b0;
+        int chosen = alloc_line_o[b];
+        bit any_invalid = 1'b0;
+        int oldest = -1;
+        int oldest_unlinked = -1;
+        bit any_free = 1'b0;
         if (bank_of(chosen) != b) fail($sformatf("victim %0d outside bank %0d", chosen, b));
         for (int unsigned i = b * BankLines; i < (b + 1) * BankLines; i++) begin
           if (m_state[i] == StInvalid) any_invalid = 1'b1;
@@ -293,7 +293,8 @@ module tb_pbuf;
         if (oldest_unlinked >= 0) oldest = oldest_unlinked;
         if (!any_free) fail("test error: allocation without a non-pending line");
         if (any_invalid) begin
-          if (m_state[chosen] != StInvalid) fail($sformatf("victim %0d is not an invalid line", chosen));
+          if (m_state[chosen] != StInvalid)
+            fail($sformatf("victim %0d is not an invalid line", chosen));
         end else if (oldest >= 0) begin
           if (chosen != oldest) fail($sformatf("victim %0d, oldest valid is %0d", chosen, oldest));
         end else if (!(m_state[chosen] == StValid && (chosen == lk || chosen == sn))) begin
@@ -313,35 +314,35 @@ module tb_pbuf;
     end
 
     // snoop first
-    ev_snoop = '0;
+    ev_snoop      = '0;
     ev_snoop.kind = EvSnooped;
-    x_snooped = 0;
+    x_snooped     = 0;
     if (sn >= 0 && (m_state[sn] == StValid || m_state[sn] == StPending)) begin
-      ev_snoop = make_event(sn, EvSnooped);
+      ev_snoop    = make_event(sn, EvSnooped);
       m_state[sn] = (m_state[sn] == StValid) ? StInvalid : StDrop;
-      x_snooped = 1;
+      x_snooped   = 1;
       n_snoop_kills++;
     end
 
     // lookup
-    ev_lookup = '0;
+    ev_lookup      = '0;
     ev_lookup.kind = EvLate;
     x_answer_valid = m_lookup_valid;
     x_answer_hit   = 1'b0;
     x_answer_addr  = m_lookup_addr;
-    x_used = 0;
-    x_late = 0;
+    x_used         = 0;
+    x_late         = 0;
     if (lk >= 0 && !lookup_snooped) begin
       if (m_state[lk] == StValid) begin
-        ev_lookup = make_event(lk, EvUsed);
+        ev_lookup     = make_event(lk, EvUsed);
         x_answer_hit  = 1'b1;
         x_answer_data = m_data[lk];
         m_state[lk]   = StInvalid;
-        x_used = 1;
+        x_used        = 1;
       end else if (m_state[lk] == StPending) begin
-        ev_lookup = make_event(lk, EvLate);
+        ev_lookup   = make_event(lk, EvLate);
         m_state[lk] = StDrop;
-        x_late = 1;
+        x_late      = 1;
       end
     end
     if (m_lookup_valid) begin
@@ -352,7 +353,7 @@ module tb_pbuf;
     // fills of this cycle, own index only
     poisons = 0;
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
-      ev_poison[b] = '0;
+      ev_poison[b]      = '0;
       ev_poison[b].kind = EvPoisoned;
       if (fill_i[b].valid) begin
         int f = fill_i[b].line;
@@ -385,7 +386,7 @@ module tb_pbuf;
     // allocations
     evictions = 0;
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
-      ev_evict[b] = '0;
+      ev_evict[b]      = '0;
       ev_evict[b].kind = EvEvicted;
       if (victim[b] >= 0) begin
         int v = victim[b];
@@ -419,12 +420,12 @@ module tb_pbuf;
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
       x_event[2+b] = ev_evict[b];
       x_event[4+b] = ev_poison[b];
-      x_free[b] = non_pending(b);
+      x_free[b]    = non_pending(b);
     end
-    x_evicted  = evictions;
-    x_poisoned = poisons;
-    x_ack      = m_any_snoop;
-    x_valid    = 1'b1;
+    x_evicted      = evictions;
+    x_poisoned     = poisons;
+    x_ack          = m_any_snoop;
+    x_valid        = 1'b1;
 
     // handshakes of this cycle reach the tag match next cycle
     m_lookup_valid = lookup_i.valid && port_ready_i;
@@ -440,7 +441,7 @@ module tb_pbuf;
   // Registered output checks
   // ==========================================================================
 
-  int unsigned directed_answer [longint unsigned];
+  int unsigned     directed_answer[longint unsigned];
   longint unsigned now = 0;
 
   task automatic check_registered();
@@ -459,23 +460,31 @@ module tb_pbuf;
     end
     if (directed_answer.exists(now)) begin
       if (!lookup_rsp_o.valid || lookup_rsp_o.hit !== directed_answer[now][0]) begin
-        fail($sformatf("directed: answer hit %0b expected %0b", lookup_rsp_o.hit,
-                       directed_answer[now][0]));
+        fail($sformatf(
+             "directed: answer hit %0b expected %0b", lookup_rsp_o.hit, directed_answer[now][0]));
       end
       directed_answer.delete(now);
     end
     if (snoop_ack_o !== x_ack) fail("snoop_ack_o");
     for (int unsigned l = 0; l < PbufEventLanes; l++) begin
       if (event_o[l].valid !== x_event[l].valid) begin
-        fail($sformatf("event lane %0d valid %0b expected %0b", l, event_o[l].valid, x_event[l].valid));
+        fail($sformatf(
+             "event lane %0d valid %0b expected %0b", l, event_o[l].valid, x_event[l].valid));
       end
       if (x_event[l].valid) begin
         n_events++;
         if (event_o[l].kind !== x_event[l].kind || event_o[l].stream !== x_event[l].stream ||
             event_o[l].gen !== x_event[l].gen) begin
-          fail($sformatf("event lane %0d is %s/%0d/%0d expected %s/%0d/%0d", l,
-                         event_o[l].kind.name(), event_o[l].stream, event_o[l].gen,
-                         x_event[l].kind.name(), x_event[l].stream, x_event[l].gen));
+          fail($sformatf(
+               "event lane %0d is %s/%0d/%0d expected %s/%0d/%0d",
+               l,
+               event_o[l].kind.name(),
+               event_o[l].stream,
+               event_o[l].gen,
+               x_event[l].kind.name(),
+               x_event[l].stream,
+               x_event[l].gen
+               ));
         end
       end
     end
@@ -484,7 +493,8 @@ module tb_pbuf;
       fail($sformatf("counters %p", cnt_o));
     end
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
-      if (free_o[b] !== pbuf_idx_t'(x_free[b])) fail($sformatf("free_o[%0d] %0d expected %0d", b, free_o[b], x_free[b]));
+      if (free_o[b] !== pbuf_idx_t'(x_free[b]))
+        fail($sformatf("free_o[%0d] %0d expected %0d", b, free_o[b], x_free[b]));
     end
   endtask
 
@@ -500,12 +510,12 @@ module tb_pbuf;
   endfunction
 
   task automatic clear_inputs();
-    lookup_i     = '0;
-    snoop_i      = '0;
-    alloc_i      = '0;
-    realloc_i    = '0;
-    maint_i      = '0;
-    for (int unsigned k = 0; k < PbufProbes; k++) probe_addr_i[k] = pool[$urandom % pool_size];
+    lookup_i  = '0;
+    snoop_i   = '0;
+    alloc_i   = '0;
+    realloc_i = '0;
+    maint_i   = '0;
+    for (int unsigned k = 0; k < PbufProbes; k++) probe_addr_i[k] = pool[$urandom%pool_size];
   endtask
 
   // Applies stores whose acknowledge has been seen
@@ -513,7 +523,7 @@ module tb_pbuf;
     foreach (owning[addr]) begin
       if (owning[addr] && now >= own_ack[addr]) begin
         version[addr] = (version.exists(addr) ? version[addr] : 0) + 1;
-        owning[addr] = 1'b0;
+        owning[addr]  = 1'b0;
       end
     end
   endtask
@@ -550,21 +560,22 @@ module tb_pbuf;
       if (alloc_i[b].valid) begin
         int unsigned id = alloc_i[b].inflight;
         if (flight[id].busy) fail("test error: in-flight index reused");
-        flight[id].busy = 1'b1;
+        flight[id].busy   = 1'b1;
         flight[id].served = 1'b0;
-        flight[id].addr = alloc_i[b].addr;
-        flight[id].bank = b;
-        flight[id].line = alloc_line_o[b];
+        flight[id].addr   = alloc_i[b].addr;
+        flight[id].bank   = b;
+        flight[id].line   = alloc_line_o[b];
         if (flight[id].serve_at == 0) flight[id].serve_at = now + pick(serve_min, serve_max);
       end
     end
 
     // home serves reads outside ownership transactions
     for (int unsigned id = 0; id < Ids; id++) begin
-      if (flight[id].busy && !flight[id].served && now >= flight[id].serve_at &&
-          !(owning.exists(flight[id].addr) && owning[flight[id].addr])) begin
+      if (flight[id].busy && !flight[id].served && now >= flight[id].serve_at && !(owning.exists(
+              flight[id].addr
+          ) && owning[flight[id].addr])) begin
         flight[id].served = 1'b1;
-        flight[id].data = current_value(flight[id].addr);
+        flight[id].data   = current_value(flight[id].addr);
         if (flight[id].respond_at == 0 || flight[id].respond_at <= now) begin
           flight[id].respond_at = now + pick(respond_min, respond_max);
         end
@@ -582,15 +593,15 @@ module tb_pbuf;
         end
       end
       if (best >= 0) begin
-        fill_next[b].valid    = 1'b1;
-        fill_next[b].line     = flight[best].line;
-        fill_next[b].inflight = inflight_idx_t'(best);
-        fill_next[b].poison   = flight[best].poison;
-        fill_next[b].data     = flight[best].poison ? '0 : flight[best].data;
-        flight[best].busy     = 1'b0;
-        flight[best].serve_at = 0;
+        fill_next[b].valid      = 1'b1;
+        fill_next[b].line       = flight[best].line;
+        fill_next[b].inflight   = inflight_idx_t'(best);
+        fill_next[b].poison     = flight[best].poison;
+        fill_next[b].data       = flight[best].poison ? '0 : flight[best].data;
+        flight[best].busy       = 1'b0;
+        flight[best].serve_at   = 0;
         flight[best].respond_at = 0;
-        flight[best].poison   = 1'b0;
+        flight[best].poison     = 1'b0;
       end
     end
 
@@ -650,18 +661,18 @@ module tb_pbuf;
     lookup_i.addr  = addr;
     lookup_i.asid  = asid_t'(addr[15:0] ^ 16'h5a5a);
     lookup_i.vmid  = vmid_t'(addr[31:16]);
-    if (expect_hit >= 0) directed_answer[now + 2] = expect_hit;
+    if (expect_hit >= 0) directed_answer[now+2] = expect_hit;
   endtask
 
   // Ownership request of another agent: snoop now, store after the acknowledge
   task automatic snoop_store(line_addr_t addr, bit mask_self = 1'b1);
-    snoop_i.valid = 1'b1;
-    snoop_i.addr  = addr;
+    snoop_i.valid     = 1'b1;
+    snoop_i.addr      = addr;
     snoop_i.core_mask = core_mask_t'($urandom) & ~(core_mask_t'(1) << CoreId);
     if (mask_self) begin
       snoop_i.core_mask[CoreId] = 1'b1;
-      owning[addr]  = 1'b1;
-      own_ack[addr] = now + 2 + pick(0, store_delay_max);
+      owning[addr]              = 1'b1;
+      own_ack[addr]             = now + 2 + pick(0, store_delay_max);
     end
   endtask
 
@@ -669,7 +680,8 @@ module tb_pbuf;
   task automatic make_valid(int unsigned bank, line_addr_t addr, int unsigned stream = 0);
     request(bank, addr, 0, now + 2, stream);
     run(4);
-    if (find_line(addr) < 0 || m_state[find_line(addr)] != StValid) fail("directed: line did not fill");
+    if (find_line(addr) < 0 || m_state[find_line(addr)] != StValid)
+      fail("directed: line did not fill");
   endtask
 
   function automatic line_addr_t addr_of(int unsigned n);
@@ -677,9 +689,10 @@ module tb_pbuf;
   endfunction
 
   task automatic expect_state(line_addr_t addr, ref_state_e state);
-    int line = find_line(addr);
+    int         line = find_line(addr);
     ref_state_e seen = (line < 0) ? StInvalid : m_state[line];
-    if (seen != state) fail($sformatf("directed: %h is %s expected %s", addr, seen.name(), state.name()));
+    if (seen != state)
+      fail($sformatf("directed: %h is %s expected %s", addr, seen.name(), state.name()));
   endtask
 
   // ==========================================================================
@@ -818,28 +831,32 @@ module tb_pbuf;
     int         x_line;
     int         stale_id;
     fill_bank(0, 60);
-    x_line = find_line(x);
+    x_line   = find_line(x);
     stale_id = m_infl[x_line];
     // handshake at alloc + offset - 1
     if (offset == -1) begin
-      if (use_snoop) snoop_store(x); else lookup(x, 1);
+      if (use_snoop) snoop_store(x);
+      else lookup(x, 1);
       tick();
       tick();
       request(0, addr_of(90), 0, now + 6);
       tick();
     end else if (offset == 0) begin
-      if (use_snoop) snoop_store(x); else lookup(x, 1);
+      if (use_snoop) snoop_store(x);
+      else lookup(x, 1);
       tick();
       request(0, addr_of(90), 0, now + 6);
       tick();
     end else begin
       request(0, addr_of(90), 0, now + 6);
       tick();
-      if (use_snoop) snoop_store(x); else lookup(x, 0);
+      if (use_snoop) snoop_store(x);
+      else lookup(x, 0);
       tick();
     end
     if (offset == 0) begin
-      if (find_line(addr_of(90)) == x_line) fail("directed: matched line taken while others were free");
+      if (find_line(addr_of(90)) == x_line)
+        fail("directed: matched line taken while others were free");
     end else begin
       if (find_line(addr_of(90)) != x_line) fail("directed: victim is not the oldest line");
       // stray fill carrying the line's previous in-flight index is discarded
@@ -942,26 +959,26 @@ module tb_pbuf;
   // Random traffic
   // ==========================================================================
 
-  line_addr_t foreign [8];
+  line_addr_t foreign[8];
 
-  task automatic random_cycle(int unsigned lookup_pct, int unsigned snoop_pct, int unsigned alloc_pct,
-                              int unsigned poison_pct);
-    line_addr_t taken [NumLlcPorts];
+  task automatic random_cycle(int unsigned lookup_pct, int unsigned snoop_pct,
+                              int unsigned alloc_pct, int unsigned poison_pct);
+    line_addr_t taken[NumLlcPorts];
     port_ready_i = ($urandom % 100) >= 3;
     if (($urandom % 100) < lookup_pct) begin
       int line = $urandom % Lines;
       if (($urandom % 2) == 0 && m_state[line] != StInvalid) lookup(m_addr[line]);
-      else lookup(pool[$urandom % pool_size]);
+      else lookup(pool[$urandom%pool_size]);
     end
     if (($urandom % 100) < snoop_pct) begin
-      line_addr_t a = pool[$urandom % pool_size];
+      line_addr_t a = pool[$urandom%pool_size];
       if (($urandom % 8) == 0) begin
-        snoop_store(foreign[$urandom % 8], 1'b0);
+        snoop_store(foreign[$urandom%8], 1'b0);
       end else if (!(owning.exists(a) && owning[a])) begin
         if (port_ready_i) snoop_store(a);
         else begin
-          snoop_i.valid = 1'b1;
-          snoop_i.addr  = a;
+          snoop_i.valid     = 1'b1;
+          snoop_i.addr      = a;
           snoop_i.core_mask = '1;
         end
       end
@@ -969,19 +986,19 @@ module tb_pbuf;
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
       taken[b] = '1;
       if (($urandom % 100) < alloc_pct && non_pending(b) > 0) begin
-        line_addr_t a = pool[$urandom % pool_size];
+        line_addr_t a = pool[$urandom%pool_size];
         if (find_line(a) < 0 && !in_flight(a) && (b == 0 || taken[0] != a)) begin
           int unsigned id = free_id();
           if (id < Ids) begin
-            alloc_i[b].valid    = 1'b1;
-            alloc_i[b].addr     = a;
-            alloc_i[b].inflight = inflight_idx_t'(id);
-            alloc_i[b].stream   = stream_id_t'($urandom % 8);
-            alloc_i[b].gen      = gen_t'($urandom);
-            flight[id].poison   = ($urandom % 100) < poison_pct;
-            flight[id].serve_at = 0;
+            alloc_i[b].valid      = 1'b1;
+            alloc_i[b].addr       = a;
+            alloc_i[b].inflight   = inflight_idx_t'(id);
+            alloc_i[b].stream     = stream_id_t'($urandom % 8);
+            alloc_i[b].gen        = gen_t'($urandom);
+            flight[id].poison     = ($urandom % 100) < poison_pct;
+            flight[id].serve_at   = 0;
             flight[id].respond_at = 0;
-            taken[b] = a;
+            taken[b]              = a;
           end
         end
       end
@@ -996,7 +1013,8 @@ module tb_pbuf;
   endtask
 
   task automatic test_random(int unsigned cycles);
-    for (int unsigned k = 0; k < 8; k++) foreign[k] = line_addr_t'(40'h99_0000_0000) + line_addr_t'(k);
+    for (int unsigned k = 0; k < 8; k++)
+      foreign[k] = line_addr_t'(40'h99_0000_0000) + line_addr_t'(k);
     for (int unsigned c = 0; c < cycles; c++) begin
       random_cycle(40, 10, 35, 5);
     end
@@ -1008,7 +1026,7 @@ module tb_pbuf;
   task automatic test_reset(int unsigned cycles);
     test_random(cycles);
     for (int unsigned k = 0; k < 20; k++) random_cycle(40, 10, 35, 5);
-    rst_ni = 1'b0;
+    rst_ni       = 1'b0;
     port_ready_i = 1'b0;
     @(posedge clk_i);
     #1;
@@ -1019,8 +1037,8 @@ module tb_pbuf;
     rst_ni = 1'b1;
     // the port is not ready in the first cycle after reset
     lookup(addr_of(1));
-    snoop_i.valid = 1'b1;
-    snoop_i.addr  = addr_of(1);
+    snoop_i.valid     = 1'b1;
+    snoop_i.addr      = addr_of(1);
     snoop_i.core_mask = '1;
     tick();
     port_ready_i = 1'b1;
@@ -1052,8 +1070,8 @@ module tb_pbuf;
     for (int unsigned k = 0; k < PoolMax; k++) pool[k] = addr_of(200 + k);
     watchdog_limit = cycles * 2 + 20000;
 
-    port_ready_i = 1'b0;
-    fill_i = '0;
+    port_ready_i   = 1'b0;
+    fill_i         = '0;
     clear_inputs();
     model_reset();
     repeat (3) @(posedge clk_i);

@@ -9,9 +9,9 @@ module tb_rec;
   // Parameters and signals
   // ==========================================================================
 
-  localparam dpf_cfg_t    Cfg       = DefaultCfg;
+  localparam dpf_cfg_t Cfg = DefaultCfg;
   localparam int unsigned FifoDepth = Cfg.RecFifoDepth;
-  localparam int unsigned Watchdog  = 200000;
+  localparam int unsigned Watchdog = 200000;
 
   logic        clk;
   logic        rst_n;
@@ -67,22 +67,22 @@ module tb_rec;
   // before the FIFO-full check, and a full FIFO drops and counts. The record
   // is decided one cycle after its handshake, against the FIFO as it stands
   // in that cycle.
-  int unsigned  model_depth;
-  rec_entry_t   model_fifo[$];
-  line_addr_t   model_recent[$];
-  logic         stage_valid;
-  logic         stage_gated;
-  rec_entry_t   stage_entry;
-  rec_cnt_t     expect_cnt;
-  int unsigned  total_records;
-  int unsigned  total_dropped;
-  int unsigned  total_duplicates;
-  int unsigned  total_gated;
-  int unsigned  total_popped;
-  int unsigned  seen_records;
-  int unsigned  seen_dropped;
-  int unsigned  seen_duplicates;
-  int unsigned  seen_gated;
+  int unsigned model_depth;
+  rec_entry_t  model_fifo       [$];
+  line_addr_t  model_recent     [$];
+  logic        stage_valid;
+  logic        stage_gated;
+  rec_entry_t  stage_entry;
+  rec_cnt_t    expect_cnt;
+  int unsigned total_records;
+  int unsigned total_dropped;
+  int unsigned total_duplicates;
+  int unsigned total_gated;
+  int unsigned total_popped;
+  int unsigned seen_records;
+  int unsigned seen_dropped;
+  int unsigned seen_duplicates;
+  int unsigned seen_gated;
 
   task automatic fail(input string msg);
     errors++;
@@ -108,23 +108,28 @@ module tb_rec;
       if (cnt !== expect_cnt) begin
         fail($sformatf("counter pulses %b, expected %b", cnt, expect_cnt));
       end
-      seen_records    += cnt.records;
-      seen_dropped    += cnt.dropped;
+      seen_records += cnt.records;
+      seen_dropped += cnt.dropped;
       seen_duplicates += cnt.duplicates;
-      seen_gated      += cnt.gated;
+      seen_gated += cnt.gated;
       if (rec_valid !== (model_fifo.size() != 0)) begin
-        fail($sformatf("rec_valid %b with %0d records in the model", rec_valid,
-                       model_fifo.size()));
+        fail($sformatf("rec_valid %b with %0d records in the model", rec_valid, model_fifo.size()));
       end
       if (idle !== ((model_fifo.size() == 0) && !stage_valid)) begin
-        fail($sformatf("idle %b, model FIFO %0d stage %b", idle, model_fifo.size(),
-                       stage_valid));
+        fail($sformatf("idle %b, model FIFO %0d stage %b", idle, model_fifo.size(), stage_valid));
       end
       count_before = model_fifo.size();
       if (rec_valid && (model_fifo.size() != 0)) begin
         if (rec !== model_fifo[0]) begin
-          fail($sformatf("record %h/%h/%h, expected %h/%h/%h", rec.addr, rec.asid, rec.vmid,
-                         model_fifo[0].addr, model_fifo[0].asid, model_fifo[0].vmid));
+          fail($sformatf(
+               "record %h/%h/%h, expected %h/%h/%h",
+               rec.addr,
+               rec.asid,
+               rec.vmid,
+               model_fifo[0].addr,
+               model_fifo[0].asid,
+               model_fifo[0].vmid
+               ));
         end
         if (rec_ready) begin
           void'(model_fifo.pop_front());
@@ -227,10 +232,18 @@ module tb_rec;
     if ((seen_records - mark_records != records) || (seen_gated - mark_gated != gated)
         || (seen_duplicates - mark_duplicates != duplicates)
         || (seen_dropped - mark_dropped != dropped)) begin
-      fail($sformatf("%s: records %0d gated %0d duplicates %0d dropped %0d, expected %0d %0d %0d %0d",
-                     what, seen_records - mark_records, seen_gated - mark_gated,
-                     seen_duplicates - mark_duplicates, seen_dropped - mark_dropped,
-                     records, gated, duplicates, dropped));
+      fail($sformatf(
+           "%s: records %0d gated %0d duplicates %0d dropped %0d, expected %0d %0d %0d %0d",
+           what,
+           seen_records - mark_records,
+           seen_gated - mark_gated,
+           seen_duplicates - mark_duplicates,
+           seen_dropped - mark_dropped,
+           records,
+           gated,
+           duplicates,
+           dropped
+           ));
     end
     mark();
   endtask
@@ -367,8 +380,8 @@ module tb_rec;
       rec_active <= ($urandom_range(0, 99) < 90);
       port_ready <= ($urandom_range(0, 99) < 95);
       rec_ready  <= ($urandom_range(0, 99) < 60);
-      drive($urandom_range(0, 99) < 80, line_addr_t'($urandom_range(0, 12)),
-            $urandom_range(0, 99) < 10, $urandom_range(0, 1) == 1);
+      drive($urandom_range(0, 99) < 80, line_addr_t'($urandom_range(0, 12)), $urandom_range(0, 99
+            ) < 10, $urandom_range(0, 1) == 1);
     end
     drain_fifo();
   endtask
@@ -397,13 +410,13 @@ module tb_rec;
     port_ready <= 1'b1;
     idle_cycles(2);
     case (test_name)
-      "mode_gating": test_mode_gating();
-      "duplicates":  test_duplicates();
-      "fifo_full":   test_fifo_full();
-      "inactive":    test_inactive();
-      "random":      test_random();
+      "mode_gating":     test_mode_gating();
+      "duplicates":      test_duplicates();
+      "fifo_full":       test_fifo_full();
+      "inactive":        test_inactive();
+      "random":          test_random();
       "random_seed_two": test_random();
-      default:       $fatal(1, "unknown test %s", test_name);
+      default:           $fatal(1, "unknown test %s", test_name);
     endcase
     idle_cycles(4);
     if (total_records != seen_records || total_dropped != seen_dropped
