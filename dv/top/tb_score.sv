@@ -63,6 +63,7 @@ module tb_score
     bit              recent;
     bit              contended;
     bit              watched;
+    bit              quiet;
   } trigger_t;
 
   lookup_t         pending           [   NumCores] [$];
@@ -87,6 +88,12 @@ module tb_score
   longint unsigned resident_served;
   longint unsigned resident_filtered;
   longint unsigned resident_unserved;
+  // Per core: samples within the bound, triggers whose expected successor may have been filtered,
+  // and samples over the bound whose index state is unknown
+  longint unsigned quick_samples     [   NumCores];
+  longint unsigned quiet_triggers    [   NumCores];
+  longint unsigned maybe_late        [   NumCores];
+  string           maybe_late_note   [   NumCores];
   longint unsigned trigger_candidates[   NumCores];
   longint unsigned trigger_misses    [   NumCores];
   longint unsigned snoop_unsure      [   NumCores];
@@ -167,6 +174,8 @@ module tb_score
   function automatic void close_trigger(int core, trigger_t tr);
     if (!tr.answered || tr.hit) return;
     if (tr.watched && tr.filtered && !tr.matched) watch_filtered++;
+    if (tr.matched && tr.lat <= BoundCycles) quick_samples[core]++;
+    else if (tr.quiet || tr.filtered || tr.recent) quiet_triggers[core]++;
     if (tr.state == IdxResident) begin
       resident_triggers++;
       if (tr.matched && tr.lat <= BoundCycles) resident_served++;
@@ -200,7 +209,15 @@ module tb_score
     else if (tr.contended) over_contended++;
     else if (tr.state == IdxMaybe && idx_set_fill[int'(line_hash(tr.addr))%idx_sets] > IndexWays)
       over_offchip++;
-    else begin
+    else if (tr.state == IdxMaybe && !tr.watched) begin
+      // The index may not hold the trigger, so the request may be a stream's ordinary issue.
+      // The per-core INDEX_HITS count decides at the end of the test.
+      maybe_late[core]++;
+      if (maybe_late_note[core] == "")
+        maybe_late_note[core] = $sformatf(
+            "trigger %h at %0d, successor %h after %0d cycles", tr.addr, tr.cycle, tr.got, tr.lat
+        );
+    end else begin
       lat_unexplained++;
       if (tr.watched) watch_over++;
       tb_error($sformatf(
@@ -248,6 +265,10 @@ module tb_score
         trigger_candidates[c] = 0;
         trigger_misses[c]     = 0;
         snoop_unsure[c]       = 0;
+        quick_samples[c]      = 0;
+        quiet_triggers[c]     = 0;
+        maybe_late[c]         = 0;
+        maybe_late_note[c]    = "";
       end
       llc_strays = 0;
       for (int i = 0; i < 16; i++) begin
@@ -527,6 +548,13 @@ module tb_score
 
         // Successors filtered at any time up to the bound
         foreach (triggers[c][i]) begin
+          if (!triggers[c][i].matched && !triggers[c][i].quiet &&
+              triggers[c][i].cycle + BoundCycles >= cycle && triggers[c][i].state == IdxMaybe)
+            triggers[c][i].quiet = succ_filtered(
+              c, triggers[c][i].succ, triggers[c][i].cycle
+            ) || succ_recent(
+              c, triggers[c][i].succ, triggers[c][i].cycle
+            );
           if (!triggers[c][i].matched && triggers[c][i].cycle + BoundCycles >= cycle &&
               (triggers[c][i].watched || triggers[c][i].state == IdxResident)) begin
             if (!triggers[c][i].filtered)
@@ -578,6 +606,8 @@ module tb_score
             tr.filtered = (tr.watched || tr.state == IdxResident) &&
                 succ_filtered(c, tr.succ, cycle);
             tr.recent = (tr.watched || tr.state == IdxResident) && succ_recent(c, tr.succ, cycle);
+            tr.quiet = tr.state == IdxMaybe &&
+                (succ_filtered(c, tr.succ, cycle) || succ_recent(c, tr.succ, cycle));
             tr.contended = bank_flights[c][0] + 1 >= BankLines || bank_flights[c][1] + 1 >= BankLines;
             if (tr.watched) watch_triggers++;
             triggers[c].push_back(tr);
@@ -742,7 +772,8 @@ module tb_score
   endfunction
 
   // Triggers still open are judged first, so the figures cover the whole test
-  function automatic void report_latency(input longint unsigned refused);
+  function automatic void report_latency(input longint unsigned refused,
+                                         input logic [31:0] index_hits[MaxCores]);
     for (int c = 0; c < NumCores; c++) begin
       while (triggers[c].size() != 0) begin
         trigger_t tr;
@@ -778,6 +809,34 @@ module tb_score
             ));
     if (expect_samples && lat_samples == 0)
       tb_error("no index-hit trigger sample in a test that expects them");
+
+    // Samples over the bound with unknown index state: an index hit of the core was served late
+    // only if INDEX_HITS exceeds the triggers served within the bound or possibly filtered
+    for (int c = 0; c < NumCores; c++) begin
+      if (maybe_late[c] == 0) continue;
+      if (longint'(index_hits[c]) > quick_samples[c] + quiet_triggers[c])
+        tb_error($sformatf(
+                 "core %0d: INDEX_HITS %0d, but %0d triggers had a first successor within %0d cycles and %0d a possibly filtered one, so some of %0d later samples with unknown index state are index hits served late (first: %s)",
+                 c,
+                 index_hits[c],
+                 quick_samples[c],
+                 BoundCycles,
+                 quiet_triggers[c],
+                 maybe_late[c],
+                 maybe_late_note[c]
+                 ));
+      else
+        tb_info($sformatf(
+                "latency: core %0d, %0d samples over %0d cycles with unknown index state are not index hits by count (INDEX_HITS %0d, %0d served within the bound, %0d possibly filtered; first: %s)",
+                c,
+                maybe_late[c],
+                BoundCycles,
+                index_hits[c],
+                quick_samples[c],
+                quiet_triggers[c],
+                maybe_late_note[c]
+                ));
+    end
   endfunction
 
 endmodule

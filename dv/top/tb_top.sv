@@ -657,15 +657,21 @@ module tb_top
   // Tests
   // ==========================================================================
 
+  bit counters_checked = 1'b0;
+
   task automatic finish_test();
     logic [31:0] value;
     logic [31:0] refused = 0;
+    logic [31:0] index_hits  [MaxCores];
+    final_counter_check();
     wait_cycles(20);
+    for (int c = 0; c < MaxCores; c++) index_hits[c] = 0;
     for (int c = 0; c < NumCores; c++) begin
       reg_read(core_reg(c, CntRefused), value);
       refused += value;
+      reg_read(core_reg(c, CntIndexHits), index_hits[c]);
     end
-    u_score.report_latency(refused);
+    u_score.report_latency(refused, index_hits);
     u_score.report_breakdown();
     tb_info($sformatf(
             "stats: lookups %0d hits %0d issued %0d retires %0d records %0d snoops %0d poisoned %0d",
@@ -801,6 +807,31 @@ module tb_top
     end
   endtask
 
+  // Counters are read one register at a time, so the pass is repeated until no prefetch, lookup
+  // or retire crossed the ports while it ran, and every register then shows one moment.
+  task automatic read_counters_settled(output counters_t snap);
+    longint unsigned activity;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      activity = stat_issued + stat_lookups + stat_retires + stat_snoops + u_axi_check.reads_seen;
+      read_counters(snap);
+      if (activity == stat_issued + stat_lookups + stat_retires + stat_snoops +
+              u_axi_check.reads_seen)
+        return;
+      wait_cycles(200);
+    end
+    tb_error("counters never read while the ports were quiet");
+  endtask
+
+  // Tests that do not check the counters themselves get the check at their end
+  task automatic final_counter_check();
+    counters_t snap;
+    if (counters_checked) return;
+    wait_idle(40_000);
+    wait_cycles(200);
+    read_counters_settled(snap);
+    check_counters(snap, 1'b1);
+  endtask
+
   function automatic int unsigned cnt_index(logic [15:0] offset);
     return int'((offset - CntRecords) / 4);
   endfunction
@@ -811,6 +842,7 @@ module tb_top
     logic [31:0] totals          [8];
     logic [31:0] records_all = 0;
     logic [31:0] hits_all = 0;
+    counters_checked = 1'b1;
     for (int i = 0; i < 8; i++) reg_read(RegUpdSampled + 16'(4 * i), totals[i]);
     for (int c = 0; c < NumCores; c++) begin
       logic [31:0] records = snap[c][cnt_index(CntRecords)];
@@ -1057,7 +1089,7 @@ module tb_top
     run_mixed(length, 512, 1'b1, 8);
     wait_idle(40_000);
     wait_cycles(500);
-    read_counters(snap);
+    read_counters_settled(snap);
     print_counters(snap);
     check_counters(snap, 1'b1);
     u_score.check_rings(NumCores);
@@ -1118,7 +1150,7 @@ module tb_top
     run_mixed(6000, 256, 1'b0, 5);
     wait_idle(40_000);
     wait_cycles(400);
-    read_counters(snap);
+    read_counters_settled(snap);
     check_counters(snap, 1'b0);
     u_score.check_rings(NumCores);
   endtask
@@ -1185,28 +1217,37 @@ module tb_top
 
   // Review R5: trigger bursts with the in-flight table near full
   task automatic test_r5_latency();
-    line_addr_t      background               [2*MaxCores][$];
-    line_addr_t      heads                    [         7][$];
+    localparam int unsigned Length = 240;
+    localparam int unsigned Far = Length - 20;
+    line_addr_t      background              [MaxCores] [$];
+    line_addr_t      heads                   [       7] [$];
+    line_addr_t      burst_lines             [       $];
+    int unsigned     burst_cores             [       $];
     counters_t       cnt_start;
     counters_t       cnt_end;
     longint unsigned triggers_start;
     longint unsigned matched_start;
     longint unsigned filtered_start;
     int unsigned     peak = 0;
+    int unsigned     burst_low = MaxInflight;
+    int unsigned     burst_seen = 0;
     int unsigned     index_hits;
     int unsigned     refused;
     int unsigned     triggers;
     int unsigned     matched;
     int unsigned     filtered;
-    int unsigned     dropped;
-    // Background at the sustained rate of four records per cycle, so the in-flight table can fill
-    int unsigned     gap = (NumCores + 3) / 4;
+    int unsigned     waited = 0;
+    // Recording at one record per cycle, so no sampled update is dropped, then a walk at slightly
+    // more than two lines per cycle
+    int unsigned     record_gap = NumCores;
+    int unsigned     walk_gap = 7;
+    if ($value$plusargs("walk_gap=%d", walk_gap));
     llc_lat_min = 60;
     llc_lat_max = 60;
     init_block(2'd1, 10, 0, 16, 0);
 
-    // Two background chains per core and seven trigger chains, two of them in one bank
-    for (int i = 0; i < 2 * NumCores; i++) new_chain(background[i], 80);
+    // One background chain per core and seven trigger chains, two of them in one bank
+    for (int c = 0; c < NumCores; c++) new_chain(background[c], Length);
     for (int i = 0; i < 7; i++) begin
       do new_chain(heads[i], 4);
           while (i == 5 && line_hash(heads[5][0]) [1:0] != line_hash(heads[4][0]) [1:0]);
@@ -1214,71 +1255,93 @@ module tb_top
 
     // Paced background recording, staggered over the cores
     for (int c = 0; c < NumCores; c++) begin
-      if (c % gap != 0) push_op(c, OpIdle, '0, 16'h9, 16'h9, 1'b0, c % gap);
-    end
-    for (int i = 0; i < 2 * NumCores; i++) begin
-      foreach (background[i][k])
-      push_op(i % NumCores, OpAccessFast, background[i][k], 16'h9, 16'h9, 1'b0, gap);
+      if (c != 0) push_op(c, OpIdle, '0, 16'h9, 16'h9, 1'b0, c);
+      foreach (background[c][k])
+      push_op(c, OpAccessFast, background[c][k], 16'h9, 16'h9, 1'b0, record_gap);
     end
     wait_idle(40_000);
     for (int i = 0; i < 7; i++) record_chain(0, heads[i], 16'h9, 16'h9);
-    read_counters(cnt_start);
-    dropped = sum_counter(cnt_start, CntRecDropped);
-    tb_info($sformatf("R5: %0d background records dropped at the record FIFO", dropped));
+    read_counters_settled(cnt_start);
+    tb_info($sformatf(
+            "R5: %0d background records dropped at the record FIFO",
+            sum_counter(
+                cnt_start, CntRecDropped
+            )
+            ));
 
-    // Expected first successors of every trigger below, where no record of the core was dropped
+    // Expected first successors of the watched triggers, where no record of the core was dropped
     u_score.expect_samples = 1'b1;
     u_score.lat_watch.delete();
-    for (int i = 0; i < 2 * NumCores; i++) begin
-      if (cnt_start[i%NumCores][cnt_index(CntRecDropped)] == 0)
-        u_score.lat_watch[make_key(i%NumCores, background[i][0])] = background[i][1];
+    for (int c = 0; c < NumCores; c++) begin
+      if (cnt_start[c][cnt_index(CntRecDropped)] == 0)
+        u_score.lat_watch[make_key(c, background[c][0])] = background[c][1];
     end
     for (int i = 0; i < 4; i++) u_score.lat_watch[make_key(i, heads[i][0])] = heads[i][1];
-    u_score.lat_watch[make_key(0, heads[4][0])]       = heads[4][1];
-    u_score.lat_watch[make_key(1, heads[5][0])]       = heads[5][1];
-    u_score.lat_watch[make_key(2, heads[6][0])]       = heads[6][1];
-    u_score.lat_watch[make_key(2, background[0][40])] = background[0][41];
-    u_score.lat_watch[make_key(2, background[1][40])] = background[1][41];
-    triggers_start                                    = u_score.watch_triggers;
-    matched_start                                     = u_score.watch_matched;
-    filtered_start                                    = u_score.watch_filtered;
+    u_score.lat_watch[make_key(0, heads[4][0])]        = heads[4][1];
+    u_score.lat_watch[make_key(1, heads[5][0])]        = heads[5][1];
+    u_score.lat_watch[make_key(2, heads[6][0])]        = heads[6][1];
+    u_score.lat_watch[make_key(2, background[0][Far])] = background[0][Far+1];
+    u_score.lat_watch[make_key(2, background[1][Far])] = background[1][Far+1];
+    triggers_start                                     = u_score.watch_triggers;
+    matched_start                                      = u_score.watch_matched;
+    filtered_start                                     = u_score.watch_filtered;
 
-    // Fill the in-flight table from every core, one trigger per cycle so none is refused
-    for (int i = 0; i < 2 * NumCores; i++) begin
-      push_op(i % NumCores, OpIdle, '0, 16'h9, 16'h9, 1'b0, i);
-      push_op(i % NumCores, OpLookup, background[i][0], 16'h9, 16'h9, 1'b0, 0);
+    // Every core walks its chain, so the hits confirm its stream and the in-flight table fills.
+    // The walks start two cycles apart, so no two first triggers meet, and cores 0 to 3 wait
+    // before the first burst so that cores 0 and 1 look up in one cycle and cores 2 and 3 in the
+    // next. An idle of n cycles delays the next lookup by exactly n cycles.
+    for (int c = 0; c < NumCores; c++) begin
+      if (c != 0) push_op(c, OpIdle, '0, 16'h9, 16'h9, 1'b0, 2 * c);
+      for (int k = 0; k < Length; k++) begin
+        // Four hits in two cycles on cores 0 to 3
+        if (k == 100 && c < 4) begin
+          push_op(c, OpIdle, '0, 16'h9, 16'h9, 1'b0, 6 - 2 * c + c / 2 + 1);
+          push_op(c, OpLookup, heads[c][0], 16'h9, 16'h9, 1'b0, 0);
+        end
+
+        // A same-bank pair in one cycle
+        if (k == 130 && c < 2) push_op(c, OpLookup, heads[4+c][0], 16'h9, 16'h9, 1'b0, 0);
+
+        // One core in three consecutive cycles
+        if (k == 160 && c == 2) begin
+          push_op(c, OpLookup, heads[6][0], 16'h9, 16'h9, 1'b0, 0);
+          push_op(c, OpLookup, background[0][Far], 16'h9, 16'h9, 1'b0, 0);
+          push_op(c, OpLookup, background[1][Far], 16'h9, 16'h9, 1'b0, 0);
+        end
+        push_op(c, OpLookup, background[c][k], 16'h9, 16'h9, 1'b0, walk_gap);
+      end
     end
-    repeat (2 * NumCores + 50) begin
+    for (int i = 0; i < 7; i++) begin
+      burst_lines.push_back(heads[i][0]);
+      burst_cores.push_back(i < 4 ? i : i - 4);
+    end
+    burst_lines.push_back(background[0][Far]);
+    burst_cores.push_back(2);
+    burst_lines.push_back(background[1][Far]);
+    burst_cores.push_back(2);
+
+    // In-flight count at every burst lookup
+    while (!cores_idle(
+        NumCores
+    )) begin
       @(posedge clk);
       if (flights.size() > peak) peak = flights.size();
-    end
-    tb_info($sformatf("in flight before the triggers: %0d of %0d", flights.size(), Cfg.InflightMax
-            ));
-    if (flights.size() * 8 < Cfg.InflightMax * 7)
-      tb_error("stimulus did not bring the in-flight table near full");
-
-    // Four hits in two cycles on cores 0 to 3
-    for (int c = 0; c < 4; c++) begin
-      if (c >= 2) push_op(c, OpIdle, '0, 16'h9, 16'h9, 1'b0, 1);
-      push_op(c, OpLookup, heads[c][0], 16'h9, 16'h9, 1'b0, 0);
-    end
-    wait_cycles(12);
-
-    // A same-bank pair in one cycle
-    push_op(0, OpLookup, heads[4][0], 16'h9, 16'h9, 1'b0, 0);
-    push_op(1, OpLookup, heads[5][0], 16'h9, 16'h9, 1'b0, 0);
-    wait_cycles(12);
-
-    // One core in three consecutive cycles
-    push_op(2, OpLookup, heads[6][0], 16'h9, 16'h9, 1'b0, 0);
-    push_op(2, OpLookup, background[0][40], 16'h9, 16'h9, 1'b0, 0);
-    push_op(2, OpLookup, background[1][40], 16'h9, 16'h9, 1'b0, 0);
-    repeat (20) begin
-      @(posedge clk);
-      if (flights.size() > peak) peak = flights.size();
+      foreach (burst_lines[i]) begin
+        int unsigned c = burst_cores[i];
+        if (lookup_req[c].valid && lookup_ready[c] && lookup_req[c].addr == burst_lines[i]) begin
+          burst_seen++;
+          if (flights.size() < burst_low) burst_low = flights.size();
+        end
+      end
+      waited++;
+      if (waited > 100_000) begin
+        tb_error("background walk not done after 100000 cycles");
+        break;
+      end
     end
     wait_idle(40_000);
-    read_counters(cnt_end);
+    wait_cycles(200);
+    read_counters_settled(cnt_end);
     check_counters(cnt_end, 1'b1);
 
     // Index hits, refusals and the latency figure side by side
@@ -1288,25 +1351,38 @@ module tb_top
     matched    = int'(u_score.watch_matched - matched_start);
     filtered   = int'(u_score.watch_filtered - filtered_start);
     tb_info($sformatf(
-            "R5: %0d lookups missed, %0d index hits, %0d refused, %0d first successors matched, %0d filtered, maximum %0d cycles, in-flight peak %0d",
-            triggers,
-            index_hits,
-            refused,
-            matched,
-            filtered,
-            lat_max,
+            "R5: in flight at the burst lookups at least %0d of %0d, peak %0d",
+            burst_low,
+            Cfg.InflightMax,
             peak
             ));
+    tb_info($sformatf(
+            "R5: %0d watched lookups missed, %0d first successors matched, %0d filtered, maximum %0d cycles",
+            triggers,
+            matched,
+            filtered,
+            lat_max
+            ));
+    tb_info($sformatf(
+            "R5: all triggers in the walk: %0d index hits, %0d refused (REFUSED counters)",
+            index_hits,
+            refused
+            ));
+    if (burst_seen != burst_lines.size())
+      tb_error($sformatf("%0d of %0d burst lookups seen", burst_seen, burst_lines.size()));
+    if (burst_low * 8 < Cfg.InflightMax * 7)
+      tb_error("stimulus did not bring the in-flight table near full at the bursts");
     if (triggers != u_score.lat_watch.size())
       tb_error($sformatf(
-               "%0d of %0d trigger lookups missed the buffer", triggers, u_score.lat_watch.size()));
-    if (u_score.watch_over != 0) tb_error("a first successor issued after cycle 6");
-    if (matched + filtered < index_hits)
+               "%0d of %0d watched lookups missed the buffer", triggers, u_score.lat_watch.size()));
+    if (u_score.watch_over != 0) tb_error("a watched first successor issued after cycle 6");
+    if (matched + filtered + refused < triggers)
       tb_error($sformatf(
-               "%0d index hits but only %0d first successors matched and %0d filtered",
-               index_hits,
+               "%0d watched triggers, but only %0d first successors matched, %0d filtered and %0d triggers refused",
+               triggers,
                matched,
-               filtered
+               filtered,
+               refused
                ));
     u_score.lat_watch.delete();
   endtask
@@ -1624,7 +1700,7 @@ module tb_top
     end
     wait_idle(2_000_000);
     wait_cycles(300);
-    read_counters(snap);
+    read_counters_settled(snap);
     print_counters(snap);
     check_counters(snap, 1'b1);
     report_acceptance("accept_scan", snap, 1'b1);
@@ -1659,7 +1735,7 @@ module tb_top
     end
     wait_idle(200_000);
     wait_cycles(300);
-    read_counters(snap);
+    read_counters_settled(snap);
     print_counters(snap);
     check_counters(snap, 1'b1);
     report_acceptance("accept_mixed", snap, 1'b0);
@@ -1676,38 +1752,51 @@ module tb_top
     longint unsigned records_start;
     longint unsigned window = short_run ? 600 : 2000;
     int unsigned short_cycles = 0;
-    int unsigned length = short_run ? 200 : 450;
-    int unsigned spacing = NumCores / 4;
+    int unsigned length;
     int unsigned records;
     int unsigned dropped;
     logic [31:0] global_start[4];
     logic [31:0] global_end[4];
     logic [15:0] drop_regs[4] = '{RegUpdDropped, RegFillsDropped, RegVictimsDrop, RegUpdSampled};
+    string drop_names[3] = '{"UPD_DROPPED", "FILLS_DROPPED", "VICTIMS_DROPPED"};
+    // Half the cores replay chains at one line per 4 cycles each, two lines per cycle in all, and
+    // record them again. The other half retire noise at the same pace, so four records per cycle.
+    int unsigned replayers = NumCores / 2;
+    int unsigned gap = 4;
+    if ($value$plusargs("window=%d", window));
+    length = int'((500 + window) / gap) + 50;
+    if ($value$plusargs("chain=%d", length));
+    u_score.expect_samples = 1'b1;
+    init_block(2'd1, 12, 0, 16, 0);
+    for (int c = 0; c < replayers; c++) new_chain(chains[c], length);
+
+    // Training at one record per cycle and full sampling, so every chain line is in the index
+    // and no update is dropped. Retires without lookups start no trigger and no bucket fill.
+    for (int c = 0; c < replayers; c++) begin
+      if (c != 0) push_op(c, OpIdle, '0, 16'h1, 16'h1, 1'b0, c);
+      foreach (chains[c][i]) push_op(c, OpRetire, chains[c][i], 16'h1, 16'h1, 1'b0, replayers);
+    end
+    wait_idle(40_000);
+    wait_cycles(200);
+    read_counters_settled(cnt_start);
+    for (int i = 0; i < 4; i++) reg_read(drop_regs[i], global_start[i]);
+
+    // Replay at 1/4 sampling under metadata write backpressure
+    reg_write(RegThrottle, 32'h1 | (32'd16 << 4) | (32'h1 << 12) | (32'd2 << 16));
     axi_aw_ready_pct = 80;
     axi_w_ready_pct  = 90;
     axi_b_lat_min    = 60;
     axi_b_lat_max    = 120;
-    if ($value$plusargs("window=%d", window));
-    if ($value$plusargs("chain=%d", length));
-    u_score.expect_samples = 1'b1;
-    init_block(2'd1, 12, 2, 16, 0);
-    for (int c = 0; c < NumCores; c++) new_chain(chains[c], length);
 
-    // Training: every core records its chain, four records per cycle in all
+    // Two cores start in each of the first four cycles, so two lookups and four retires fall in
+    // every cycle
     for (int c = 0; c < NumCores; c++) begin
-      foreach (chains[c][i]) push_op(c, OpAccessFast, chains[c][i], 16'h1, 16'h1, 1'b0, spacing);
-    end
-    wait_idle(40_000);
-    wait_cycles(200);
-    read_counters(cnt_start);
-    for (int i = 0; i < 4; i++) reg_read(drop_regs[i], global_start[i]);
-
-    // Replay of the next core's chain, one line per 7 of spacing, noise retires between
-    for (int c = 0; c < NumCores; c++) begin
+      int unsigned offset = (c % replayers) / 2;
+      if (offset != 0) push_op(c, OpIdle, '0, 16'h1, 16'h1, 1'b0, offset);
       for (int i = 0; i < length; i++) begin
-        push_op(c, OpAccessFast, chains[(c+1)%NumCores][i], 16'h1, 16'h1, 1'b0, spacing);
-        if (i % 4 != 3)
-          push_op(c, OpRetire, mix_line(11, $urandom, i), 16'h1, 16'h1, 1'b0, spacing);
+        if (c < replayers)
+          push_op(c, OpAccessFast, chains[(c+1)%replayers][i], 16'h1, 16'h1, 1'b0, gap);
+        else push_op(c, OpRetire, mix_line(11, $urandom, i), 16'h1, 16'h1, 1'b0, gap);
       end
     end
     wait_cycles(500);
@@ -1738,7 +1827,7 @@ module tb_top
       tb_error("the trace did not present four records per cycle");
     wait_idle(40_000);
     wait_cycles(200);
-    read_counters(cnt_end);
+    read_counters_settled(cnt_end);
     for (int i = 0; i < 4; i++) reg_read(drop_regs[i], global_end[i]);
     records = sum_counter(cnt_end, CntRecords) - sum_counter(cnt_start, CntRecords);
     dropped = sum_counter(cnt_end, CntRecDropped) - sum_counter(cnt_start, CntRecDropped);
@@ -1751,11 +1840,19 @@ module tb_top
             global_end[1] - global_start[1],
             global_end[2] - global_start[2]
             ));
+    tb_info($sformatf(
+            "saturation: whole test, REC_DROPPED %0d, UPD_DROPPED %0d, FILLS_DROPPED %0d, VICTIMS_DROPPED %0d",
+            sum_counter(
+                cnt_end, CntRecDropped
+            ),
+            global_end[0],
+            global_end[1],
+            global_end[2]
+            ));
     if (sum_counter(cnt_end, CntRecDropped) != 0) tb_error("records dropped at four per cycle");
     for (int i = 0; i < 3; i++) begin
       if (global_end[i] != 0)
-        tb_error($sformatf("drop counter %h reads %0d under saturation", drop_regs[i], global_end[i]
-                 ));
+        tb_error($sformatf("%s reads %0d under saturation", drop_names[i], global_end[i]));
     end
     if (short_cycles * 100 > window) tb_error("two prefetch issues per cycle not sustained");
     check_counters(cnt_end, 1'b1);
@@ -1773,7 +1870,48 @@ module tb_top
   // Main
   // ==========================================================================
 
-  initial begin
+  // Common start of every test
+  function automatic string requested_test();
+    string name;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    return name;
+  endfunction
+
+  function automatic bit known_test(string name);
+    case (name)
+      "smoke",
+      "e2e_chain",
+      "random",
+      "reset_mid",
+      "r2_upgrade",
+      "r5_latency",
+      "r6_chain40",
+      "r8_flush",
+      "r9_stale_tag",
+      "snoop_race",
+      "ring_wrap",
+      "combiner_head",
+      "errors",
+      "accept_scan",
+      "accept_mixed",
+      "saturation",
+      "saturation_short",
+      "flush_asid",
+      "flush_vmid",
+      "flush_both",
+      "flush_fill",
+      "drain_resize",
+      "invall_traffic",
+      "reset_ports":
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  bit test_started = 1'b0;
+  bit test_ended = 1'b0;
+
+  task automatic start_test();
     int unsigned seed;
     rst_ni     = 1'b0;
     lookup_req = '0;
@@ -1781,7 +1919,7 @@ module tb_top
     hint_req   = '0;
     apb_req    = '0;
     stray_rsp  = '0;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    test_name  = requested_test();
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if ($value$plusargs("max_cycles=%d", watchdog_limit));
@@ -1792,31 +1930,190 @@ module tb_top
 
     do_reset(10);
     wait_ready_after_reset();
-    case (test_name)
-      "smoke":            test_smoke();
-      "e2e_chain":        test_e2e_chain();
-      "random":           test_random();
-      "reset_mid":        test_reset_mid();
-      "r2_upgrade":       test_r2_upgrade();
-      "r5_latency":       test_r5_latency();
-      "r6_chain40":       test_r6_chain40();
-      "r8_flush":         test_r8_flush();
-      "r9_stale_tag":     test_r9_stale_tag();
-      "snoop_race":       test_snoop_fill_race();
-      "ring_wrap":        test_ring_wrap();
-      "combiner_head":    test_combiner_head();
-      "errors":           test_errors();
-      "accept_scan":      test_accept_scan();
-      "accept_mixed":     test_accept_mixed();
-      "saturation":       test_saturation(1'b0);
-      "saturation_short": test_saturation(1'b1);
-      default: begin
-        bit found;
-        run_maint_test(test_name, found);
-        if (!found) tb_error($sformatf("unknown test %s", test_name));
-      end
-    endcase
+  endtask
+
+  // Common start and end, around the process of the requested test
+  initial begin
+    start_test();
+    test_started = 1'b1;
+    if (!known_test(test_name)) begin
+      tb_error($sformatf("unknown test %s", test_name));
+      test_ended = 1'b1;
+    end
+    wait (test_ended);
     finish_test();
   end
+
+  // One process per test
+  // Each process is compiled into one C++ function with its tasks inlined, and a single
+  // dispatch process made one function of every test that dominated the C++ build.
+  initial
+    if (requested_test() == "smoke") begin
+      wait (test_started);
+      test_smoke();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "e2e_chain") begin
+      wait (test_started);
+      test_e2e_chain();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "random") begin
+      wait (test_started);
+      test_random();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "reset_mid") begin
+      wait (test_started);
+      test_reset_mid();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "r2_upgrade") begin
+      wait (test_started);
+      test_r2_upgrade();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "r5_latency") begin
+      wait (test_started);
+      test_r5_latency();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "r6_chain40") begin
+      wait (test_started);
+      test_r6_chain40();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "r8_flush") begin
+      wait (test_started);
+      test_r8_flush();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "r9_stale_tag") begin
+      wait (test_started);
+      test_r9_stale_tag();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "snoop_race") begin
+      wait (test_started);
+      test_snoop_fill_race();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "ring_wrap") begin
+      wait (test_started);
+      test_ring_wrap();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "combiner_head") begin
+      wait (test_started);
+      test_combiner_head();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "errors") begin
+      wait (test_started);
+      test_errors();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "accept_scan") begin
+      wait (test_started);
+      test_accept_scan();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "accept_mixed") begin
+      wait (test_started);
+      test_accept_mixed();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "saturation") begin
+      wait (test_started);
+      test_saturation(1'b0);
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "saturation_short") begin
+      wait (test_started);
+      test_saturation(1'b1);
+      test_ended = 1'b1;
+    end
+
+  // Maintenance tests
+  initial
+    if (requested_test() == "flush_asid") begin
+      wait (test_started);
+      test_flush_active(OpFlushAsid, 16'h0007, 16'h0000);
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "flush_vmid") begin
+      wait (test_started);
+      test_flush_active(OpFlushVmid, 16'h0000, 16'h0005);
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "flush_both") begin
+      wait (test_started);
+      test_flush_active(OpFlushBoth, 16'h0007, 16'h0005);
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "flush_fill") begin
+      wait (test_started);
+      test_flush_fill();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "drain_resize") begin
+      wait (test_started);
+      test_drain_resize();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "invall_traffic") begin
+      wait (test_started);
+      test_invall_traffic();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (requested_test() == "reset_ports") begin
+      wait (test_started);
+      test_reset_ports();
+      test_ended = 1'b1;
+    end
 
 endmodule

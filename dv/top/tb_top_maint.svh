@@ -552,58 +552,221 @@ endtask
 // Invalidate-all under traffic
 // ==========================================================================
 
-task automatic test_invall_traffic();
-  counters_t          snap;
-  logic        [31:0] status;
-  int unsigned        writes_at_start;
-  int unsigned        flights_at_start;
-  set_backpressure();
-  axi_b_lat_min = 150;
-  axi_b_lat_max = 300;
-  init_block(2'd1, 8, 0, 8, 4);
-  for (int c = 0; c < MaxCores; c++) traffic_core[c] = (c < NumCores);
-  traffic_lookup_only = 1'b0;
-  traffic_on          = 1'b1;
-  fork
-    maint_traffic(512, 8);
-  join_none
-  wait_cycles(4000);
+// From two cycles after the command until recording resumes, no prefetch is issued, so any
+// hit returns a line from before the command. The two cycles follow the flush rule, because
+// the specification gives invalidate-all no bound of its own.
+longint unsigned inv_quiet_from = 64'hFFFF_FFFF_FFFF_FFFF;
+longint unsigned inv_quiet_until = 64'hFFFF_FFFF_FFFF_FFFF;
 
-  // Lookups only from here, so no record meets the discarded open lines
-  traffic_lookup_only = 1'b1;
+always @(posedge clk) begin
+  if (rst_ni && cycle >= inv_quiet_from && cycle < inv_quiet_until) begin
+    for (int p = 0; p < NumLlcPorts; p++) begin
+      if (llc_req[p].valid === 1'b1)
+        tb_error($sformatf(
+                 "core %0d prefetch of %h after the invalidate-all, with nothing recorded since",
+                 llc_req[p].core,
+                 llc_req[p].addr
+                 ));
+    end
+  end
+
+  // Answers come two cycles after the lookup handshake
+  if (rst_ni && cycle >= inv_quiet_from - 2 && cycle < inv_quiet_until + 2) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (lookup_rsp[c].valid === 1'b1 && lookup_rsp[c].hit === 1'b1) begin
+        if (cycle >= inv_quiet_from + 2) begin
+          tb_error($sformatf(
+                   "core %0d lookup at cycle %0d hit a line from before the invalidate-all of cycle %0d",
+                   c,
+                   cycle - 2,
+                   inv_quiet_from - 2
+                   ));
+        end else begin
+          tb_info($sformatf(
+                  "core %0d lookup at cycle %0d, %0d cycles after the command, hit",
+                  c,
+                  cycle - 2,
+                  cycle - inv_quiet_from
+                  ));
+        end
+      end
+    end
+  end
+end
+
+// Ownership requests and snoops on chain lines while the replays run
+bit inv_snoops_on;
+
+task automatic inv_snoops(input line_addr_t lines[$], input int unsigned percent);
+  while (inv_snoops_on) begin
+    if (chance(percent)) begin
+      line_addr_t line = lines[$urandom%lines.size()];
+      if (chance(50)) home_write(line, data_random(), '0);
+      else home_snoop(line, core_mask_t'($urandom));
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Dependent lookups of another core's chain, with retired misses of fresh lines between them
+task automatic inv_replay(input int core, input line_addr_t chain[$], input asid_t asid,
+                          input vmid_t vmid, input bit with_retires);
+  foreach (chain[i]) begin
+    push_op(core, OpLookup, chain[i], asid, vmid, 1'b1, 8);
+    if (with_retires) push_op(core, OpRetire, mix_line(16, $urandom, i), asid, vmid, 1'b0, 0);
+  end
+endtask
+
+localparam int unsigned InvChainLength = 60;
+
+task automatic test_invall_traffic();
+  line_addr_t             chains             [   MaxCores] [$];
+  line_addr_t             all_lines          [          $];
+  line_addr_t             after              [   MaxCores] [$];
+  key_t                   stale_keys         [          $];
+  longint unsigned        lookups_start      [   MaxCores];
+  longint unsigned        hits_start;
+  longint unsigned        replay_lookups;
+  longint unsigned        stale_hits;
+  int unsigned            writes_at_command;
+  int unsigned            flights_at_command;
+  int unsigned            waited = 0;
+  bit                     running;
+  counters_t              snap;
+  logic            [31:0] status;
+  bit                     vouched_before     [line_addr_t];
+  set_backpressure();
+  llc_poison_pct = 0;
+  axi_b_lat_min  = 150;
+  axi_b_lat_max  = 300;
+  init_block(2'd1, 8, 0, 8, 0);
+
+  // One chain recorded on every core
   for (int c = 0; c < NumCores; c++) begin
-    foreach (core_q[c][i]) begin
-      if (core_q[c][i].kind == OpAccess || core_q[c][i].kind == OpAccessFast)
-        core_q[c][i].kind = OpLookup;
+    new_chain(chains[c], InvChainLength);
+    foreach (chains[c][i]) begin
+      all_lines.push_back(chains[c][i]);
+      push_op(c, OpAccessFast, chains[c][i], asid_t'(16'h20 + c), 16'h3, 1'b0, 2);
+    end
+  end
+  wait_idle(40_000);
+  wait_cycles(100);
+
+  // Replays of each chain on the next core, recording fresh lines meanwhile
+  for (int c = 0; c < NumCores; c++) begin
+    int source = (c + NumCores - 1) % NumCores;
+    lookups_start[c] = u_score.lookups_per_core[c];
+    inv_replay(c, chains[source], asid_t'(16'h20 + source), 16'h3, 1'b1);
+  end
+  hits_start    = stat_hits;
+  inv_snoops_on = 1'b1;
+  fork
+    inv_snoops(all_lines, 3);
+  join_none
+
+  // Command once every replay is a third through and streams have lines in flight
+  do begin
+    @(posedge clk);
+    waited++;
+    running = flights.size() != 0 && u_axi_check.writes_outstanding() != 0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (u_score.lookups_per_core[c] < lookups_start[c] + InvChainLength / 3) running = 1'b0;
+    end
+  end while (!running && waited < 20_000);
+  if (!running) tb_error("replays never reached the command point with fills and writes pending");
+
+  // Snoops and retires stop, lookups go on through the command
+  // The buffer's lines are freed at some point during the command, which the reference model
+  // cannot place, so no snoop is sent between the command and its completion.
+  inv_snoops_on = 1'b0;
+  waited        = 0;
+  while (snoop_q.size() != 0 && waited < 1000) begin
+    @(posedge clk);
+    waited++;
+  end
+  for (int c = 0; c < NumCores; c++) begin
+    for (int i = core_q[c].size() - 1; i >= 0; i--) begin
+      if (core_q[c][i].kind == OpRetire) core_q[c].delete(i);
     end
   end
   wait_retires_done(5000);
-  wait_cycles(20);
-
-  writes_at_start  = u_axi_check.writes_outstanding();
-  flights_at_start = flights.size();
+  foreach (held[key]) stale_keys.push_back(key);
+  foreach (flights[id]) begin
+    if (flights[id].alive) stale_keys.push_back(make_key(flights[id].core, flights[id].addr));
+  end
+  replay_lookups = 0;
+  for (int c = 0; c < NumCores; c++)
+    replay_lookups += u_score.lookups_per_core[c] - lookups_start[c];
   tb_info($sformatf(
-          "invalidate-all with %0d writes outstanding and %0d fills in flight",
-          writes_at_start,
-          flights_at_start
+          "%0d of %0d replay lookups hit before the command", stat_hits - hits_start, replay_lookups
           ));
-  if (writes_at_start == 0) tb_error("no metadata write outstanding at the invalidate-all");
-  if (flights_at_start == 0) tb_error("no fill in flight at the invalidate-all");
+  if (stat_hits == hits_start) tb_error("no replay lookup hit before the command");
+
+  // Buffer lines and fills in flight end with the write, which the reference model applies at
+  // once. Prefetches of the recorded history may still leave in the next two cycles, as the
+  // flush rule allows, so the model keeps vouching for it until then.
+  vouched_before = vouched;
   reg_write(RegMaintCmd, 32'(OpInvAll));
+  vouched            = vouched_before;
+  inv_quiet_from     = cycle + 2;
+  writes_at_command  = u_axi_check.writes_outstanding();
+  flights_at_command = flights.size();
+  wait_cycles(2);
+  vouched.delete();
+  tb_info($sformatf(
+          "invalidate-all at cycle %0d with %0d fills in flight, %0d metadata writes outstanding and %0d lines held or pending",
+          inv_quiet_from - 2,
+          flights_at_command,
+          writes_at_command,
+          stale_keys.size()
+          ));
+  if (flights_at_command == 0) tb_error("no fill in flight at the invalidate-all");
+  if (writes_at_command == 0) tb_error("no metadata write outstanding at the invalidate-all");
+  axi_b_lat_min = 2;
+  axi_b_lat_max = 120;
   wait_maint_done(200_000);
   model_inv_all_done();
   reg_read(RegMaintStatus, status);
   if (!status[StInitDone]) tb_error("MAINT_STATUS.init_done clear after invalidate-all");
+  tb_info($sformatf("invalidate-all done at cycle %0d", cycle));
+  inv_snoops_on = 1'b1;
+  fork
+    inv_snoops(all_lines, 3);
+  join_none
 
   // Nothing was recorded since, so the whole table must read zero
   check_table_zero();
 
-  // Recording again
-  axi_b_lat_min       = 2;
-  axi_b_lat_max       = 120;
-  traffic_lookup_only = 1'b0;
-  wait_cycles(4000);
-  traffic_stop();
+  // Replays run out without streams, then every line held or pending at the command misses
+  wait_idle(60_000);
+  inv_snoops_on = 1'b0;
+  wait_cycles(2);
+  wait_idle(5000);
+  hits_start = stat_hits;
+  foreach (stale_keys[i])
+    push_op(key_core(stale_keys[i]), OpLookup, stale_keys[i][LineAddrWidth-1:0], 16'h20, 16'h3,
+            1'b0, 2);
+  wait_idle(20_000);
+  wait_cycles(20);
+  stale_hits = stat_hits - hits_start;
+  tb_info($sformatf(
+          "%0d lines held or pending at the command looked up again, %0d hits",
+          stale_keys.size(),
+          stale_hits
+          ));
+  if (stale_hits != 0)
+    tb_error($sformatf("%0d lookups hit lines from before the invalidate-all", stale_hits));
+  inv_quiet_until = cycle;
+
+  // Recording and streams again
+  for (int c = 0; c < NumCores; c++) begin
+    new_chain(after[c], 30);
+    foreach (after[c][i]) push_op(c, OpAccessFast, after[c][i], 16'h30, 16'h3, 1'b0, 2);
+  end
+  wait_idle(40_000);
+  wait_cycles(100);
+  for (int c = 0; c < NumCores; c++) replay_check(c, after[(c+NumCores-1)%NumCores], 16'h30, 16'h3);
+
   wait_idle(40_000);
   wait_cycles(500);
   read_counters(snap);
@@ -723,22 +886,4 @@ task automatic test_reset_ports();
     hint_check(round == 1);
   end
   u_score.check_rings(NumCores);
-endtask
-
-// ==========================================================================
-// Dispatch
-// ==========================================================================
-
-task automatic run_maint_test(input string name, output bit found);
-  found = 1'b1;
-  case (name)
-    "flush_asid":     test_flush_active(OpFlushAsid, 16'h0007, 16'h0000);
-    "flush_vmid":     test_flush_active(OpFlushVmid, 16'h0000, 16'h0005);
-    "flush_both":     test_flush_active(OpFlushBoth, 16'h0007, 16'h0005);
-    "flush_fill":     test_flush_fill();
-    "drain_resize":   test_drain_resize();
-    "invall_traffic": test_invall_traffic();
-    "reset_ports":    test_reset_ports();
-    default:          found = 1'b0;
-  endcase
 endtask
