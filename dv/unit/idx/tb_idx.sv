@@ -635,6 +635,7 @@ module tb_idx;
       "admission":          test_admission();
       "forward":            test_forward();
       "victims":            test_victims();
+      "victim_room":        test_victim_room();
       "install":            test_install();
       "walk_inv":           test_walk_inv();
       "flush":              test_flush();

@@ -558,6 +558,84 @@ task automatic test_victims();
 endtask
 
 // ============================================================================
+// Victim room for a placement in the compute stage
+// ============================================================================
+
+// The victim requests of every array are held, as the victim arbiter does
+// while it serves other arrays, so the buffer of one array keeps zero to two
+// victims. Four candidates of one full dirty set then arrive in one cycle as
+// two pairs, each evicting two dirty entries, and an install into another
+// full dirty set follows soon after or late. A second placement may enter
+// while the first is in the compute stage only if the buffer has room for the
+// victims of both. Every victim must come out once the requests are released.
+task automatic test_victim_room();
+  localparam int unsigned Array = 5;
+  localparam int unsigned Rounds = 6;
+  int unsigned row;
+  int unsigned set;
+  int unsigned install_sets   [Rounds];
+  int unsigned held;
+  longint      victims_before;
+  inv_all();
+
+  // Full dirty sets on one array
+  row = $urandom % Rows;
+  set = row * 8 + Array;
+  foreach (install_sets[r]) install_sets[r] = ((row + 1 + r) % Rows) * 8 + Array;
+  for (int i = 0; i < IndexWays; i++) begin
+    present_update(make_cand(i % NumCores, make_addr(set), 16'd1, 16'd1));
+    tick();
+    foreach (install_sets[r]) begin
+      present_update(make_cand(i % NumCores, make_addr(install_sets[r]), 16'd1, 16'd1));
+      tick();
+    end
+  end
+  tick(30);
+  if (victim_count != 0) fail("victims before any set was full");
+
+  for (int unsigned round = 0; round < Rounds; round++) begin
+    held           = round % 3;
+    victims_before = victim_count;
+    force dut.arr_victim_valid = '0;
+
+    // Victims held in the buffer
+    for (int unsigned i = 0; i < held; i++) begin
+      present_update(make_cand(4, make_addr(set), 16'd1, 16'd1));
+      tick(4);
+    end
+    tick(6);
+    if (victim_count != victims_before) fail("victim_room: a victim left while held");
+
+    // Two pairs in one cycle, then the install
+    begin
+      upd_cand_t cands[$];
+      for (int k = 0; k < UpdLanes; k++) begin
+        cands.push_back(make_cand(k, make_addr(set), 16'd1, 16'd1));
+      end
+      present_updates(cands);
+    end
+    tick((round < 3) ? 1 : 12);
+    do_install(5, make_entry(make_addr(install_sets[round]), 16'd1, 16'd1));
+    tick(20);
+
+    release dut.arr_victim_valid;
+    tick(30);
+    if (model.victims.size() != 0) begin
+      fail($sformatf("victim_room: round %0d lost %0d victims", round, model.victims.size()));
+    end
+    if (victim_count - victims_before != held + 5) begin
+      fail($sformatf(
+           "victim_room: round %0d gave %0d victims, expected %0d",
+           round,
+           victim_count - victims_before,
+           held + 5
+           ));
+    end
+  end
+  drain_and_check("victim_room");
+endtask
+
+// ============================================================================
 // Fill installs
 // ============================================================================
 

@@ -6,10 +6,10 @@ module tb_axi_mem
   import dpf_pkg::*;
   import tb_axi_pkg::*;
 (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  axi_req_t req_i,
-    output axi_rsp_t rsp_o
+  input  logic     clk_i,
+  input  logic     rst_ni,
+  input  axi_req_t req_i,
+  output axi_rsp_t rsp_o
 );
 
   // ==========================================================================
@@ -28,6 +28,7 @@ module tb_axi_mem
   bit          err_en = 1'b0;
   bit          err_wr_only = 1'b0;
   bit          b_hold = 1'b0;
+  bit          r_hold = 1'b0;
 
   // Results
   int unsigned strays_injected = 0;
@@ -287,7 +288,7 @@ module tb_axi_mem
             strays_injected++;
           end
         end
-        if (!r_stray_q && (eligible.size() != 0) && !chance(r_idle_pct)) begin
+        if (!r_stray_q && !r_hold && (eligible.size() != 0) && !chance(r_idle_pct)) begin
           int unsigned region;
           rd_txn_t     txn;
           r_pick = int'(eligible[$urandom%eligible.size()]);
@@ -324,13 +325,12 @@ module tb_axi_mem
         end
         if (!b_stray_q && (eligible.size() != 0)) begin
           int unsigned pick;
-          pick = eligible[$urandom%eligible.size()];
+          pick         = eligible[$urandom%eligible.size()];
           next.b_valid = 1'b1;
-          next.b = '{
-              id: axi_id_t'(b_list[pick].id),
-              resp: (b_list[pick].region == ErrDec) ? AxiRespDecErr
-                  : (b_list[pick].region == ErrSlv) ? AxiRespSlvErr : AxiRespOkay
-          };
+          next.b.id    = axi_id_t'(b_list[pick].id);
+          next.b.resp  = AxiRespOkay;
+          if (b_list[pick].region == ErrDec) next.b.resp = AxiRespDecErr;
+          if (b_list[pick].region == ErrSlv) next.b.resp = AxiRespSlvErr;
           b_list.delete(pick);
         end
       end

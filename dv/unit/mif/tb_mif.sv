@@ -12,8 +12,8 @@ module tb_mif;
   localparam int Idx = 1;
   localparam longint unsigned Base = 64'h0000_1234_5000;
 
-  // Tag pools of the two clients
-  localparam int RdTags[NumClients] = '{24, 8};
+  // Tag pools of the two clients, read tags raised by id_wait
+  int rd_tags[NumClients] = '{24, 8};
   localparam int WrTags[NumClients] = '{14, 8};
 
   // ==========================================================================
@@ -44,49 +44,49 @@ module tb_mif;
   err_cnt_t                    err_cnt;
 
   dpf_mif #(
-      .Cfg      (Cfg),
-      .axi_req_t(axi_req_t),
-      .axi_rsp_t(axi_rsp_t)
+    .Cfg      (Cfg),
+    .axi_req_t(axi_req_t),
+    .axi_rsp_t(axi_rsp_t)
   ) u_dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .hist_rd_req_valid_i(rd_valid_q[Hist]),
-      .hist_rd_req_i      (rd_req_q[Hist]),
-      .hist_rd_req_ready_o(rd_ready[Hist]),
-      .hist_rdata_valid_o (rdata_valid[Hist]),
-      .hist_rdata_o       (rdata[Hist]),
-      .hist_wr_req_valid_i(wr_valid_q[Hist]),
-      .hist_wr_req_i      (wr_req_q[Hist]),
-      .hist_wr_req_ready_o(wr_ready[Hist]),
-      .hist_wdata_valid_i (wdata_valid_q[Hist]),
-      .hist_wdata_i       (wdata_q[Hist]),
-      .hist_wdata_ready_o (wdata_ready[Hist]),
-      .hist_wrsp_valid_o  (wrsp_valid[Hist]),
-      .hist_wrsp_o        (wrsp[Hist]),
-      .idx_rd_req_valid_i (rd_valid_q[Idx]),
-      .idx_rd_req_i       (rd_req_q[Idx]),
-      .idx_rd_req_ready_o (rd_ready[Idx]),
-      .idx_rdata_valid_o  (rdata_valid[Idx]),
-      .idx_rdata_o        (rdata[Idx]),
-      .idx_wr_req_valid_i (wr_valid_q[Idx]),
-      .idx_wr_req_i       (wr_req_q[Idx]),
-      .idx_wr_req_ready_o (wr_ready[Idx]),
-      .idx_wdata_valid_i  (wdata_valid_q[Idx]),
-      .idx_wdata_i        (wdata_q[Idx]),
-      .idx_wdata_ready_o  (wdata_ready[Idx]),
-      .idx_wrsp_valid_o   (wrsp_valid[Idx]),
-      .idx_wrsp_o         (wrsp[Idx]),
-      .axi_req_o          (axi_req),
-      .axi_rsp_i          (axi_rsp),
-      .err_o              (err),
-      .err_cnt_o          (err_cnt)
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .hist_rd_req_valid_i(rd_valid_q[Hist]),
+    .hist_rd_req_i      (rd_req_q[Hist]),
+    .hist_rd_req_ready_o(rd_ready[Hist]),
+    .hist_rdata_valid_o (rdata_valid[Hist]),
+    .hist_rdata_o       (rdata[Hist]),
+    .hist_wr_req_valid_i(wr_valid_q[Hist]),
+    .hist_wr_req_i      (wr_req_q[Hist]),
+    .hist_wr_req_ready_o(wr_ready[Hist]),
+    .hist_wdata_valid_i (wdata_valid_q[Hist]),
+    .hist_wdata_i       (wdata_q[Hist]),
+    .hist_wdata_ready_o (wdata_ready[Hist]),
+    .hist_wrsp_valid_o  (wrsp_valid[Hist]),
+    .hist_wrsp_o        (wrsp[Hist]),
+    .idx_rd_req_valid_i (rd_valid_q[Idx]),
+    .idx_rd_req_i       (rd_req_q[Idx]),
+    .idx_rd_req_ready_o (rd_ready[Idx]),
+    .idx_rdata_valid_o  (rdata_valid[Idx]),
+    .idx_rdata_o        (rdata[Idx]),
+    .idx_wr_req_valid_i (wr_valid_q[Idx]),
+    .idx_wr_req_i       (wr_req_q[Idx]),
+    .idx_wr_req_ready_o (wr_ready[Idx]),
+    .idx_wdata_valid_i  (wdata_valid_q[Idx]),
+    .idx_wdata_i        (wdata_q[Idx]),
+    .idx_wdata_ready_o  (wdata_ready[Idx]),
+    .idx_wrsp_valid_o   (wrsp_valid[Idx]),
+    .idx_wrsp_o         (wrsp[Idx]),
+    .axi_req_o          (axi_req),
+    .axi_rsp_i          (axi_rsp),
+    .err_o              (err),
+    .err_cnt_o          (err_cnt)
   );
 
   tb_axi_mem u_mem (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .req_i (axi_req),
-      .rsp_o (axi_rsp)
+    .clk_i (clk),
+    .rst_ni(rst_n),
+    .req_i (axi_req),
+    .rsp_o (axi_rsp)
   );
 
   // ==========================================================================
@@ -159,6 +159,7 @@ module tb_mif;
   int unsigned rd_out_now           [NumClients];
   int unsigned wr_out_now           [NumClients];
   int unsigned blocked_cycles = 0;
+  longint      max_ar_wait = 0;
   bit          passed = 1'b0;
   bit          w_mid_burst = 1'b0;
 
@@ -203,7 +204,7 @@ module tb_mif;
   function automatic int pick_tag(int client, bit is_write);
     int free_tags[$];
     int count;
-    count = is_write ? WrTags[client] : RdTags[client];
+    count = is_write ? WrTags[client] : rd_tags[client];
     for (int t = 0; t < count; t++) begin
       if ((is_write ? wr_tag_serial[client][t] : rd_tag_serial[client][t]) < 0)
         free_tags.push_back(t);
@@ -215,7 +216,8 @@ module tb_mif;
   // Request record before acceptance
   function automatic req_t new_req(int client, bit is_write, longint unsigned addr,
                                    int unsigned len, int tag);
-    return '{
+    req_t req;
+    req = '{
         client: client,
         is_write: is_write,
         addr: addr,
@@ -231,6 +233,7 @@ module tb_mif;
         region: err_region(err_en, addr),
         from_script: (script[client].size() != 0)
     };
+    return req;
   endfunction
 
   // Random footprint inside one 256-byte group
@@ -264,7 +267,9 @@ module tb_mif;
   // A read may not race a write that mif has not yet accepted
   function automatic bit read_blocked(longint unsigned addr, int unsigned len);
     foreach (reqs[s]) begin
-      if (reqs[s].is_write && !reqs[s].accepted && lines_overlap(reqs[s].addr, reqs[s].len, addr, len))
+      if (reqs[s].is_write && !reqs[s].accepted && lines_overlap(
+              reqs[s].addr, reqs[s].len, addr, len
+          ))
         return 1'b1;
     end
     return 1'b0;
@@ -315,10 +320,10 @@ module tb_mif;
           t = pick_tag(c, 1'b0);
           if (t >= 0) begin
             int s;
-            s = serial_next++;
-            reqs[s] = new_req(c, 1'b0, addr, len, t);
+            s                   = serial_next++;
+            reqs[s]             = new_req(c, 1'b0, addr, len, t);
             rd_tag_serial[c][t] = s;
-            cur_rd[c] = s;
+            cur_rd[c]           = s;
             if (script[c].size() == 0) issue_left--;
           end
         end
@@ -341,10 +346,10 @@ module tb_mif;
           t = pick_tag(c, 1'b1);
           if (t >= 0) begin
             int s;
-            s = serial_next++;
-            reqs[s] = new_req(c, 1'b1, addr, len, t);
+            s                   = serial_next++;
+            reqs[s]             = new_req(c, 1'b1, addr, len, t);
             wr_tag_serial[c][t] = s;
-            cur_wr[c] = s;
+            cur_wr[c]           = s;
             if (script[c].size() == 0) issue_left--;
           end
         end
@@ -400,8 +405,8 @@ module tb_mif;
         // Request handshakes
         if (rd_valid_q[c] && rd_ready[c]) begin
           int s;
-          s = cur_rd[c];
-          reqs[s].accepted = 1'b1;
+          s                 = cur_rd[c];
+          reqs[s].accepted  = 1'b1;
           reqs[s].acc_cycle = cycle;
           if (reqs[s].from_script) void'(script[c].pop_front());
           pend_ar[c].push_back(s);
@@ -413,8 +418,8 @@ module tb_mif;
         end
         if (wr_valid_q[c] && wr_ready[c]) begin
           int s;
-          s = cur_wr[c];
-          reqs[s].accepted = 1'b1;
+          s                 = cur_wr[c];
+          reqs[s].accepted  = 1'b1;
           reqs[s].acc_cycle = cycle;
           if (reqs[s].from_script) void'(script[c].pop_front());
           pend_aw[c].push_back(s);
@@ -444,15 +449,52 @@ module tb_mif;
           s = rd_tag_serial[c][rdata[c].tag];
           if (s < 0) $fatal(1, "client %0d: read beat with idle tag %0d", c, rdata[c].tag);
           if (rdata[c].last != (reqs[s].beat == reqs[s].len))
-            $fatal(1, "client %0d: last %0d on beat %0d of len %0d", c, rdata[c].last, reqs[s].beat,
-              reqs[s].len);
+            $fatal(
+                1,
+                "client %0d: last %0d on beat %0d of len %0d",
+                c,
+                rdata[c].last,
+                reqs[s].beat,
+                reqs[s].len
+            );
           if (rdata[c].err != beat_has_err(reqs[s].region, reqs[s].beat, reqs[s].len))
-            $fatal(1, "client %0d: err %0d on beat %0d at %h", c, rdata[c].err, reqs[s].beat, reqs[s].addr);
-          if ((reqs[s].region == ErrNone)
-              && (rdata[c].data != shadow_beat((reqs[s].addr >> 5) + reqs[s].beat)))
-            $fatal(1, "client %0d: read data mismatch at %h beat %0d", c, reqs[s].addr, reqs[s].beat);
+            $fatal(
+                1,
+                "client %0d: err %0d on beat %0d at %h",
+                c,
+                rdata[c].err,
+                reqs[s].beat,
+                reqs[s].addr
+            );
+          if ((reqs[s].region == ErrNone) && (rdata[c].data != shadow_beat(
+                  (reqs[s].addr >> 5) + reqs[s].beat
+              )))
+            $fatal(
+                1, "client %0d: read data mismatch at %h beat %0d", c, reqs[s].addr, reqs[s].beat
+            );
           reqs[s].beat++;
           if (rdata[c].last) begin
+            int held;
+            held = -1;
+            foreach (pend_ar[c][i]) begin
+              if (pend_ar[c][i] == s) held = i;
+            end
+            // A younger read of the same footprint was sent first and its AR
+            // was taken for an older one, so that older read is still unsent
+            if (held >= 0) begin
+              int unsent;
+              unsent = -1;
+              foreach (reqs[o]) begin
+                if ((unsent < 0) && (o != s) && (reqs[o].client == c) && !reqs[o].is_write
+                    && (reqs[o].ax_cycle != 0) && (reqs[o].beat == 0)
+                    && (reqs[o].addr == reqs[s].addr) && (reqs[o].len == reqs[s].len))
+                  unsent = o;
+              end
+              if (unsent < 0)
+                $fatal(1, "client %0d: read data at %h before its AR", c, reqs[s].addr);
+              pend_ar[c][held]      = unsent;
+              reqs[unsent].ax_cycle = 0;
+            end
             rd_tag_serial[c][rdata[c].tag] = -1;
             reqs.delete(s);
             reads_ok++;
@@ -494,16 +536,26 @@ module tb_mif;
           end
         end
         if (s < 0)
-          $fatal(1, "AR id %0d %h/%0d matches no request of client %0d", axi_req.ar.id, axi_req.ar.addr,
-            axi_req.ar.len, c);
+          $fatal(
+              1,
+              "AR id %0d %h/%0d matches no request of client %0d",
+              axi_req.ar.id,
+              axi_req.ar.addr,
+              axi_req.ar.len,
+              c
+          );
         foreach (open_wr[i]) begin
           int w;
           w = open_wr[i];
-          if ((reqs[w].acc_cycle < reqs[s].acc_cycle)
-              && lines_overlap(reqs[w].addr, reqs[w].len, reqs[s].addr, reqs[s].len))
-            $fatal(1, "AR %h issued before the B of an older write to %h", reqs[s].addr, reqs[w].addr);
+          if ((reqs[w].acc_cycle < reqs[s].acc_cycle) && lines_overlap(
+                  reqs[w].addr, reqs[w].len, reqs[s].addr, reqs[s].len
+              ))
+            $fatal(
+                1, "AR %h issued before the B of an older write to %h", reqs[s].addr, reqs[w].addr
+            );
         end
         reqs[s].ax_cycle = cycle;
+        if (cycle - reqs[s].acc_cycle > max_ar_wait) max_ar_wait = cycle - reqs[s].acc_cycle;
         rd_id_serial[axi_req.ar.id] = s;
         rd_out_now[c]++;
         if (rd_out_now[c] > max_rd_out[c]) max_rd_out[c] = rd_out_now[c];
@@ -516,17 +568,28 @@ module tb_mif;
           $fatal(1, "AW id %0d without a request of client %0d", axi_req.aw.id, c);
         s = pend_aw[c].pop_front();
         if ((64'(axi_req.aw.addr) != reqs[s].addr) || (axi_req.aw.len != reqs[s].len))
-          $fatal(1, "AW %h/%0d does not match client %0d request %h/%0d", axi_req.aw.addr,
-            axi_req.aw.len, c, reqs[s].addr, reqs[s].len);
+          $fatal(
+              1,
+              "AW %h/%0d does not match client %0d request %h/%0d",
+              axi_req.aw.addr,
+              axi_req.aw.len,
+              c,
+              reqs[s].addr,
+              reqs[s].len
+          );
         foreach (open_wr[i]) begin
           int w;
           w = open_wr[i];
           if ((w != s) && ((reqs[w].acc_cycle < reqs[s].acc_cycle)
                            || ((reqs[w].acc_cycle == reqs[s].acc_cycle) && (reqs[w].client == Hist)))
-              && lines_overlap(reqs[w].addr, reqs[w].len, reqs[s].addr, reqs[s].len))
-            $fatal(1, "AW %h issued before the B of an older write to %h", reqs[s].addr, reqs[w].addr);
+              && lines_overlap(
+                  reqs[w].addr, reqs[w].len, reqs[s].addr, reqs[s].len
+              ))
+            $fatal(
+                1, "AW %h issued before the B of an older write to %h", reqs[s].addr, reqs[w].addr
+            );
         end
-        reqs[s].ax_cycle = cycle;
+        reqs[s].ax_cycle            = cycle;
         wr_id_serial[axi_req.aw.id] = s;
         wr_out_now[c]++;
         if (wr_out_now[c] > max_wr_out[c]) max_wr_out[c] = wr_out_now[c];
@@ -627,9 +690,9 @@ module tb_mif;
   endfunction
 
   task automatic test_order();
-    int w0;
-    int r_same;
-    int r_other;
+    int     w0;
+    int     r_same;
+    int     r_other;
     longint b_at;
     // A read behind an outstanding write waits for its B
     u_mem.b_hold = 1'b1;
@@ -659,7 +722,7 @@ module tb_mif;
     u_mem.b_hold = 1'b1;
     wait_cycles(30);
     if (find_req(Idx, 1'b1, Base + 5 * 256) >= 0) $fatal(1, "order: first write not complete");
-    b_at = cycle;
+    b_at         = cycle;
     u_mem.b_hold = 1'b0;
     drain("order");
     $display("order: blocked requests issued after the B, %0d cycles to drain from cycle %0d",
@@ -719,9 +782,74 @@ module tb_mif;
             || (max_rd_out[Hist] != Cfg.AxiReadIds - Cfg.AxiIndexReadIds)
             || (max_wr_out[Idx] != Cfg.AxiIndexWriteIds)
             || (max_wr_out[Hist] != Cfg.AxiWriteIds - Cfg.AxiIndexWriteIds))
-          $fatal(1, "id_reuse: pools not exhausted: rd %0d/%0d wr %0d/%0d", max_rd_out[Hist],
-            max_rd_out[Idx], max_wr_out[Hist], max_wr_out[Idx]);
+          $fatal(
+              1,
+              "id_reuse: pools not exhausted: rd %0d/%0d wr %0d/%0d",
+              max_rd_out[Hist],
+              max_rd_out[Idx],
+              max_wr_out[Hist],
+              max_wr_out[Idx]
+          );
         if (blocked_cycles == 0) $fatal(1, "id_reuse: no request ever waited for an ID");
+      end
+      "id_wait": begin
+        // More read tags than IDs and R held, so both read pools run dry
+        int unsigned pool  [NumClients];
+        int unsigned taken [NumClients];
+        int unsigned total;
+        pool[Hist]    = Cfg.AxiReadIds - Cfg.AxiIndexReadIds;
+        pool[Idx]     = Cfg.AxiIndexReadIds;
+        rd_tags[Hist] = 32;
+        rd_tags[Idx]  = 2 * pool[Idx];
+        total         = rd_tags[Hist] + rd_tags[Idx];
+        u_mem.r_hold  = 1'b1;
+        rd_rate_pct   = 100;
+        wr_rate_pct   = 0;
+        groups        = 1024;
+        issue_left    = total;
+        wait_cycles(200);
+
+        // Accepted reads hold their IDs, so each client waits at its pool size
+        for (int c = 0; c < NumClients; c++) begin
+          taken[c] = 0;
+          foreach (reqs[s]) begin
+            if ((reqs[s].client == c) && reqs[s].accepted) taken[c]++;
+          end
+          if ((taken[c] != pool[c]) || (max_rd_out[c] != pool[c]))
+            $fatal(
+                1,
+                "id_wait: client %0d took %0d reads, %0d sent, with %0d IDs",
+                c,
+                taken[c],
+                max_rd_out[c],
+                pool[c]
+            );
+          if (!rd_valid_q[c] || rd_ready[c])
+            $fatal(1, "id_wait: client %0d has no read waiting for an ID", c);
+        end
+
+        u_mem.r_hold = 1'b0;
+        drain("id_wait");
+        if (reads_ok != total) $fatal(1, "id_wait: %0d of %0d reads completed", reads_ok, total);
+      end
+      "rd_fair": begin
+        // Round robin over waiting reads with AR always ready. Each waiting
+        // read holds a read ID, so at most AxiReadIds - 1 reads are sent
+        // ahead of it.
+        longint bound;
+        bound              = Cfg.AxiReadIds + 2;
+        u_mem.ar_ready_pct = 100;
+        u_mem.r_lat_min    = 1;
+        u_mem.r_lat_max    = 8;
+        rd_rate_pct        = 100;
+        wr_rate_pct        = 0;
+        groups             = 1024;
+        issue_left         = 6000;
+        drain("rd_fair");
+        $display("rd_fair: longest wait from acceptance to AR %0d cycles, bound %0d", max_ar_wait,
+                 bound);
+        if (max_ar_wait > bound)
+          $fatal(1, "rd_fair: a read waited %0d cycles for AR, bound %0d", max_ar_wait, bound);
       end
       "errors", "errors_long": begin
         int unsigned rounds;
@@ -745,16 +873,16 @@ module tb_mif;
           set_random_channel(50, 30);
           rd_rate_pct = 80;
           wr_rate_pct = 60;
-          issue_left = 100000;
-          cut = 200 + $urandom % 300;
+          issue_left  = 100000;
+          cut         = 200 + $urandom % 300;
           wait_cycles(cut);
           @(negedge clk);
           rst_n = 1'b0;
           wait_cycles(2);
           // Memory survives the reset, so the model takes it over
-          shadow = u_mem.mem;
+          shadow      = u_mem.mem;
           strays_seen = u_mem.strays_injected;
-          issue_left = 0;
+          issue_left  = 0;
           // Requests are presented already in the first cycle after reset
           push_script(Hist, 1'b0, Base + 64, 1);
           push_script(Idx, 1'b1, Base + 3 * 256, 7);
