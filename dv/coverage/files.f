@@ -1,0 +1,1 @@
+dv/coverage/tb_cover.sv
