@@ -17,10 +17,9 @@ VLINT_FLAGS := --lint-only -Wall -Isyn syn/lint.vlt
 VSIM_FLAGS  := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                --x-initial unique --x-assign unique -Irtl
 
-# C++ optimization per testbench: most builds take longer to compile than to run
+# C++ optimization, set per testbench with OPT_<unit> or OPT_top<build>. Every
+# testbench takes longer to compile at -O1 than it saves in its runs.
 OPT         ?= -O0
-OPT_idx     := -O1
-OPT_hwc     := -O1
 RUN_FLAGS   := +verilator+rand+reset+2 +verilator+quiet
 
 UNIT_DIRS   := $(sort $(dir $(wildcard dv/unit/*/tests.txt)))
@@ -28,40 +27,71 @@ UNITS       := $(patsubst dv/unit/%/,%,$(UNIT_DIRS))
 
 .PHONY: all lint test elab model accept unit-tests top-tests clean $(addprefix unit-,$(UNITS))
 
-all: lint test elab
+all: test lint elab
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every shipped build
 # ----------------------------------------------------------------------------
 
-lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint: verilator build $$b"; \
-	  $(VERILATOR) $(VLINT_FLAGS) -f $(RTL_F) syn/dpf_build.sv --top-module dpf_build -GBuild=$$b; \
-	  echo "lint: slang build $$b"; \
-	  $(SLANG) -q -f $(RTL_F) syn/dpf_build.sv --top dpf_build -G Build=$$b; \
-	done
+# One target per build, so that make -j fills the cores with them
+.PHONY: $(addprefix lint-,$(BUILDS))
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint: verilator build $*"
+	@$(VERILATOR) $(VLINT_FLAGS) -f $(RTL_F) syn/dpf_build.sv --top-module dpf_build -GBuild=$*
+	@echo "lint: slang build $*"
+	@$(SLANG) -q -f $(RTL_F) syn/dpf_build.sv --top dpf_build -G Build=$*
 
 # ----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design, no latch, loop or bad net
 # ----------------------------------------------------------------------------
 
-elab:
+ELAB_BUILDS := 0 1
+
+.PHONY: $(addprefix elab-,$(ELAB_BUILDS))
+
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+
+$(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	@set -e; for b in 1 0; do \
-	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/build$$b.log -c syn/elab.tcl -- $$b $(RTL_SRC) syn/dpf_build.sv \
-	    || { echo "elab: build $$b failed, see $(BUILD)/elab/build$$b.log"; exit 1; }; \
-	  echo "elab: build $$b clean"; \
-	done
+	@TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/build$*.log -c syn/elab.tcl -- $* $(RTL_SRC) syn/dpf_build.sv \
+	  || { echo "elab: build $* failed, see $(BUILD)/elab/build$*.log"; exit 1; }
+	@echo "elab: build $* clean"
 
 # ----------------------------------------------------------------------------
 # Tests: unit testbenches and the top-level testbench
 # ----------------------------------------------------------------------------
 
 # Every testbench build and every top-level test is a target of its own, so
-# make -j spreads them over the cores. Verilator leaves the C++ build to the
+# make -j spreads them over the cores. The run scripts build the C++ under the
 # job server of the calling make (the + recipes), so make -j2 caps it as well.
 TEST_FLAGS  := $(subst -j $(JOBS) ,,$(VSIM_FLAGS))
+opt_unit     = $(or $(OPT_$(1)),$(OPT))
+opt_top      = $(or $(OPT_top$(1)),$(OPT))
+
+# Verilator's run-time library is compiled once per optimization level and
+# linked into every testbench, where each build folder would compile it again.
+# Its model holds a delay, so that it is built for timing as every testbench is.
+RUNTIME_OBJS := verilated verilated_timing verilated_threads
+runtime_stamp = $(BUILD)/runtime/$(subst -,,$(1))/built
+runtime_flags = $(foreach o,$(RUNTIME_OBJS),$(abspath $(BUILD)/runtime/$(subst -,,$(1)))/$(o).o) \
+                -MAKEFLAGS VM_GLOBAL_FAST=
+
+$(BUILD)/runtime/%/built: Makefile
+	@mkdir -p $(@D)
+	@echo 'module runtime; initial #1 $$finish; endmodule' > $(@D)/runtime.sv
+	@$(VERILATOR) $(subst --binary,--cc --exe --main,$(TEST_FLAGS)) -CFLAGS -$* $(@D)/runtime.sv \
+	  --top-module runtime -Mdir $(@D) > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
+	+@$(MAKE) -s -C $(@D) -f Vruntime.mk $(addsuffix .o,$(RUNTIME_OBJS)) >> $(@D)/build.log 2>&1 \
+	  || { tail -20 $(@D)/build.log; echo "runtime: -$* failed"; exit 1; }
+	@touch $@
+
+# Lint and elaboration wait for the run-time library only so that make -j
+# starts the testbench builds ahead of them.
+$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(ELAB_BUILDS)): | $(call runtime_stamp,$(OPT))
+
 TOP_LIST    := dv/top/tests.txt
 TOP_BUILDS  := $(shell awk '!/^\#/ && NF {print ($$1 == "known-fail") ? $$2 : $$1}' $(TOP_LIST) | sort -u)
 TOP_TESTS   := $(shell awk '!/^\#/ && NF {if ($$1 == "known-fail") print "top-b" $$2 "/" $$3; \
@@ -69,21 +99,36 @@ TOP_TESTS   := $(shell awk '!/^\#/ && NF {if ($$1 == "known-fail") print "top-b"
 
 .PHONY: $(addprefix top-b,$(TOP_BUILDS)) $(TOP_TESTS)
 
-test: unit-tests top-tests
+# Longest builds first, so that make -j2 does not end on one of them alone
+UNITS_FIRST   := idx hwc pfq csr str
+UNITS_ORDERED := $(filter $(UNITS),$(UNITS_FIRST)) $(filter-out $(UNITS_FIRST),$(UNITS))
 
-unit-tests: $(addprefix unit-,$(UNITS))
+test: top-tests unit-tests
+
+unit-tests: $(addprefix unit-,$(UNITS_ORDERED))
+
+$(foreach u,$(UNITS),$(eval unit-$(u): $(call runtime_stamp,$(call opt_unit,$(u)))))
+
+# A unit testbench compiles as one C++ file, because the precompiled headers
+# of a parallel build cost more than they save at this size.
+UNIT_MAKEFLAGS := -MAKEFLAGS VM_PARALLEL_BUILDS=0
 
 $(addprefix unit-,$(UNITS)): unit-%:
-	+@dv/run_unit.sh $* $(BUILD)/unit/$* "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(or $(OPT_$*),$(OPT))" "$(RUN_FLAGS)"
+	+@dv/run_unit.sh $* $(BUILD)/unit/$* \
+	  "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(call opt_unit,$*) $(call runtime_flags,$(call opt_unit,$*)) \
+	  $(UNIT_MAKEFLAGS)" "$(RUN_FLAGS)"
 
-top-tests: $(TOP_TESTS)
+top-tests: $(addprefix top-b,$(TOP_BUILDS)) $(TOP_TESTS)
 	@[ -f $(TOP_LIST) ] || { echo "top-tests: $(TOP_LIST) missing"; exit 1; }
 	@[ -n "$(TOP_TESTS)" ] || { echo "top-tests: $(TOP_LIST) lists no test"; exit 1; }
 	@echo "top: $(words $(TOP_TESTS)) run, $$(cat $(foreach t,$(TOP_TESTS),$(BUILD)/top/$(subst top-,,$(t)).result) \
 	  | grep -c '^KNOWN-FAIL') known failures"
 
+$(foreach b,$(TOP_BUILDS),$(eval top-b$(b): $(call runtime_stamp,$(call opt_top,$(b)))))
+
 $(addprefix top-b,$(TOP_BUILDS)): top-b%:
-	+@dv/run_top.sh $(BUILD)/top "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(or $(OPT_top$*),$(OPT))" "$(RUN_FLAGS)" \
+	+@dv/run_top.sh $(BUILD)/top \
+	  "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(call opt_top,$*) $(call runtime_flags,$(call opt_top,$*))" "$(RUN_FLAGS)" \
 	  $(TOP_LIST) $* none
 
 $(foreach t,$(TOP_TESTS),$(eval $(t): $(firstword $(subst /, ,$(t)))))
@@ -107,15 +152,41 @@ MUTANT_IDS   := $(shell awk -F'\t' -v keep=" $(strip $(MUTANT_UNITS)) " '$$1 ~ /
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	@echo "mutants: $(words $(MUTANT_IDS)) rows killed or waived"
 
-$(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
-	+@dv/mutants/run.sh $* "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(OPT)" "$(RUN_FLAGS)"
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%: $(call runtime_stamp,$(OPT))
+	+@dv/mutants/run.sh $* "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(OPT) $(call runtime_flags,$(OPT))" "$(RUN_FLAGS)"
+
+# ----------------------------------------------------------------------------
+# Coverage: unit testbenches and top-level build 1, merged against 90%
+# ----------------------------------------------------------------------------
+
+# A failing run is only recorded here, and the report fails on it after merging.
+COV_DIR     := $(BUILD)/coverage
+COV_VCMD     = $(VERILATOR) $(TEST_FLAGS) --coverage-line --coverage-user -CFLAGS
+COV_TOP     := $(patsubst top-b1/%,cov-top-b1/%,$(filter top-b1/%,$(TOP_TESTS)))
+
+.PHONY: coverage cov-top-b1 $(addprefix cov-unit-,$(UNITS)) $(COV_TOP)
+
+coverage: $(addprefix cov-unit-,$(UNITS)) $(COV_TOP)
+	@dv/coverage/report.py $(COV_DIR) dv/coverage/exclude.txt 90 $(TOP_LIST) 1 $(UNITS)
+
+$(addprefix cov-unit-,$(UNITS)): cov-unit-%:
+	@mkdir -p $(COV_DIR)
+	+@dv/run_unit.sh $* $(COV_DIR)/unit/$* "$(COV_VCMD) $(or $(OPT_$*),$(OPT))" "$(RUN_FLAGS)" \
+	  2>&1 | tee $(COV_DIR)/unit-$*.log
+
+cov-top-b1:
+	+@dv/run_top.sh $(COV_DIR)/top "$(COV_VCMD) $(OPT)" "$(RUN_FLAGS)" $(TOP_LIST) 1 none
+
+$(COV_TOP): cov-top-b1/%: cov-top-b1
+	@dv/run_top.sh $(COV_DIR)/top "$(COV_VCMD)" "$(RUN_FLAGS)" $(TOP_LIST) 1 $* || true
 
 # ----------------------------------------------------------------------------
 # Acceptance measurements at default size, outside CI for their run time
 # ----------------------------------------------------------------------------
 
+# The C++ build takes its jobs from make's job server, so make -j2 accept caps it
 accept:
-	@TEST_TIMEOUT=3600 dv/run_top.sh $(BUILD)/accept "$(VERILATOR) $(VSIM_FLAGS) -CFLAGS -O1" "$(RUN_FLAGS)" dv/top/accept.txt
+	+@TEST_TIMEOUT=3600 dv/run_top.sh $(BUILD)/accept "$(VERILATOR) $(TEST_FLAGS) -CFLAGS -O1" "$(RUN_FLAGS)" dv/top/accept.txt
 
 # ----------------------------------------------------------------------------
 # Murphi models of the buffer coherence, outside CI
@@ -124,6 +195,21 @@ accept:
 model:
 	@command -v rumur > /dev/null || { apt-get update -q && apt-get install -y -q rumur; }
 	@dv/model/run.sh $(BUILD)/model
+
+# ----------------------------------------------------------------------------
+# Formal proofs at small sizes, each with a Verilator run of its properties
+# ----------------------------------------------------------------------------
+
+FORMAL_PROOFS := $(patsubst dv/formal/%/,%,$(sort $(dir $(wildcard dv/formal/*/*.sby))))
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@[ -n "$(FORMAL_PROOFS)" ] || { echo "formal: no proof found in dv/formal"; exit 1; }
+	@echo "formal: $(words $(FORMAL_PROOFS)) proofs and their simulations passed"
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	+@dv/formal/run.sh $* $(BUILD)/formal/$* "$(VERILATOR) $(TEST_FLAGS) -CFLAGS -O1" "$(RUN_FLAGS)"
 
 # ----------------------------------------------------------------------------
 # Synthesis and slow-corner timing at default size, outside CI

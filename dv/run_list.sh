@@ -5,6 +5,7 @@
 # usage: run_list.sh LIST BINARY OUT_DIR "RUN FLAGS" LABEL [TEST]
 # A test passes only when the binary exits 0 and its last line is TEST PASSED.
 # TEST runs that entry alone and leaves its verdict in OUT_DIR/TEST.result.
+# With COVERAGE_DIR set, each test writes its coverage data to COVERAGE_DIR/TEST.dat.
 set -u
 list=$1; bin=$2; out=$3; rflags=$4; label=$5; only=${6:-}
 fails=0; known=0; ran=0
@@ -17,8 +18,13 @@ while read -r first rest; do
   [ -n "$only" ] && [ "$name" != "$only" ] && continue
   log="$out/$name.log"
   ran=$((ran + 1))
+  cov=()
+  if [ -n "${COVERAGE_DIR:-}" ]; then
+    rm -f "$COVERAGE_DIR/$name.dat"
+    cov=("+verilator+coverage+file+$COVERAGE_DIR/$name.dat")
+  fi
   # shellcheck disable=SC2086
-  timeout "${TEST_TIMEOUT:-900}" "$bin" $rflags +TEST=$name $rest > "$log" 2>&1
+  timeout "${TEST_TIMEOUT:-900}" "$bin" $rflags +TEST=$name $rest "${cov[@]}" > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && [ "$(tail -n 1 "$log")" = "TEST PASSED" ]; then ok=1; else ok=0; fi
   if [ $ok -eq 1 ] && [ $expect = pass ]; then
