@@ -292,8 +292,8 @@ tested.
 The run-ahead policy of section 5.2 of the interface specification was
 reviewed after it was written. The findings are listed below with the same
 columns. The arbiter's second selection stage, which moved the drop checks of
-ordinary candidates one cycle later, was added after this review and has not
-been reviewed.
+ordinary candidates one cycle later, was added after this review and is
+covered by the review of section 5.
 
 .. list-table::
    :header-rows: 1
@@ -312,10 +312,15 @@ been reviewed.
        unresolved count stays at 2 and the stream offers nothing more until
        the two lines are evicted.
      - Major
-     - Not fixed. The unresolved count could cover only fills in flight, or
-       a late advance could detach the lines issued before it. Listed as a
-       known weakness.
-     - None yet.
+     - A late advance detaches every line the stream has issued, because all
+       of them lie behind the demand, and sets the unresolved count to zero.
+       A later event of a detached line is counted like any other, and the
+       count stops at zero.
+     - unit/str/p1_l1_lines (the stored successors stay unused in the
+       buffer, and every line of the walk after the first late advance
+       hits), unit/str/p1_off_path (a stream advanced late that leaves the
+       demand's path issues exactly its depth and stops), and the unit's
+       reference model in every stream test.
    * - P2
      - A context is reallocated four times, so its 2-bit generation wraps,
        and a hit on a line of the first occupant credits the fourth and
@@ -348,9 +353,11 @@ been reviewed.
        lookahead in every window and rule 3 never applies. Rules 2 and 3
        share one threshold.
      - Minor
-     - Not fixed. A separate evicted threshold would remove the coupling.
-       Listed as a known weakness.
-     - None yet.
+     - late_hi stops at 1, so a late_hi_shift above 6 acts as 6. Rules 2
+       and 3 still share the threshold, so a window in which both evicted and
+       late lines reach it lowers the lookahead.
+     - unit/thr/late_hi_clamp (shifts 6, 9, 12 and 15), unit/thr/random
+       (shifts 0 to 8 against the unit's model).
    * - P6
      - Cores 0 and 1 walk the same recorded leaves 10 cycles apart. Each
        line goes to whichever core offered it first, because a line in
@@ -367,8 +374,14 @@ been reviewed.
        run-ahead count again, so a stream can issue more than its depth of
        unconfirmed lines after it leaves the demand's path.
      - Minor
-     - Not fixed. Listed as a known weakness.
-     - None yet.
+     - Not fixed. The fix of P1 does not remove it, because an event does not
+       show whether its line was issued before or after the late advance.
+       Section 5.2 of the interface specification states the resulting
+       bound: each detached line that the demand finds afterwards lets a
+       stream off the demand's path issue up to two lines beyond its depth.
+       Listed as a known weakness.
+     - unit/str/p7_detached_hit (the bound with one such line) and
+       unit/str/p1_off_path (without one).
    * - P8
      - The events of an allocation cycle are not specified: the head-path
        request of the first successor could count as an arbiter take, and a
@@ -382,12 +395,161 @@ been reviewed.
        The demand-miss rule suppresses the request, X has left the queue, and
        the lookup matches nothing, so the correct stream takes a mismatch.
      - Minor
-     - Not fixed. Listed as a known weakness.
+     - Not fixed. A taken address can wait in a port slot of the arbiter for
+       any number of cycles, so the stream alone cannot tell when a lookup
+       suppresses its request. The arbiter would have to report such a drop
+       as late and withdraw the mismatch. Listed as a known weakness.
      - None yet.
    * - P10
      - Another core's writes snoop four issued lines ahead of the demand.
        The demand misses them, matches nothing and kills a stream that is on
        its path.
      - Minor
-     - Not fixed. Listed as a known weakness.
+     - Not fixed. The snoop event of a line names its stream but not its
+       address, so a later miss on the line cannot be matched to the stream.
+       Listed as a known weakness.
+     - None yet.
+
+5 Review of the detaching late advance and the arbiter's second stage
+=====================================================================
+
+The run-ahead policy of section 5.2, as revised by the fixes of P1 and P5,
+was reviewed again together with the arbiter's second selection stage and
+the preference of buffer replacement for lines of reallocated streams. The
+review read the requirements and the interface specification only. Its
+findings are listed below with the same columns. P11 is fixed. The
+others give the proposed fix and are listed as known weaknesses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P11
+     - Kill threshold 4, lookahead 8, LLC latency 60. A new stream follows a
+       walk whose misses come 10 cycles apart, so for about 60 cycles every
+       miss on the path finds the stream's line pending. Between these
+       misses the core misses one line that no stream holds. Only a hit
+       clears the mismatch count, so the fourth unrelated miss kills a
+       stream whose every line was wanted.
+     - Major
+     - A hit, a line found pending by a demand lookup and a late advance
+       each clear the stream's mismatch count, and they outweigh an
+       unmatched miss in the same cycle (section 5.2).
+     - unit/str/late_clears_mismatch. The stream outlives four unrelated
+       misses between pending finds and four between late advances, and
+       four unrelated misses in a row still kill it.
+   * - P12
+     - Only the retire port is in commit order, so a core can look up X6
+       before X1 to X5. With lookahead 4, X1 to X4 pending and X5 to X8
+       queued, the miss on X6 is a late advance that detaches X1 to X4 and
+       zeroes the counts. The stream takes X7 to X10, the later lookups of
+       X1 to X4 lower the run-ahead count again, and it takes X11 to X14,
+       eight lines ahead at lookahead 4. The lookup of X5 matches nothing,
+       so it is a mismatch and a trigger.
+     - Major
+     - Not fixed. Section 5.2 should state that lookups can arrive out of
+       program order. A late advance would unlink the stream's issued lines
+       and candidates as a reallocation does, and the addresses it removes
+       would be kept in a short list whose matches count as late and as
+       neither mismatch nor trigger. This would also remove P7.
+     - None yet.
+   * - P13
+     - Section 5 does not give the arbiter's stages by cycle. An ordinary
+       candidate leaves the queue in its offer cycle o and is requested in
+       o+3, so for three cycles it is neither queued nor pending, while the
+       demand rule covers lookups in r-2 and r-1 only. A lookup in cycle o
+       is a trigger and a mismatch (as P9), and the request is not
+       suppressed. The text does not say whether the head candidate passes
+       the second stage.
+     - Major
+     - Not fixed. Section 5.2 should give the stages by cycle, the stage of
+       each drop check, and that the head candidate bypasses the second
+       stage, and the demand rule or the queue match should cover every
+       cycle from take to request.
+     - None yet.
+   * - P14
+     - A context passes from stream A to stream B in cycle n while A's
+       candidate Y waits in the second stage. If Y is requested in n+1 its
+       line is linked to the context after the unlink of cycle n, and its
+       hit credits B. Behind a flush the same candidate gives a request in
+       cycle w+2.
+     - Minor
+     - Not fixed. A kill or reallocation should withdraw the stream's
+       candidates in every arbiter stage, and the stale-line rule of
+       section 5.3 should use the generation stored with the line.
+     - None yet.
+   * - P15
+     - Every event that lowers the run-ahead count also lowers the
+       unresolved count, and a late advance zeroes both, so the unresolved
+       count never exceeds the run-ahead count and its limit never decides.
+       Both are defined as numbers of lines, yet a detached line's event
+       lowers them, and at lookahead 1 the table and the definition give
+       different offers.
+     - Minor
+     - Not fixed. The counts should be defined by the event table alone,
+       and the unresolved limit either removed or given a purpose.
+     - None yet.
+   * - P16
+     - Lookahead 16 and no credit on port 0 for ten cycles, so candidates Y1
+       and Y2 wait in the arbiter. A late advance zeroes the counts, the
+       stream takes Z1 to Z4, then Y1 and Y2 are dropped as in flight for
+       another core and each drop lowers the run-ahead count. The stream
+       issues six lines after leaving the path where section 5.2 allows
+       four.
+     - Minor
+     - Not fixed. Removed by the fix proposed for P12. Otherwise the bound
+       of section 5.2 must add one line for each candidate taken before a
+       late advance and dropped after it.
+     - None yet.
+   * - P17
+     - A head candidate for X of core 0 reaches the ports in the cycle an
+       ordinary candidate for X of core 1 is due. Section 8 serves the head
+       first but also lets either candidate win, and does not say whether a
+       losing first successor counts as filtered. No outcome is given for an
+       ordinary candidate without credit, buffer line or in-flight entry.
+     - Minor
+     - Not fixed. Section 8 should give one row per case.
+     - None yet.
+   * - P18
+     - Two streams of a core hold L among their first four queued
+       addresses. A miss on L advances both, and the text does not say
+       whether LATE and the window's late count rise once or once per
+       stream.
+     - Minor
+     - Not fixed. One lookup should add at most one to LATE and to the
+       window's late count.
+     - None yet.
+   * - P19
+     - A flush kills a stream whose queue holds A to D, and the context is
+       not reused. A later miss on A reads as a late advance of the dead
+       stream under one reading of section 5.2 and as a trigger under
+       another.
+     - Minor
+     - Not fixed in the specification. A killed stream should take part in
+       no match, with its queue cleared in its kill cycle.
+     - None yet.
+   * - P20
+     - A hit arrives in the cycle the 64th issue closes a throttle window.
+       Section 10 does not say which window it belongs to, nor whether
+       events of lines unlinked by a reallocation count.
+     - Minor
+     - Not fixed in the specification. Events of the closing cycle should
+       belong to the closing window, and every event of a core's line
+       should count.
+     - None yet.
+   * - P21
+     - Invalidate-all discards the fill of L for core 0 while the request
+       is still at the LLC, then completes, and a new stream of core 1
+       requests L. The text does not say whether the discarded request
+       still counts as in flight, nor whether a trigger during the command
+       can start a stream from an entry not yet cleared.
+     - Minor
+     - Not fixed in the specification. A request should stay in flight for
+       the filter until its response arrives, and no trigger should be
+       admitted while invalidate-all runs.
      - None yet.
