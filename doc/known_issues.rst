@@ -27,81 +27,58 @@ line gives the test, what it shows and the reason.
        fit on average.
    * - top/0/accept_scan (make accept)
      - Accuracy. The 16-core range-scan trace in hinted mode at 1/4
-       sampling has not been measured on this revision. With the run-ahead
-       policy of section 5.2 and the adaptive lookahead, on a development
-       copy of the stream engine before the fixes of review findings P3 and
-       P4 and with the test changed to leave the lookahead adaptive, the run
-       (seed 702) gave 77.3% coverage of recurring misses against 70% and
-       67.1% accuracy against 75%. Two attempts were made (depth ramped with
-       confirmations, 67.1%, and depth fixed at 16, 65.2%). Most unused
-       prefetches are issued at stream ends, where a recorded scan stops at
-       a point the stream cannot predict, and a lower lookahead turns them
-       into late lines instead, because a core misses about every 10 cycles
-       against 40 to 60 cycles of LLC latency. Reaching 75% probably needs
-       a scan-boundary mark in the history or a choice among several
+       sampling (seed 702, ``make accept``) covered 77.4% of 10,001
+       recurring misses against 70% and reached 67.9% accuracy against 75%
+       (7,743 of 11,400 prefetches used, the same from the USED and ISSUED
+       counters). Of the 3,657 unused prefetches, 1,387 were left unused at
+       the end and 392 evicted beyond the end of a recorded scan, 660 were
+       lines already in flight or held for another core, and 1,009 were
+       found late. Three attempts at the stream policy gave 67.1%, 65.2% and
+       67.9%. Most of the loss is at scan ends, where a recorded scan stops
+       at a point the stream cannot predict. Reaching 75% probably needs a
+       scan-boundary mark in the history or a choice among several
        pointers.
-   * - top/0/accept_scan (make accept)
-     - The ISSUED counter of core 3 reads fewer prefetches than the
-       testbench sees on the LLC ports (2,218 against 2,253 in one run, 2,390
-       against 2,518 in another). The arbiter asserts in every cycle of every
-       test that its per-core issue counts add up to its valid LLC requests
-       and that each request counts against the core it names, so the count
-       leaving the arbiter is exact. The test reads the 240 counters one
-       register at a time and compares them with the testbench's totals only
-       after the last read, so any prefetch issued after core 3's ISSUED read
-       shows as a shortfall. The run has not been repeated to confirm this.
    * - top/0/saturation (make accept)
-     - No result. The run at default size has not been completed since the
-       test was reworked, so the sustained four records and two issues per
-       cycle are not yet measured at the top level. A profile of the earlier
-       run showed the design's own evaluation, not the testbench, taking the
-       time.
-   * - top/0/accept_mixed (make accept)
-     - Every trace family interleaved over 16 cores, hinted, 1/4 sampling,
-       with light snoop traffic. It reports coverage, accuracy and the
-       unused-prefetch breakdown without a target. It has not yet been run,
-       so it is listed until it has passed without a scoreboard error.
+     - Target four records and two prefetch issues per cycle with no drop
+       other than sampling decisions. The run at default size (seed 701,
+       ``make accept``) presented 4.00 records per cycle over a 2,000-cycle
+       window with REC_DROPPED and UPD_DROPPED zero, but issued 0.76
+       prefetches per cycle (1,662 cycles with fewer than two), and
+       FILLS_DROPPED read 256 and VICTIMS_DROPPED 442. No replayed line hit
+       the buffer. Every one of the 2,611 index-resident triggers found its
+       first successor already in flight, so the streams never ran ahead of
+       a core that misses every 4 cycles against 40 to 60 cycles of LLC
+       latency, and 2,076 of the 2,107 prefetches were still behind the
+       core at the end. Under the run-ahead policy of section 5.2 a stream
+       runs ahead only as the demand confirms it, and lines found late do
+       not let it overtake a core this fast.
+
    * - top/0/saturation_short
-     - The same checks over a 600-cycle window with 200-line chains. It has
-       not been run on build 0. A trial on build 1 (4 cores, where the
-       replay ends before the window) failed on three counts: no record fell
-       in the window, FILLS_DROPPED read 617 because index misses on
-       recording cores start bucket fills that overflow the eight miss
-       entries, and the ports carried 0.88 issues per cycle against 2. The
-       fill drops may also break the no-drop rule at default size.
-   * - top/0/random, top/0/reset_mid, top/2/random, top/3/random,
-       top/3/reset_mid
-     - Builds 0, 2 and 3 (seeds 300, 400, 302, 303 and 403). The latency
-       monitor reports triggers whose index contents it cannot know for
-       certain and whose first successor was requested 9 to 13 cycles after
-       the lookup handshake (for example build 2 core 0, trigger 00411dac60
-       at cycle 12514, build 3 core 13, trigger 00114e8942 at cycle 6505,
-       and build 0 core 2, trigger 0041b2b13b at cycle 27164, 12 cycles).
-       Until one is traced, these may be violations of the 6-cycle bound. In both cases the trigger line itself is prefetched
-       again for the core just before the successor, which points to an
-       ordinary issue of a stream that already held both lines rather than
-       an admitted index hit, but no cycle-by-cycle trace has confirmed it.
-       The monitor does not classify such a request, and it also misses an
-       array hold whose eight cycles include a retry.
-   * - top/0/r5_latency
-     - Review finding R5 at default size (seed 502). The test fails on its
-       own premise: under the run-ahead policy of section 5.2 streams no
-       longer run ahead without demand confirmation, so the background
-       traffic does not bring the in-flight table near full, and the
-       trigger bursts are not measured against a nearly full table. The
-       stimulus must confirm its background streams with lookups.
-   * - top/0/e2e_chain
-     - Default size (seed 200). Core 1 hits 38 of the 39 chain lines after
-       the head, where the test expects every one. The same test passes on
-       build 1. The missing line has not been traced, so it may be a late
-       line under the new arbiter stage or a fault.
-   * - top/1/invall_traffic
-     - The stimulus misses its own premise (seed 706). The mixed traffic
-       before the invalidate-all issued 26 prefetches in all, so no fill was
-       in flight when the command started, and the test fails on that check.
-       Two history writes were outstanding, and the table read zero after
-       the command. The traffic must be replaced by replays of recorded
-       chains so that streams run at the command.
+     - The same checks over a 600-cycle window (seed 703, ``make test``).
+       It presented 4.00 records per cycle with no record or update
+       dropped, but issued 0.73 prefetches per cycle, no replayed line hit
+       the buffer, and FILLS_DROPPED read 10. The cause is the one given for
+       top/0/saturation. A fill dropped for want of a miss entry is a drop
+       counted by FILLS_DROPPED (section 9.1), not a sampling decision,
+       which section 5.1 confines to the index updates, so the test keeps
+       FILLS_DROPPED at zero.
+   * - make coverage
+     - The run of this revision (``make -j2 coverage``, 2,866 s) reached
+       821 of 826 line points (99.4%) and 996 of 1,012 branch points
+       (98.4%) in 37 RTL files, against 90% each, with no exclusion. It
+       fails on three counts. Four of the 14 top-level cover points were
+       never hit: a lookup handshaked in the cycle its line's fill lands, a
+       lookup and a snoop of one line in one cycle, an in-flight table of
+       120 or more entries (reached only by a build-0 test), and an
+       invalidate-all with fills in flight (top/1/invall_traffic, since
+       fixed, failed in that run and wrote no data). The csr unit tests
+       thr_adaptive and thr_adaptive_small failed on sampling exponents
+       (seen 5 or 6, expected 7) because the throttle model of the csr
+       testbench did not yet apply the floor of late_hi (section 10). The
+       model now applies it and both tests pass, but coverage has not been
+       run again. Tests that
+       fail write no coverage data, so unit/idx/saturation_half is not
+       counted.
 
 2 Features not built
 ====================
@@ -115,25 +92,53 @@ The following parts of the specification are not built yet.
    * - Feature
      - State
    * - Formal proofs
-     - The SymbiYosys proofs of the snoop race, the combiner forwarding and
-       the progress bound are not written.
-   * - Coverage and layout
-     - ``make coverage`` and ``make pnr`` do not exist yet.
+     - ``make formal`` runs three SymbiYosys proofs at small sizes, each
+       followed by a Verilator run of the same properties as concurrent
+       assertions. The buffer proof (one core, 4 lines, 4 in-flight indices,
+       addresses from 8 lines, one data byte) is unbounded (abc pdr). A line
+       is hit only with the data of a clean fill of its latest prefetch and
+       with no snoop, lookup or invalidate-all since that request, no address
+       is held by two lines, a fill is written only to the line that holds its
+       own in-flight index and address, and every lookup and snoop is answered
+       in cycle t+2. The index array proof (two rows per array) is unbounded
+       (k-induction, k = 12). With a trigger in every cycle that the array is
+       not held, at most 8 cycles in a row pass with an access waiting and none
+       served. It assumes that the victim buffer is drained in every cycle.
+       The combiner proof (one core, 8-line write queue, 64-line ring) is
+       bounded at depth 20 (smtbmc with bitwuzla). A local answer for the
+       line of one tracked record carries the recorded address, an answer to
+       a read sent after the record was taken includes it, a read outside the
+       window or for a core that is not built is stale, and no memory read of
+       the line is sent before its write burst. Not proved: the 18k-cycle
+       bound for queued updates and installs, drains, ring resets and ring
+       wraps in the combiner, the contents of answers from memory, the
+       buffer's victim order and events, and larger sizes.
+   * - Layout
+     - ``make pnr`` does not exist yet.
    * - Synthesis figures
      - ``make synth`` runs the flow on the default build and times the
-       netlist at the slow corner, but no run has completed. Two runs of an
-       earlier revision, one of build 0 and one of build 1, were stopped
-       unfinished after 100 and 75 minutes on a shared, overloaded machine.
-       No cell count, area or slack has been measured.
+       netlist at the slow corner, but no run has completed, so no cell
+       count, area or slack has been measured. The first runs spent over an
+       hour in ABC on the history write combiner, whose lane selection
+       unrolled into about 0.9 million bits of multiplexers. The selection
+       is now an AND-OR select per lane, but the run of this revision was
+       still in ABC on the same module after 20 minutes of its own CPU time
+       and 75 minutes in all, on a machine shared with other builds, when
+       it was stopped. A unit run of the prefetch buffer alone (outside
+       ``make synth``, without wire parasitics) met 2.5 ns with 907 ps of
+       slack, the victim choice reaching the arbiter at 938 ps.
    * - Mutants
-     - The table holds 30 live rows and 7 rows whose lines are gone. Rows 3
-       (index array victim room), 23 (round-robin mask) and 26 (read ID pool)
-       survive every test of their unit and have no new test yet, so
-       ``make mutants`` fails. Rows 28 and 31 are waived with their reasons.
-       CI runs the rows of the csr and pfq units, the only ones run
-       against this revision. The catching tests of the pbuf, hwc, str, idx
-       and mif rows were found on earlier states of their units and have not
-       been run against this revision.
+     - The table holds 30 live rows and 7 rows whose lines are gone. On this
+       revision 28 live rows are killed by their catching tests, and rows 28
+       and 31 survive and are waived with their reasons, so CI runs the rows
+       of every unit. ``make -j2 mutants`` took 61 minutes on a shared
+       machine, so this step alone misses the half hour that CI aims at.
+       Nearly all of it is the 30 testbench builds, one per row. Row 4
+       mutates ``dpf_top``, so its test needs the build-1 top-level compile,
+       which took 12 of the 119 minutes of testbench builds. The test of
+       row 3 (unit/idx/victim_room) holds the victim requests of the index
+       arrays from the testbench, because the victim output has no ready
+       signal.
 
 3 Weaknesses
 ============
@@ -148,8 +153,14 @@ fixed.
    * - Area
      - Weakness
    * - Timing
-     - No synthesis run has completed. The paths most likely to miss 2.5 ns are
-       the prefetch arbiter's round-robin stage (two dependent picks over
+     - No synthesis run of the whole block has completed. In the design
+       that ``make synth`` dumps for its memory check, the combiner's lane
+       selection, written as indexed writes inside the loop over cores, held
+       about 0.9 million bits of multiplexers, and the flow was still in ABC
+       on that module 100 minutes after synthesis began. The selection is
+       now an AND-OR select per lane, and the run of this revision did not
+       get past ABC on that module either (see synthesis figures). The paths most likely to miss 2.5 ns are the
+       prefetch arbiter's round-robin stage (two dependent picks over
        16 cores), its head path (buffer probe of the first successor in 16
        buffers, drop, issue), which the first-prefetch bound keeps in one
        cycle, the buffer's allocation victim choice after the lookup tag
@@ -160,21 +171,65 @@ fixed.
        were made to run side by side after the RAM output, and the window
        check was left as it is, both before any timing report.
    * - Stream policy
-     - Findings P1 and P5 to P10 of the review of the run-ahead policy are
-       not fixed (see the design review table). The most serious, P1, lets
-       lines that the core never looks up hold the unresolved count of a
-       stream at its lookahead until they are evicted, so the stream stops
-       issuing while the demand still follows it. P6 is a consequence of the
-       rule that no line has two prefetches in flight, so a core that trails
-       another on the same leaves loses the lines the leading core took.
-   * - Arbiter selection stage
-     - The second selection stage of the arbiter, which moved the drop
-       checks of ordinary candidates one cycle later, was added after the
-       review of the stream policy and has not been reviewed.
+     - Findings P6 to P10 and P12 to P21 of the reviews of the run-ahead
+       policy and the arbiter's second stage are not fixed (see the design
+       review table). P6 is a consequence of the rule that no line has two
+       prefetches in flight, so a core that trails another on the same
+       leaves loses the lines the leading core took. P7 lets a detached line
+       that the demand finds after a late advance lower the run-ahead count
+       of newer lines. P12 lets lookups that arrive out of program order
+       push a stream beyond its lookahead. P13 shows that section 5 does not
+       give the arbiter's stages by cycle, so a lookup of a line between its
+       take and its request is both a trigger and a mismatch.
+   * - Detached lines
+     - A late advance sets the unresolved count to zero, but the events of
+       the detached lines still arrive and lower the count of the lines
+       issued after the advance while it is above zero. A stream can
+       therefore hold more unresolved lines than its lookahead, by at most
+       the number of detached lines ended since its last late advance. No
+       test measures the excess.
+   * - Latency samples of unknown index state
+     - Until the latency monitor changed, top/0/random, top/0/reset_mid,
+       top/2/random, top/3/random and top/3/reset_mid failed on triggers
+       whose index contents the monitor cannot know and whose successor was
+       requested 9 to 13 cycles after the lookup handshake. All five now
+       pass. Four such samples of builds 0, 2 and 3 were traced cycle by
+       cycle in a copy of the design with printouts, and none is a late
+       first successor. Each trigger was admitted and missed the index, so
+       it started no stream. A stream of the core that was already running
+       then requested the trigger line and, one or two cycles later, its
+       recorded successor as ordinary issues, which section 5.2 exempts
+       from the bound. In build 2 core 0, trigger 00411dac60 at cycle 12514
+       missed the index in cycle 12518, and stream 0 requested the trigger
+       line in cycle 12523 and the successor in cycle 12524. The monitor
+       still misses an array hold whose eight cycles include a retry.
+   * - Chain test timing
+     - top/0/e2e_chain (seed 200) passes on this revision, but an earlier
+       run hit 38 of the 39 chain lines after the head, one line being
+       found late in the cycle its fill arrived. Under the run-ahead policy
+       of section 5.2 the stream requests the fourth chain line only when
+       the demand hits the second, 7 cycles after that lookup, and the core
+       looks the fourth line up 66 cycles after it. A fill must arrive
+       before the lookup cycle, so an LLC latency of 59 or 60 cycles, within
+       the testbench's range of 40 to 60, leaves the line pending. The test
+       expects more than the specification promises.
+   * - Stream contexts of build 3
+     - Found by reading the RTL, not by a test. Build 3 has one stream
+       context per core, and the stream engine starts at most as many
+       streams of a core per cycle as it has contexts. Trigger admission
+       refuses a second trigger of such a core in one cycle, but a
+       bucket-fill start that meets an index hit of the same core in one
+       cycle gets no context and is lost without a count. No unit test
+       builds the index with one context per core. The other builds have
+       four contexts per core.
    * - CI run time
-     - ``make lint test elab`` builds ten unit testbenches and four
-       top-level builds, and takes well over the ten minutes it aims at on a
-       machine with two cores.
+     - A run of ``.ci/run`` on a clean clone with an empty HOME, with five
+       jobs instead of two on a machine shared with a synthesis run, took
+       33 minutes and 9,370 CPU seconds, of which the mutants took about
+       3,000. On two cores that is at least 78 minutes, against the ten
+       minutes that lint, test and elab aim at and the half hour for the
+       whole run. The top-level builds and the build-2 and build-0 test runs
+       are the largest items, and each mutant rebuilds its unit testbench.
    * - Buffer replacement
      - The buffer evicts lines of reallocated streams first, but it does not
        know that a stream was killed until its context is allocated again,
@@ -187,9 +242,17 @@ fixed.
        recorded successor of the trigger line as its first successor. A
        sample over 6 cycles fails the test unless the successor may have
        been filtered, another trigger or short resources may have refused
-       the trigger, or a bucket fill may have started the stream. Refusals
-       are counted per core only, so refused index-resident triggers are
-       reported beside the REFUSED counters rather than matched one by one.
+       the trigger, or a bucket fill may have started the stream. Where the
+       index state of the trigger is unknown, the sample may also be an
+       ordinary issue of a stream after the trigger missed the index or
+       matched a queued address. Such samples are judged per core at the end
+       of the test. They fail it when INDEX_HITS exceeds the triggers
+       answered within 6 cycles plus those whose expected successor may have
+       been filtered. A trigger that missed the index but saw a stream's
+       ordinary issue within 6 cycles counts as answered, so this check
+       can miss a late index hit. Refusals are counted per core only, so
+       refused index-resident triggers are reported beside the REFUSED
+       counters rather than matched one by one.
    * - Review finding R9(b)
      - Advancing a sequence counter by 2^32 is tested only at unit level,
        through a testbench deposit, because the top has no such control.
@@ -206,6 +269,24 @@ fixed.
        also takes the pairs that skip it, and REC_DROPPED is checked against
        the count of such records. A drop outside the bound (a combiner
        stalled for another reason) would be reported as an error.
+   * - Review finding R5 stimulus
+     - top/0/r5_latency brings 114 to 120 of 128 prefetches in flight to
+       every trigger burst by walks of one line per 7 cycles on every core,
+       which ask for more than two issues per cycle. The streams are
+       therefore confirmed by lines found pending, not by hits.
+   * - Counter checks
+     - Every top-level test compares the counters with the testbench's
+       counts at its end, read while no prefetch, lookup, retire, snoop or
+       metadata read crosses the ports. ISSUED, USED, GATED and
+       STRAY_OR_ERROR are exact. RECORDS and DUPLICATES are exact unless the
+       record FIFO may have been full, and their sum with REC_DROPPED is
+       exact. The others are bounds, because the events behind them are
+       not seen at the ports. TRIGGERS and LATE depend on the queued
+       addresses of the streams, INDEX_HITS, REFUSED, STARTED and the
+       update, fill and victim counters depend on the LFSR sampling
+       decisions and the index contents, EVICTED on the context allocation
+       that decides the victim, KILLED on the mismatch counts, and SNOOPED
+       and POISONED on whether a line was evicted first.
    * - Drain in the register shadow
      - The testbench's register shadow releases a drained core when one of
        its ring registers is written, while the specification keeps it
@@ -217,6 +298,21 @@ fixed.
        invalidate-all runs enters a discarded open line. The invalidate-all
        test stops retiring before the command and resumes once it is done,
        so such records are not tested.
+   * - Coverage measure
+     - Verilator places a line point on each statement block rather than on
+       each source line, and a continuous assignment carries no line point,
+       only branch points for its conditional operators. Toggle coverage is
+       not measured. The cover points see only the top-level ports, so the
+       ring wrap and the stream head that reads a line in the combiner have
+       none.
+   * - Invalidate-all timing
+     - The specification gives invalidate-all no cycle by which streams are
+       killed and buffer lines freed. The invalidate-all test applies the
+       flush rule instead, so a lookup handshaked in the two cycles after
+       the MAINT_CMD write may still hit a line from before the command,
+       and no prefetch may be valid from the second cycle on. It sends no
+       snoop between the command and its completion, because the reference
+       model cannot place the cycle at which the lines are freed.
    * - Flush fills dropped
      - The flush tests do not check FILLS_DROPPED for bucket fills requested
        while a table walk runs.
