@@ -121,10 +121,11 @@ The following parts of the specification are not built yet.
        count, area or slack has been measured. The first runs spent over an
        hour in ABC on the history write combiner, whose lane selection
        unrolled into about 0.9 million bits of multiplexers. The selection
-       is now an AND-OR select per lane, but the run of this revision was
-       still in ABC on the same module after 20 minutes of its own CPU time
-       and 75 minutes in all, on a machine shared with other builds, when
-       it was stopped. A unit run of the prefetch buffer alone (outside
+       is now an AND-OR select per lane. The run of this revision, on a
+       machine shared with other builds, still took 26 minutes in ABC on
+       that module and was stopped in ABC on the history reader, the
+       seventh module mapped of the 41 in the design, 81 minutes after it
+       started. A unit run of the prefetch buffer alone (outside
        ``make synth``, without wire parasitics) met 2.5 ns with 907 ps of
        slack, the victim choice reaching the arbiter at 938 ps.
    * - Mutants
