@@ -14,31 +14,7 @@ list=${4:-dv/top/tests.txt}
 only=${5:-}
 test=${6:-}
 
-# Verilator runs its C++ build as make -j N, outside the job server of the
-# calling make, so the C++ is generated here and built by make directly. That
-# make takes its jobs from the job server, or from -j N in the command.
-verilate() {
-  local top=$1 mdir=$2 words word next= build=0 gen=() mk=()
-  shift 2
-  read -ra words <<< "$vcmd"
-  for word in "${words[@]}"; do
-    case $next in
-      make) mk+=("$word"); next=; continue ;;
-      jobs) gen+=("$word"); mk+=(-j "$word"); next=; continue ;;
-    esac
-    case $word in
-      --binary) gen+=(--cc --exe --main --timing); build=1 ;;
-      -MAKEFLAGS) next=make ;;
-      -j) gen+=("$word"); next=jobs ;;
-      *) gen+=("$word") ;;
-    esac
-  done
-  if [ $build -eq 0 ]; then
-    "${words[@]}" "$@" -Mdir "$mdir" -o "$top"
-    return
-  fi
-  "${gen[@]}" "$@" -Mdir "$mdir" -o "$top" && ${MAKE:-make} -C "$mdir" -f "V$top.mk" "${mk[@]}"
-}
+source "$(dirname "$0")/verilate.sh"
 
 status=0
 builds=$(grep -v '^#' "$list" | sed 's/^known-fail //' | awk 'NF {print $1}' | sort -u)
@@ -54,7 +30,7 @@ for b in $builds; do
   if [ -z "$test" ] || [ "$test" = none ]; then
     grep -v '^#' "$list" | awk -v b="$b" '($1 == b) {$1 = ""; print} ($1 == "known-fail" && $2 == b) {$2 = ""; print}' \
       > "$out/b$b/tests.txt"
-    if ! verilate tb_top "$out/b$b/obj" -f rtl/dpf.f -f dv/top/files.f "${cover[@]}" --top-module tb_top \
+    if ! verilate "$vcmd" tb_top "$out/b$b/obj" -f rtl/dpf.f -f dv/top/files.f "${cover[@]}" --top-module tb_top \
          -GBuild="$b" > "$out/b$b/build.log" 2>&1; then
       tail -40 "$out/b$b/build.log"; echo "FAIL top build $b"; status=1; continue
     fi
