@@ -26,6 +26,10 @@ export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE    :=
 
+# The speed script runs five resynthesis rounds per module and takes hours on
+# the combiner and the arbiter, so map with the area script
+export ABC_AREA           = 1
+
 # The update queue's age matrix unrolls past slang's default limit at 16 entries
 export SYNTH_SLANG_ARGS   = --unroll-limit=100000
 
