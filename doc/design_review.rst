@@ -130,7 +130,7 @@ table says so and the case is in the known-issues list.
        second core's prefetches of lines the first core used.
      - Major
      - Flops under 4,096 bits with partial tags keyed by {core, line}, two
-       inserts and four reads per cycle.
+       inserts and two reads per cycle.
      - unit/pfq/r10. The filter is 3,968 flop bits, checked at elaboration.
        ``make synth`` does not exist yet, so the absence of a macro is not yet
        shown.

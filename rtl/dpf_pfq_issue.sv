@@ -7,7 +7,7 @@ module dpf_pfq_issue
 #(
   parameter  dpf_cfg_t    Cfg          = DefaultCfg,
   parameter  type         lookup_req_t = dpf_pkg::lookup_req_t,
-  localparam int unsigned Queries      = TrigLanes + NumLlcPorts
+  localparam int unsigned Queries      = NumLlcPorts
 ) (
   input  logic                                                   clk_i,
   input  logic                                                   rst_ni,
@@ -84,41 +84,66 @@ module dpf_pfq_issue
   end
 
   // ==========================================================================
-  // Head candidates
+  // Queries
   // ==========================================================================
 
-  logic [TrigLanes-1:0] head_issue;
-  logic [TrigLanes-1:0] head_probe;
-  logic [TrigLanes-1:0] head_demand;
-  logic [TrigLanes-1:0] head_drop;
-  logic [TrigLanes-1:0] head_select;
+  // A head that issues holds the slot of its port, so the filter, in-flight
+  // and demand checks of a port serve its head or its slot, never both
+  logic       [TrigLanes-1:0] head_issue;
+  line_addr_t [  Queries-1:0] query_addr;
+  core_id_t   [  Queries-1:0] query_core;
+  logic       [  Queries-1:0] query_demand;
 
   always_comb begin
     for (int unsigned l = 0; l < TrigLanes; l++) begin
-      head_issue[l]  = head_i[l].valid && head_i[l].issue;
-      head_probe[l]  = 1'b0;
-      head_demand[l] = 1'b0;
+      head_issue[l] = head_i[l].valid && head_i[l].issue;
+    end
+    for (int unsigned p = 0; p < Queries; p++) begin
+      query_addr[p]   = head_issue[p] ? head_i[p].addr : slot_i[p].addr;
+      query_core[p]   = head_issue[p] ? head_i[p].core : slot_core_i[p];
+      query_demand[p] = 1'b0;
       for (int unsigned c = 0; c < NumCores; c++) begin
-        if (head_i[l].core == core_id_t'(c)) begin
-          head_probe[l] = probe_hit_i[c][l];
-          head_demand[l] = demand_hit(
+        if (query_core[p] == core_id_t'(c)) begin
+          query_demand[p] = demand_hit(
             raw_lookup[c],
             lookup_req_i[c].addr,
             lookup_i[c].valid,
             lookup_i[c].addr,
             miss_valid_q[c],
             miss_addr_q[c],
-            head_i[l].addr
+            query_addr[p]
           );
+        end
+      end
+    end
+  end
+
+  assign query_addr_o = query_addr;
+  assign query_core_o = query_core;
+
+  // ==========================================================================
+  // Head candidates
+  // ==========================================================================
+
+  logic [TrigLanes-1:0] head_probe;
+  logic [TrigLanes-1:0] head_drop;
+  logic [TrigLanes-1:0] head_select;
+
+  always_comb begin
+    for (int unsigned l = 0; l < TrigLanes; l++) begin
+      head_probe[l] = 1'b0;
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (head_i[l].core == core_id_t'(c)) begin
+          head_probe[l] = probe_hit_i[c][l];
         end
       end
     end
 
     head_drop[0]   = head_issue[0] &&
-                     (filter_hit_i[0] || inflight_hit_i[0] || head_probe[0] || head_demand[0]);
+                     (filter_hit_i[0] || inflight_hit_i[0] || head_probe[0] || query_demand[0]);
     head_select[0] = head_issue[0] && !head_drop[0];
     head_drop[1]   = head_issue[1] &&
-                     (filter_hit_i[1] || inflight_hit_i[1] || head_probe[1] || head_demand[1] ||
+                     (filter_hit_i[1] || inflight_hit_i[1] || head_probe[1] || query_demand[1] ||
                       (head_select[0] && (head_i[0].addr == head_i[1].addr)));
     head_select[1] = head_issue[1] && !head_drop[1];
   end
@@ -139,7 +164,6 @@ module dpf_pfq_issue
   logic [NumLlcPorts-1:0] slot_kill;
   logic [NumLlcPorts-1:0] slot_hold;
   logic [NumLlcPorts-1:0] slot_probe;
-  logic [NumLlcPorts-1:0] slot_demand;
   logic [NumLlcPorts-1:0] slot_eq_head;
   logic [NumLlcPorts-1:0] slot_check;
   logic [NumLlcPorts-1:0] slot_drop;
@@ -158,19 +182,9 @@ module dpf_pfq_issue
                       (head_issue[0] && (head_i[0].core == slot_core_i[p])) ||
                       (head_issue[1] && (head_i[1].core == slot_core_i[p])));
       slot_probe[p] = 1'b0;
-      slot_demand[p] = 1'b0;
       for (int unsigned c = 0; c < NumCores; c++) begin
         if (slot_core_i[p] == core_id_t'(c)) begin
           slot_probe[p] = probe_hit_i[c][PbufProbes-1];
-          slot_demand[p] = demand_hit(
-            raw_lookup[c],
-            lookup_req_i[c].addr,
-            lookup_i[c].valid,
-            lookup_i[c].addr,
-            miss_valid_q[c],
-            miss_addr_q[c],
-            slot_i[p].addr
-          );
         end
       end
       slot_eq_head[p] = (head_select[0] && (head_i[0].addr == slot_i[p].addr)) ||
@@ -180,12 +194,12 @@ module dpf_pfq_issue
 
     // Drop rules for the two slots, then the equal-line rule in port order
     slot_drop[0]   = slot_check[0] &&
-                     (filter_hit_i[TrigLanes] || inflight_hit_i[TrigLanes] || slot_probe[0] ||
-                      slot_demand[0] || slot_eq_head[0]);
+                     (filter_hit_i[0] || inflight_hit_i[0] || slot_probe[0] || query_demand[0] ||
+                      slot_eq_head[0]);
     slot_select[0] = slot_check[0] && !slot_drop[0];
     slot_drop[1]   = slot_check[1] &&
-                     (filter_hit_i[TrigLanes+1] || inflight_hit_i[TrigLanes+1] || slot_probe[1] ||
-                      slot_demand[1] || slot_eq_head[1] ||
+                     (filter_hit_i[1] || inflight_hit_i[1] || slot_probe[1] || query_demand[1] ||
+                      slot_eq_head[1] ||
                       (slot_select[0] && (slot_i[0].addr == slot_i[1].addr)));
     slot_select[1] = slot_check[1] && !slot_drop[1];
   end
@@ -193,19 +207,8 @@ module dpf_pfq_issue
   assign slot_hold_o = slot_hold;
 
   // ==========================================================================
-  // Queries and probes
+  // Probes
   // ==========================================================================
-
-  always_comb begin
-    for (int unsigned l = 0; l < TrigLanes; l++) begin
-      query_addr_o[l] = head_i[l].addr;
-      query_core_o[l] = head_i[l].core;
-    end
-    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-      query_addr_o[TrigLanes+p] = slot_i[p].addr;
-      query_core_o[TrigLanes+p] = slot_core_i[p];
-    end
-  end
 
   // The two slots never hold one core, so each core probes for at most one
   always_comb begin
@@ -358,6 +361,10 @@ module dpf_pfq_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     slot_valid_i[0] && slot_valid_i[1] |-> slot_core_i[0] != slot_core_i[1])
   else $error("dpf_pfq_issue: both slots hold one core");
+
+  if (TrigLanes != NumLlcPorts) begin : g_lane_check
+    $error("dpf_pfq_issue: the shared checks need one head lane per port");
+  end
 `endif
 
   // verilog_format: on
