@@ -96,7 +96,6 @@ module dpf_pbuf
   asid_t      lookup_asid_q;
   vmid_t      lookup_vmid_q;
   logic       snoop_valid_q;
-  line_addr_t snoop_addr_q;
 
   assign lookup_fire = lookup_i.valid && port_ready_i;
   assign snoop_fire  = snoop_i.valid && port_ready_i && snoop_i.core_mask[CoreId];
@@ -117,28 +116,28 @@ module dpf_pbuf
       lookup_asid_q <= lookup_i.asid;
       lookup_vmid_q <= lookup_i.vmid;
     end
-    if (snoop_fire) begin
-      snoop_addr_q <= snoop_i.addr;
-    end
   end
 
   // ==========================================================================
   // Cycle 1: tag match
   // ==========================================================================
 
+  logic [Lines-1:0] lookup_eq_q;
+  logic [Lines-1:0] snoop_eq_q;
   logic [Lines-1:0] lookup_match;
   logic [Lines-1:0] snoop_match;
   logic [Lines-1:0] hit_line;
   logic [Lines-1:0] late_line;
   logic [Lines-1:0] snooped_line;
   logic             lookup_hit;
+  logic             lookup_hit_q;
   logic             lookup_pending;
   logic             lookup_late;
 
   always_comb begin
     for (int unsigned i = 0; i < Lines; i++) begin
-      lookup_match[i] = lookup_valid_q && !is_invalid[i] && (tag_q[i].addr == lookup_addr_q);
-      snoop_match[i]  = snoop_valid_q && !is_invalid[i] && (tag_q[i].addr == snoop_addr_q);
+      lookup_match[i] = lookup_eq_q[i] && !is_invalid[i];
+      snoop_match[i]  = snoop_eq_q[i] && !is_invalid[i];
     end
   end
 
@@ -156,7 +155,7 @@ module dpf_pbuf
     lookup_o.addr    = lookup_addr_q;
     lookup_o.asid    = lookup_asid_q;
     lookup_o.vmid    = lookup_vmid_q;
-    lookup_o.hit     = lookup_hit;
+    lookup_o.hit     = lookup_hit_q;
     lookup_o.pending = lookup_pending;
   end
 
@@ -227,6 +226,43 @@ module dpf_pbuf
   // A matched victim is freed by its hit or snoop, so only others are evicted
   assign evict_line = alloc_line & is_valid & ~lookup_match & ~snoop_match &
                       {Lines{!maint_i.inv_all}};
+
+  // ==========================================================================
+  // Cycle 0: tag compare
+  // ==========================================================================
+
+  // Lookup and snoop addresses are compared in their handshake cycle with the
+  // tags the lines will hold in the match cycle, so that the hit and the
+  // victim choice start from flops. A line allocated in this cycle compares
+  // with its new address, selected late by the victim choice. The line state
+  // is applied in the match cycle.
+  logic [NumLlcPorts-1:0] lookup_alloc_eq;
+  logic [NumLlcPorts-1:0] snoop_alloc_eq;
+  logic [      Lines-1:0] lookup_eq;
+  logic [      Lines-1:0] snoop_eq;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumLlcPorts; b++) begin
+      lookup_alloc_eq[b] = (alloc_i[b].addr == lookup_i.addr);
+      snoop_alloc_eq[b]  = (alloc_i[b].addr == snoop_i.addr);
+    end
+    for (int unsigned i = 0; i < Lines; i++) begin
+      lookup_eq[i] = lookup_fire && (alloc_line[i] ? lookup_alloc_eq[i/BankLines] :
+                                                     (tag_q[i].addr == lookup_i.addr));
+      snoop_eq[i]  = snoop_fire && (alloc_line[i] ? snoop_alloc_eq[i/BankLines] :
+                                                   (tag_q[i].addr == snoop_i.addr));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_eq_q <= '0;
+      snoop_eq_q  <= '0;
+    end else begin
+      lookup_eq_q <= lookup_eq;
+      snoop_eq_q  <= snoop_eq;
+    end
+  end
 
   // ==========================================================================
   // Cycle 1: next state
@@ -307,6 +343,26 @@ module dpf_pbuf
     end else begin
       state_q  <= state_d;
       linked_q <= linked_d;
+    end
+  end
+
+  // The stream unit takes the hit from a flop, set in the handshake cycle from
+  // the compare and the next line states, because its own logic behind the
+  // hit is deep. The answer and the counters use the equal hit of the match
+  // cycle.
+  logic [Lines-1:0] next_valid;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Lines; i++) begin
+      next_valid[i] = (state_d[i] == LineValid);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_hit_q <= 1'b0;
+    end else begin
+      lookup_hit_q <= |(lookup_eq & ~snoop_eq & next_valid);
     end
   end
 
@@ -406,6 +462,7 @@ module dpf_pbuf
   // Events and counters
   // ==========================================================================
 
+  // The lines of one lane are one-hot, so their fields are ORed together
   function automatic pf_event_t line_event(logic [Lines-1:0] lines, logic [Lines-1:0] linked,
                                            line_tag_t [Lines-1:0] tags, pf_event_e kind);
     pf_event_t result;
@@ -413,9 +470,9 @@ module dpf_pbuf
     result.kind = kind;
     for (int unsigned i = 0; i < Lines; i++) begin
       if (lines[i]) begin
-        result.valid  = linked[i];
-        result.stream = tags[i].stream;
-        result.gen    = tags[i].gen;
+        result.valid  = result.valid | linked[i];
+        result.stream = result.stream | tags[i].stream;
+        result.gen    = result.gen | tags[i].gen;
       end
     end
     return result;
@@ -433,8 +490,8 @@ module dpf_pbuf
   logic      [   NumLlcPorts-1:0] poisoned;
 
   always_comb begin
-    event_d[LaneLookup] = lookup_hit ? line_event(hit_line, linked_now, tag_q, EvUsed) :
-        line_event(late_line, linked_now, tag_q, EvLate);
+    event_d[LaneLookup] =
+        line_event(hit_line | late_line, linked_now, tag_q, lookup_late ? EvLate : EvUsed);
     event_d[LaneSnoop] = line_event(snooped_line, linked_now, tag_q, EvSnooped);
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
       evicted[b] = |evict_line[b*BankLines+:BankLines];
@@ -537,11 +594,22 @@ module dpf_pbuf
   // ==========================================================================
   // verilog_format: off
 
+  line_addr_t             snoop_addr_q;
   logic [      Lines-1:0] duplicate_tag;
   logic [NumLlcPorts-1:0] alloc_held;
+  logic [      Lines-1:0] lookup_tag_eq_now;
+  logic [      Lines-1:0] snoop_tag_eq_now;
+
+  always_ff @(posedge clk_i) begin
+    if (snoop_fire) begin
+      snoop_addr_q <= snoop_i.addr;
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < Lines; i++) begin
+      lookup_tag_eq_now[i] = (tag_q[i].addr == lookup_addr_q);
+      snoop_tag_eq_now[i]  = (tag_q[i].addr == snoop_addr_q);
       duplicate_tag[i] = 1'b0;
       for (int unsigned j = i + 1; j < Lines; j++) begin
         if (!is_invalid[i] && !is_invalid[j] && (tag_q[i].addr == tag_q[j].addr)) begin
@@ -574,6 +642,20 @@ module dpf_pbuf
   a_unique_tags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) duplicate_tag == '0)
   else $error("dpf_pbuf: one address held by two lines");
+
+  a_lookup_tag_compare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_eq_q == (lookup_tag_eq_now & {Lines{lookup_valid_q}}))
+  else $error("dpf_pbuf: early lookup tag compare differs from the tags");
+
+  a_snoop_tag_compare :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snoop_eq_q == (snoop_tag_eq_now & {Lines{snoop_valid_q}}))
+  else $error("dpf_pbuf: early snoop tag compare differs from the tags");
+
+  a_early_hit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_hit_q == lookup_hit)
+  else $error("dpf_pbuf: early hit differs from the hit of the match cycle");
 
   a_lookup_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lookup_match))
@@ -613,6 +695,16 @@ module dpf_pbuf
     a_free_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(free_d[b]) == $countones(next_free))
     else $error("dpf_pbuf: free count of bank %0d differs from the next line states", b);
+
+    a_evict_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0(evict_line[b*BankLines+:BankLines]))
+    else $error("dpf_pbuf: two lines of bank %0d evicted in one cycle", b);
+
+    a_poison_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0(poison_line[b*BankLines+:BankLines]))
+    else $error("dpf_pbuf: two lines of bank %0d poisoned in one cycle", b);
 
     a_alloc_has_victim :
     assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i[b].valid |-> bank_found[b])
