@@ -48,17 +48,10 @@ module dpf_idx_admit
   core_vec_t                 retry_block;
   logic                      retry_ok;
   logic                      retry_inactive;
-  core_vec_t                 first_masked;
-  core_vec_t                 first_plain;
   core_vec_t                 first_pick;
-  core_vec_t                 rest_req;
-  core_vec_t                 second_masked;
-  core_vec_t                 second_plain;
   core_vec_t                 second_pick;
   core_vec_t                 picked;
   core_vec_t                 last_pick;
-  core_id_t                  first_core;
-  core_id_t                  second_core;
   logic                      conflict;
 
   logic      [TrigLanes-1:0] lane_valid;
@@ -96,61 +89,91 @@ module dpf_idx_admit
   // Round robin, first two cores from the pointer
   // ==========================================================================
 
-  assign first_masked = new_req & prio_mask_q & ~((new_req & prio_mask_q) - 1'b1);
-  assign first_plain = new_req & ~(new_req - 1'b1);
-  assign first_pick = ((new_req & prio_mask_q) != '0) ? first_masked : first_plain;
+  // The masked and the plain picks are formed side by side and the pointer
+  // only selects among them. The lanes select their triggers one-hot.
+  function automatic core_vec_t lowest(core_vec_t cores);
+    return cores & ~(cores - 1'b1);
+  endfunction
 
-  assign rest_req = new_req & ~first_pick;
-  assign second_masked = rest_req & prio_mask_q & ~((rest_req & prio_mask_q) - 1'b1);
-  assign second_plain = rest_req & ~(rest_req - 1'b1);
-  assign second_pick   = retry_ok ? '0 :
-                         ((rest_req & prio_mask_q) != '0) ? second_masked : second_plain;
+  function automatic core_id_t core_of(core_vec_t one);
+    core_id_t core;
+    core = '0;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      core = core | (one[c] ? core_id_t'(c) : '0);
+    end
+    return core;
+  endfunction
 
-  assign picked = first_pick | second_pick;
-  assign last_pick = (second_pick != '0) ? second_pick : first_pick;
+  core_vec_t masked_req;
+  core_vec_t masked_first;
+  core_vec_t masked_second;
+  core_vec_t plain_first;
+  core_vec_t plain_second;
+  core_vec_t second_any;
+
+  assign masked_req    = new_req & prio_mask_q;
+  assign masked_first  = lowest(masked_req);
+  assign masked_second = lowest(masked_req & ~masked_first);
+  assign plain_first   = lowest(new_req);
+  assign plain_second  = lowest(new_req & ~plain_first);
 
   always_comb begin
-    first_core  = '0;
-    second_core = '0;
-    for (int unsigned c = 0; c < NumCores; c++) begin
-      if (first_pick[c]) begin
-        first_core = core_id_t'(c);
-      end
-      if (second_pick[c]) begin
-        second_core = core_id_t'(c);
+    if (masked_req == '0) begin
+      first_pick = plain_first;
+      second_any = plain_second;
+    end else begin
+      first_pick = masked_first;
+      if (masked_second != '0) begin
+        second_any = masked_second;
+      end else if ((plain_first & masked_first) != '0) begin
+        second_any = plain_second;
+      end else begin
+        second_any = plain_first;
       end
     end
   end
+
+  assign second_pick = retry_ok ? '0 : second_any;
+  assign picked      = first_pick | second_pick;
+  assign last_pick   = (second_pick != '0) ? second_pick : first_pick;
 
   // ==========================================================================
   // Lanes, a retry always takes lane 0
   // ==========================================================================
 
+  set_t      [ NumCores-1:0] core_set;
+  core_vec_t                 core_hold;
+  core_vec_t [TrigLanes-1:0] lane_pick;
+
+  // Set and array hold of every core ahead of the pick
   always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      core_set[c]  = set_t'(line_hash(trig_i[c].addr));
+      core_hold[c] = array_hold_i[core_set[c][ArrayBits-1:0]];
+    end
+  end
+
+  assign lane_pick[0] = first_pick;
+  assign lane_pick[1] = retry_ok ? first_pick : second_any;
+
+  always_comb begin
+    for (int unsigned l = 0; l < TrigLanes; l++) begin
+      lane_valid[l] = (lane_pick[l] != '0);
+      lane_trig[l]  = '0;
+      lane_set[l]   = '0;
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        lane_trig[l] = lane_trig[l] | (lane_pick[l][c] ? trig_i[c] : '0);
+        lane_set[l]  = lane_set[l] | (lane_pick[l][c] ? core_set[c] : '0);
+      end
+      lane_core[l] = core_of(lane_pick[l]);
+      lane_hold[l] = ((lane_pick[l] & core_hold) != '0);
+    end
     if (retry_ok) begin
       lane_valid[0] = 1'b1;
       lane_trig[0]  = retry_trig_q;
       lane_core[0]  = retry_core_q;
-      lane_valid[1] = (first_pick != '0);
-      lane_trig[1]  = trig_i[first_core];
-      lane_core[1]  = first_core;
-    end else begin
-      lane_valid[0] = (first_pick != '0);
-      lane_trig[0]  = trig_i[first_core];
-      lane_core[0]  = first_core;
-      lane_valid[1] = (second_pick != '0);
-      lane_trig[1]  = trig_i[second_core];
-      lane_core[1]  = second_core;
-    end
-    for (int unsigned l = 0; l < TrigLanes; l++) begin
-      lane_set[l] = (retry_ok && l == 0) ? retry_set_q : set_t'(line_hash(lane_trig[l].addr));
-    end
-  end
-
-  // An array held for its waiting accesses takes no trigger this cycle
-  always_comb begin
-    for (int unsigned l = 0; l < TrigLanes; l++) begin
-      lane_hold[l] = array_hold_i[lane_set[l][ArrayBits-1:0]];
+      lane_set[0]   = retry_set_q;
+      lane_hold[0]  = array_hold_i[retry_set_q[ArrayBits-1:0]];
     end
   end
 

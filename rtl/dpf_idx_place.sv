@@ -4,9 +4,7 @@
 
 module dpf_idx_place
   import dpf_pkg::*;
-#(
-  localparam int unsigned WayWidth = $clog2(IndexWays)
-) (
+(
   input  logic                                           flush_active_i,
   input  logic                                           flush_use_asid_i,
   input  logic                                           flush_use_vmid_i,
@@ -44,7 +42,6 @@ module dpf_idx_place
   // Types and helpers
   // ==========================================================================
 
-  typedef logic [WayWidth-1:0] way_t;
   typedef idx_entry_t [IndexWays-1:0] row_data_t;
   typedef logic [IndexWays-1:0][LruAgeWidth-1:0] ages_t;
   typedef logic [IndexWays-1:0] way_vec_t;
@@ -63,34 +60,46 @@ module dpf_idx_place
     return ages;
   endfunction
 
-  // Ages stay a permutation: 0 is most recent, IndexWays-1 is the LRU way
-  function automatic ages_t ages_touch(ages_t ages, way_t way);
-    ages_t next;
+  function automatic way_vec_t lowest(way_vec_t ways);
+    return ways & ~(ways - 1'b1);
+  endfunction
+
+  // One-hot AND-OR selects
+  function automatic logic [LruAgeWidth-1:0] age_of(ages_t ages, way_vec_t one);
+    logic [LruAgeWidth-1:0] age;
+    age = '0;
     for (int unsigned w = 0; w < IndexWays; w++) begin
-      next[w] = (ages[w] < ages[way]) ? ages[w] + 1'b1 : ages[w];
+      age = age | (one[w] ? ages[w] : '0);
     end
-    next[way] = '0;
+    return age;
+  endfunction
+
+  function automatic idx_entry_t entry_of(row_data_t row, way_vec_t one);
+    idx_entry_t entry;
+    entry = '0;
+    for (int unsigned w = 0; w < IndexWays; w++) begin
+      entry = entry | (one[w] ? row[w] : '0);
+    end
+    return entry;
+  endfunction
+
+  // Ages stay a permutation: 0 is most recent, IndexWays-1 is the LRU way
+  function automatic ages_t ages_touch(ages_t ages, way_vec_t one);
+    ages_t                   next;
+    logic  [LruAgeWidth-1:0] age;
+    age = age_of(ages, one);
+    for (int unsigned w = 0; w < IndexWays; w++) begin
+      next[w] = one[w] ? '0 : (ages[w] < age) ? ages[w] + 1'b1 : ages[w];
+    end
     return next;
   endfunction
 
-  // Matching way, else the lowest invalid way, else the LRU way
-  function automatic way_t pick_way(way_vec_t match, way_vec_t live, ages_t ages);
-    way_t way;
-    way = '0;
-    for (int w = IndexWays - 1; w >= 0; w--) begin
-      if (match != '0) begin
-        if (match[w]) begin
-          way = way_t'(w);
-        end
-      end else if (live != '1) begin
-        if (!live[w]) begin
-          way = way_t'(w);
-        end
-      end else if (ages[w] == LruAgeWidth'(IndexWays - 1)) begin
-        way = way_t'(w);
-      end
+  function automatic way_vec_t ages_equal(ages_t ages, logic [LruAgeWidth-1:0] age);
+    way_vec_t ways;
+    for (int unsigned w = 0; w < IndexWays; w++) begin
+      ways[w] = (ages[w] == age);
     end
-    return way;
+    return ways;
   endfunction
 
   // ==========================================================================
@@ -132,66 +141,109 @@ module dpf_idx_place
   // Trigger hit
   // ==========================================================================
 
-  way_t trig_way;
-  logic trig_hit;
+  way_vec_t trig_one;
+  logic     trig_hit;
 
-  always_comb begin
-    trig_way = '0;
-    for (int w = IndexWays - 1; w >= 0; w--) begin
-      if (trig_match[w]) begin
-        trig_way = way_t'(w);
-      end
-    end
-    trig_hit = (trig_match != '0);
-  end
-
+  assign trig_one     = lowest(trig_match);
+  assign trig_hit     = (trig_match != '0);
   assign trig_hit_o   = op_trig_i && trig_hit;
-  assign trig_entry_o = trig_hit ? row_data_i[trig_way] : '0;
+  assign trig_entry_o = entry_of(row_data_i, trig_one);
 
   // ==========================================================================
   // Placements
   // ==========================================================================
 
-  // The second placement sees the row after the first. Only the first way
-  // differs, so its compares are patched rather than redone, which keeps the
-  // two placements side by side after the RAM output.
-  way_t     first_way;
+  // Ways are one-hot throughout. Each placement takes the matching way, else
+  // the lowest invalid way, else the LRU way. The second placement sees the
+  // row after the first, which differs only in the first way, so every
+  // candidate of the second is formed beside the first from the row as read
+  // and the first way only selects among them.
+  way_vec_t first_low;
+  way_vec_t free_low;
+  way_vec_t free_next;
+  way_vec_t lru_way;
+  way_vec_t lru_next;
+  way_vec_t first_one;
+  way_vec_t first_put;
   logic     first_present;
   ages_t    first_ages;
-  way_vec_t first_one;
-  way_vec_t between_live;
-  way_vec_t between_equal;
-  ages_t    between_ages;
-  way_t     second_way;
+  way_vec_t second_low;
+  way_vec_t second_next;
+  way_vec_t between_low;
+  way_vec_t between_free;
+  way_vec_t between_lru;
+  logic     between_present;
+  logic     between_full;
+  way_vec_t second_one;
   logic     second_present;
+  ages_t    between_ages;
   ages_t    second_ages;
   logic     second_on_first;
 
   always_comb begin
-    first_way     = pick_way(first_equal, live, row_ages_i);
-    first_present = (first_equal != '0);
-    first_ages    = ages_touch(row_ages_i, first_way);
-    first_one     = '0;
-    if (!first_drop) begin
-      first_one[first_way] = 1'b1;
-    end
+    first_low     = lowest(first_equal);
+    free_low      = lowest(~live);
+    free_next     = lowest(~live & ~free_low);
+    lru_way       = ages_equal(row_ages_i, LruAgeWidth'(IndexWays - 1));
+    lru_next      = ages_equal(row_ages_i, LruAgeWidth'(IndexWays - 2));
+    second_low    = lowest(second_equal);
+    second_next   = lowest(second_equal & ~second_low);
 
-    between_live    = live | first_one;
-    between_equal   = (second_equal & ~first_one) | (same_entry ? first_one : '0);
+    first_present = (first_equal != '0);
+    if (first_present) begin
+      first_one = first_low;
+    end else if (live != '1) begin
+      first_one = free_low;
+    end else begin
+      first_one = lru_way;
+    end
+    first_put  = first_drop ? '0 : first_one;
+    first_ages = ages_touch(row_ages_i, first_one);
+
+    // The row between the placements
+    if (same_entry) begin
+      between_low = (first_put != '0) ? first_put : second_low;
+    end else begin
+      between_low = ((first_put & second_low) != '0) ? second_next : second_low;
+    end
+    between_present = (between_low != '0);
+    between_free    = ((first_put & free_low) != '0) ? free_next : free_low;
+    between_full    = ((live | first_put) == '1);
+    between_lru     = ((first_put & lru_way) != '0) ? lru_next : lru_way;
     between_ages    = first_drop ? row_ages_i : first_ages;
 
-    second_way      = pick_way(between_equal, between_live, between_ages);
-    second_present  = (between_equal != '0);
-    second_ages     = ages_touch(between_ages, second_way);
-    second_on_first = first_one[second_way];
+    if (between_present) begin
+      second_one = between_low;
+    end else if (!between_full) begin
+      second_one = between_free;
+    end else begin
+      second_one = between_lru;
+    end
+    second_present  = between_present;
+    second_ages     = ages_touch(between_ages, second_one);
+    second_on_first = ((first_put & second_one) != '0);
   end
 
   // ==========================================================================
   // Next row, ages and victims
   // ==========================================================================
 
-  logic unused_present;
+  logic       unused_present;
+  way_vec_t   first_dirty;
+  way_vec_t   between_dirty;
+  idx_entry_t first_victim;
+  idx_entry_t second_victim;
+
   assign unused_present = second_present;
+
+  always_comb begin
+    for (int unsigned w = 0; w < IndexWays; w++) begin
+      first_dirty[w]   = live[w] && row_data_i[w].dirty;
+      between_dirty[w] = first_put[w] ? first_entry.dirty : first_dirty[w];
+    end
+    first_victim  = entry_of(row_data_i, first_one);
+    second_victim = second_on_first ? first_entry : entry_of(row_data_i, second_one);
+  end
 
   always_comb begin
     next_data_o       = row_data_i;
@@ -199,40 +251,50 @@ module dpf_idx_place
     write_row_o       = 1'b0;
     write_ages_o      = 1'b0;
     victim_push_o     = '0;
-    victim_entry_o[0] = row_data_i[first_way];
-    victim_entry_o[1] = second_on_first ? first_entry : row_data_i[second_way];
+    victim_entry_o[0] = first_victim;
+    victim_entry_o[1] = second_victim;
     start_o           = '0;
 
     if (op_trig_i) begin
       if (trig_hit && lane_admit_i[trig_lane_i]) begin
-        next_ages_o  = ages_touch(row_ages_i, trig_way);
+        next_ages_o  = ages_touch(row_ages_i, trig_one);
         write_ages_o = 1'b1;
       end
     end else if (op_install_i) begin
       write_row_o = 1'b1;
       if (!install_skip && !first_present) begin
-        next_data_o[first_way] = install_entry_i;
-        next_ages_o            = first_ages;
-        write_ages_o           = 1'b1;
-        victim_push_o[0]       = live[first_way] && row_data_i[first_way].dirty;
-        start_o.valid          = 1'b1;
-        start_o.core           = install_core_i;
-        start_o.entry          = install_entry_i;
+        for (int unsigned w = 0; w < IndexWays; w++) begin
+          if (first_one[w]) begin
+            next_data_o[w] = install_entry_i;
+          end
+        end
+        next_ages_o      = first_ages;
+        write_ages_o     = 1'b1;
+        victim_push_o[0] = ((first_one & first_dirty) != '0);
+        start_o.valid    = 1'b1;
+        start_o.core     = install_core_i;
+        start_o.entry    = install_entry_i;
       end
     end else if (op_update_i) begin
       write_row_o  = 1'b1;
       write_ages_o = 1'b1;
       if (!first_drop) begin
-        next_data_o[first_way] = first_i;
-        next_ages_o            = first_ages;
-        victim_push_o[0]       = !first_present && live[first_way] && row_data_i[first_way].dirty;
+        for (int unsigned w = 0; w < IndexWays; w++) begin
+          if (first_one[w]) begin
+            next_data_o[w] = first_i;
+          end
+        end
+        next_ages_o      = first_ages;
+        victim_push_o[0] = !first_present && ((first_one & first_dirty) != '0);
       end
       if (!second_drop) begin
-        next_data_o[second_way] = second_i;
-        next_ages_o = second_ages;
-        victim_push_o[1]        = !second_present && between_live[second_way] &&
-                                  (second_on_first ? first_entry.dirty :
-                                                     row_data_i[second_way].dirty);
+        for (int unsigned w = 0; w < IndexWays; w++) begin
+          if (second_one[w]) begin
+            next_data_o[w] = second_i;
+          end
+        end
+        next_ages_o      = second_ages;
+        victim_push_o[1] = !second_present && ((second_one & between_dirty) != '0);
       end
     end else if (op_walk_i) begin
       write_row_o = 1'b1;
@@ -264,6 +326,12 @@ module dpf_idx_place
     a_trig_single :
     assert (!op_trig_i || $onehot0(trig_match))
     else $error("dpf_idx_place: address held in two ways");
+    a_first_onehot :
+    assert (!(op_install_i || op_update_i) || $onehot(first_one))
+    else $error("dpf_idx_place: first placement way not one-hot");
+    a_second_onehot :
+    assert (!op_update_i || $onehot(second_one))
+    else $error("dpf_idx_place: second placement way not one-hot");
   end
 `endif
 
