@@ -44,9 +44,7 @@ module dpf_hwc
   localparam int unsigned QueueLines = Cfg.WriteQueueLines;
   localparam int unsigned EntryWidth = $clog2(QueueLines);
   localparam int unsigned RankWidth = $clog2(MaxCores + 1);
-  localparam int unsigned CloseDepth = 8;
-  localparam int unsigned ClosePtrW = $clog2(CloseDepth);
-  localparam int unsigned CloseCntW = $clog2(CloseDepth + 1);
+  localparam int unsigned OrderCntWidth = $clog2(NumCores + 1);
 
   localparam slot_t LastSlot = slot_t'(SlotsPerLine - 1);
 
@@ -61,77 +59,73 @@ module dpf_hwc
     hist_ptr_t  ptr;
   } past_rec_t;
 
-  // Line moving from the open line to the write queue
-  typedef struct packed {
-    core_id_t   core;
-    seq_t       seq;
-    hist_line_t line;
-  } close_t;
-
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
   // Per-core line state
-  line_addr_t [  NumCores-1:0][SlotsPerLine-1:0] open_slot_q;
-  slot_t      [  NumCores-1:0]                   open_count_q;
-  seq_t       [  NumCores-1:0]                   seq_q;
-  seq_t       [  NumCores-1:0]                   first_valid_q;
-  logic       [  NumCores-1:0]                   failed_q;
-  past_rec_t  [  NumCores-1:0]                   past0_q;
-  past_rec_t  [  NumCores-1:0]                   past1_q;
-  logic       [  NumCores-1:0]                   past0_valid_q;
-  logic       [  NumCores-1:0]                   past1_valid_q;
+  line_addr_t [     NumCores-1:0][SlotsPerLine-1:0] open_slot_q;
+  slot_t      [     NumCores-1:0]                   open_count_q;
+  seq_t       [     NumCores-1:0]                   seq_q;
+  seq_t       [     NumCores-1:0]                   first_valid_q;
+  logic       [     NumCores-1:0]                   failed_q;
+  past_rec_t  [     NumCores-1:0]                   past0_q;
+  past_rec_t  [     NumCores-1:0]                   past1_q;
+  logic       [     NumCores-1:0]                   past0_valid_q;
+  logic       [     NumCores-1:0]                   past1_valid_q;
 
   // Record selector
-  core_sel_t                                     rr_ptr_q;
-  logic       [  NumCores-1:0]                   at_last;
-  logic       [  NumCores-1:0]                   closing;
-  logic       [  NumCores-1:0]                   can_take;
-  logic       [  NumCores-1:0]                   take_req;
-  logic       [  NumCores-1:0]                   grant;
-  logic       [  NumCores-1:0][             1:0] grant_lane;
-  core_sel_t                                     rr_ptr_next;
-  logic                                          rr_advance;
+  core_sel_t                                        rr_ptr_q;
+  logic       [     NumCores-1:0]                   at_last;
+  logic       [     NumCores-1:0]                   closing;
+  logic       [     NumCores-1:0]                   can_take;
+  logic       [     NumCores-1:0]                   take_req;
+  logic       [     NumCores-1:0]                   grant;
+  logic       [     NumCores-1:0][             1:0] grant_lane;
+  core_sel_t                                        rr_ptr_next;
+  logic                                             rr_advance;
 
-  // Close buffer and drain
-  logic                                          write_ready;
-  logic                                          close_room;
-  logic       [  UpdLanes-1:0]                   lane_close;
-  close_t     [  UpdLanes-1:0]                   lane_line;
-  logic       [  NumCores-1:0]                   drain_want;
-  logic                                          drain_close;
-  core_sel_t                                     drain_close_core;
-  close_t     [CloseDepth-1:0]                   close_q;
-  logic       [CloseDepth-1:0]                   close_valid_q;
-  logic       [ ClosePtrW-1:0]                   close_head_q;
-  logic       [ ClosePtrW-1:0]                   close_tail_q;
-  logic       [ CloseCntW-1:0]                   close_count_q;
-  logic       [ CloseCntW-1:0]                   close_pushes;
-  logic                                          close_pop;
-  logic       [  NumCores-1:0]                   close_core_busy;
-  logic       [  NumCores-1:0]                   core_queued;
-  logic       [  NumCores-1:0]                   drain_done_q;
+  // Closed lines and drain
+  logic                                             write_ready;
+  logic       [     NumCores-1:0]                   drain_want;
+  logic                                             drain_close;
+  core_sel_t                                        drain_close_core;
+  logic       [     NumCores-1:0]                   line_close;
+  line_addr_t [     NumCores-1:0][SlotsPerLine-1:0] closed_slot_q;
+  seq_t       [     NumCores-1:0]                   closed_seq_q;
+  logic       [     NumCores-1:0]                   closed_valid_q;
+  logic       [     UpdLanes-1:0]                   lane_close;
+  core_sel_t  [     UpdLanes-1:0]                   lane_core;
+  core_sel_t  [     NumCores-1:0]                   order_q;
+  core_sel_t                                        order_head_q;
+  core_sel_t                                        order_tail_q;
+  logic       [OrderCntWidth-1:0]                   order_count_q;
+  logic       [OrderCntWidth-1:0]                   order_pushes;
+  core_sel_t                                        write_core;
+  logic                                             close_pop;
+  hist_line_t                                       write_line;
+  logic       [     NumCores-1:0]                   core_queued;
+  logic       [     NumCores-1:0]                   drain_done_q;
 
   // Update candidates
-  upd_cand_t  [  UpdLanes-1:0]                   upd_d;
-  upd_cand_t  [  UpdLanes-1:0]                   upd_q;
+  upd_cand_t  [     UpdLanes-1:0]                   upd_d;
+  upd_cand_t  [     UpdLanes-1:0]                   upd_q;
 
   // Write queue and read path links
-  logic                                          wr_err_valid;
-  core_id_t                                      wr_err_core;
-  core_id_t                                      lookup_core;
-  seq_t                                          lookup_seq;
-  logic                                          lookup_hit;
-  entry_t                                        lookup_entry;
-  logic                                          queue_read_valid;
-  entry_t                                        queue_read_entry;
-  logic                                          queue_read_grant;
-  line_data_t                                    queue_read_data;
-  logic       [QueueLines-1:0]                   pinned;
+  logic                                             wr_err_valid;
+  core_id_t                                         wr_err_core;
+  core_id_t                                         lookup_core;
+  seq_t                                             lookup_seq;
+  logic                                             lookup_hit;
+  entry_t                                           lookup_entry;
+  logic                                             queue_read_valid;
+  entry_t                                           queue_read_entry;
+  logic                                             queue_read_grant;
+  line_data_t                                       queue_read_data;
+  logic       [   QueueLines-1:0]                   pinned;
 
   // Flush and the cores above the build's count do not reach this unit
-  logic                                          unused_maint;
+  logic                                             unused_maint;
   assign unused_maint = ^{maint_i.flush_start, maint_i.flush, maint_i.flush_use_asid,
                           maint_i.flush_use_vmid, maint_i.flush_asid, maint_i.flush_vmid,
                           maint_i.drain, maint_i.ring_reset};
@@ -140,18 +134,17 @@ module dpf_hwc
   // Record selector
   // ==========================================================================
 
-  // A line closing with slot 11 goes to the close buffer, which takes up
-  // to four lines per cycle and drains one per cycle into the queue RAM, so
-  // cores that fill their lines together never stall.
+  // The record that completes a line needs the core's closed line register
+  // free. A core fills at most one line in twelve of its records, and the
+  // register empties within NumCores cycles of a ready write queue, so a
+  // core only waits here while the write queue itself is full.
   always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
       at_last[c]  = (open_count_q[c] == LastSlot);
-      can_take[c] = !at_last[c] || close_room;
+      can_take[c] = !at_last[c] || !closed_valid_q[c];
       take_req[c] = rec_valid_i[c] && can_take[c] && !maint_i.inv_all;
     end
   end
-
-  assign close_room = (32'(close_count_q) + UpdLanes <= CloseDepth);
 
   // First four requesters from the pointer
   always_comb begin
@@ -195,7 +188,8 @@ module dpf_hwc
   // Drain closes a partial line once the core's record FIFO is empty
   always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
-      drain_want[c] = maint_i.drain[c] && rec_idle_i[c] && (open_count_q[c] != '0);
+      drain_want[c] = maint_i.drain[c] && rec_idle_i[c] && (open_count_q[c] != '0)
+                   && !closed_valid_q[c];
     end
   end
 
@@ -208,53 +202,32 @@ module dpf_hwc
         drain_close_core = core_sel_t'(i);
       end
     end
-    drain_close = drain_close && (closing == '0) && close_room && !maint_i.inv_all;
+    drain_close = drain_close && (closing == '0) && !maint_i.inv_all;
   end
 
-  // Closing lines by lane, a drain close uses lane 0. Granted cores hold
-  // distinct lanes, so each lane is an AND-OR select over the cores rather
-  // than a chain of indexed writes, which would unroll into a mux per core.
-  close_t [NumCores-1:0]               core_line;
-  logic   [UpdLanes-1:0][NumCores-1:0] lane_pick;
-  close_t                              drain_line;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumCores; c++) begin
-      core_line[c].core     = core_id_t'(c);
-      core_line[c].seq      = seq_q[c];
-      core_line[c].line.tag = seq_q[c][TagWidth-1:0];
-      for (int unsigned k = 0; k < SlotsPerLine - 1; k++) begin
-        core_line[c].line.slot[k] = open_slot_q[c][k];
-      end
-      core_line[c].line.slot[SlotsPerLine-1] = rec_i[c].addr;
-      for (int unsigned l = 0; l < UpdLanes; l++) begin
-        lane_pick[l][c] = closing[c] && (grant_lane[c] == 2'(l));
-      end
-    end
-  end
-
-  always_comb begin
-    drain_line          = '0;
-    drain_line.core     = core_id_t'(drain_close_core);
-    drain_line.seq      = seq_q[drain_close_core];
-    drain_line.line.tag = seq_q[drain_close_core][TagWidth-1:0];
-    for (int unsigned k = 0; k < SlotsPerLine; k++) begin
-      drain_line.line.slot[k] = (slot_t'(k) < open_count_q[drain_close_core]) ?
-                                open_slot_q[drain_close_core][k] : EmptySlot;
-    end
-  end
-
+  // Closing cores by lane, a drain close uses lane 0. Only the 4-bit core
+  // number crosses from the cores to the lanes, because the line itself is
+  // copied into the core's own closed line register.
   always_comb begin
     for (int unsigned l = 0; l < UpdLanes; l++) begin
-      lane_close[l] = (lane_pick[l] != '0);
-      lane_line[l]  = '0;
+      lane_close[l] = 1'b0;
+      lane_core[l]  = '0;
       for (int unsigned c = 0; c < NumCores; c++) begin
-        lane_line[l] = lane_line[l] | (lane_pick[l][c] ? core_line[c] : '0);
+        if (closing[c] && (grant_lane[c] == 2'(l))) begin
+          lane_close[l] = 1'b1;
+          lane_core[l]  = lane_core[l] | core_sel_t'(c);
+        end
       end
     end
     if (drain_close) begin
       lane_close[0] = 1'b1;
-      lane_line[0]  = drain_line;
+      lane_core[0]  = drain_close_core;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      line_close[c] = closing[c] || (drain_close && (drain_close_core == core_sel_t'(c)));
     end
   end
 
@@ -296,81 +269,81 @@ module dpf_hwc
   end
 
   // ==========================================================================
-  // Close buffer
+  // Closed lines
   // ==========================================================================
 
-  always_comb begin
-    close_pushes = '0;
-    for (int unsigned l = 0; l < UpdLanes; l++) begin
-      close_pushes = close_pushes + CloseCntW'(lane_close[l]);
+  // A full line closes with the open count at slot 11, so the same slot
+  // compare pads a drained partial line and passes a full one.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      if (line_close[c]) begin
+        closed_seq_q[c] <= seq_q[c];
+        for (int unsigned k = 0; k < SlotsPerLine - 1; k++) begin
+          closed_slot_q[c][k] <= (slot_t'(k) < open_count_q[c]) ? open_slot_q[c][k] : EmptySlot;
+        end
+        closed_slot_q[c][SlotsPerLine-1] <= closing[c] ? rec_i[c].addr : EmptySlot;
+      end
     end
   end
-
-  assign close_pop = close_valid_q[close_head_q] && write_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      close_valid_q <= '0;
-      close_head_q  <= '0;
-      close_tail_q  <= '0;
-      close_count_q <= '0;
+      closed_valid_q <= '0;
     end else begin
-      logic [ClosePtrW-1:0] slot;
-      slot = close_tail_q;
-      for (int unsigned l = 0; l < UpdLanes; l++) begin
-        if (lane_close[l]) begin
-          close_valid_q[slot] <= 1'b1;
-          slot = slot + 1'b1;
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (line_close[c]) begin
+          closed_valid_q[c] <= 1'b1;
+        end else if (close_pop && (write_core == core_sel_t'(c))) begin
+          closed_valid_q[c] <= 1'b0;
         end
       end
-      if (close_pop) begin
-        close_valid_q[close_head_q] <= 1'b0;
-        close_head_q                <= close_head_q + 1'b1;
-      end
-      close_tail_q  <= close_tail_q + ClosePtrW'(close_pushes);
-      close_count_q <= close_count_q + close_pushes - CloseCntW'(close_pop);
     end
   end
 
-  // Lanes fill consecutive entries from the tail, each entry from one lane
-  logic   [  UpdLanes-1:0][ClosePtrW-1:0] lane_slot;
-  logic   [CloseDepth-1:0]                entry_write;
-  close_t [CloseDepth-1:0]                entry_line;
+  // ==========================================================================
+  // Close order
+  // ==========================================================================
 
+  // Core numbers of the closed lines in closing order, up to four per cycle.
+  // A core holds at most one closed line, so the ring never overflows.
   always_comb begin
-    logic [ClosePtrW-1:0] slot;
-    slot = close_tail_q;
+    order_pushes = '0;
     for (int unsigned l = 0; l < UpdLanes; l++) begin
-      lane_slot[l] = slot;
-      slot         = slot + ClosePtrW'(lane_close[l]);
+      order_pushes = order_pushes + OrderCntWidth'(lane_close[l]);
     end
-    for (int unsigned i = 0; i < CloseDepth; i++) begin
-      entry_write[i] = 1'b0;
-      entry_line[i]  = '0;
-      for (int unsigned l = 0; l < UpdLanes; l++) begin
-        if (lane_close[l] && (lane_slot[l] == ClosePtrW'(i))) begin
-          entry_write[i] = 1'b1;
-          entry_line[i]  = entry_line[i] | lane_line[l];
-        end
+  end
+
+  assign close_pop  = (order_count_q != '0) && write_ready;
+  assign write_core = order_q[order_head_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_head_q  <= '0;
+      order_tail_q  <= '0;
+      order_count_q <= '0;
+    end else begin
+      if (close_pop) begin
+        order_head_q <= order_head_q + 1'b1;
       end
+      order_tail_q  <= order_tail_q + core_sel_t'(order_pushes);
+      order_count_q <= order_count_q + order_pushes - OrderCntWidth'(close_pop);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < CloseDepth; i++) begin
-      if (entry_write[i]) begin
-        close_q[i] <= entry_line[i];
+    core_sel_t slot;
+    slot = order_tail_q;
+    for (int unsigned l = 0; l < UpdLanes; l++) begin
+      if (lane_close[l]) begin
+        order_q[slot] <= lane_core[l];
+        slot = slot + 1'b1;
       end
     end
   end
 
   always_comb begin
-    close_core_busy = '0;
-    for (int unsigned i = 0; i < CloseDepth; i++) begin
-      if (close_valid_q[i] && (32'(close_q[i].core) < NumCores)) begin
-        close_core_busy[core_sel_t'(close_q[i].core)] = 1'b1;
-      end
-    end
+    write_line.tag  = closed_seq_q[write_core][TagWidth-1:0];
+    write_line.slot = closed_slot_q[write_core];
   end
 
   // ==========================================================================
@@ -483,7 +456,7 @@ module dpf_hwc
       for (int unsigned c = 0; c < NumCores; c++) begin
         drain_done_q[c] <= maint_i.drain[c] && rec_idle_i[c] && !rec_valid_i[c]
                         && (open_count_q[c] == '0)
-                        && !close_core_busy[c]
+                        && !closed_valid_q[c]
                         && !core_queued[c];
       end
     end
@@ -503,9 +476,9 @@ module dpf_hwc
     .cfg_i         (cfg_i),
     .write_ready_o (write_ready),
     .write_valid_i (close_pop),
-    .write_core_i  (close_q[close_head_q].core),
-    .write_seq_i   (close_q[close_head_q].seq),
-    .write_line_i  (close_q[close_head_q].line),
+    .write_core_i  (core_id_t'(write_core)),
+    .write_seq_i   (closed_seq_q[write_core]),
+    .write_line_i  (write_line),
     .core_queued_o (core_queued),
     .lookup_core_i (lookup_core),
     .lookup_seq_i  (lookup_seq),
@@ -532,21 +505,8 @@ module dpf_hwc
   // History reads
   // ==========================================================================
 
-  core_id_t   [CloseDepth-1:0] close_core_arr;
-  seq_t       [CloseDepth-1:0] close_seq_arr;
-  hist_line_t [CloseDepth-1:0] close_line_arr;
-
-  always_comb begin
-    for (int unsigned i = 0; i < CloseDepth; i++) begin
-      close_core_arr[i] = close_q[i].core;
-      close_seq_arr[i]  = close_q[i].seq;
-      close_line_arr[i] = close_q[i].line;
-    end
-  end
-
   dpf_hwc_rd #(
-    .Cfg       (Cfg),
-    .CloseDepth(CloseDepth)
+    .Cfg(Cfg)
   ) u_rd (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -559,10 +519,9 @@ module dpf_hwc
     .failed_i        (failed_q),
     .open_slot_i     (open_slot_q),
     .open_count_i    (open_count_q),
-    .close_valid_i   (close_valid_q),
-    .close_core_i    (close_core_arr),
-    .close_seq_i     (close_seq_arr),
-    .close_line_i    (close_line_arr),
+    .closed_valid_i  (closed_valid_q),
+    .closed_seq_i    (closed_seq_q),
+    .closed_slot_i   (closed_slot_q),
     .lookup_core_o   (lookup_core),
     .lookup_seq_o    (lookup_seq),
     .lookup_hit_i    (lookup_hit),
@@ -594,14 +553,17 @@ module dpf_hwc
   a_grant_lanes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(grant) <= UpdLanes)
   else $error("dpf_hwc: more records than lanes");
-  a_close_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(close_count_q) + 32'(close_pushes) <= CloseDepth)
-  else $error("dpf_hwc: close buffer overflow");
+  a_close_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (line_close & closed_valid_q) == '0)
+  else $error("dpf_hwc: line closed over a closed line still waiting");
   a_close_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(close_count_q) == 32'($countones(close_valid_q)))
-  else $error("dpf_hwc: close buffer count out of step");
+    32'(order_count_q) == 32'($countones(closed_valid_q)))
+  else $error("dpf_hwc: close order count out of step");
+  a_close_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    close_pop |-> closed_valid_q[write_core])
+  else $error("dpf_hwc: close order names a core without a closed line");
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_count_q[rr_ptr_q] <= LastSlot)
   else $error("dpf_hwc: open line count out of range");

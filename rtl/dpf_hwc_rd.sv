@@ -6,7 +6,6 @@ module dpf_hwc_rd
   import dpf_pkg::*;
 #(
   parameter  dpf_cfg_t    Cfg        = DefaultCfg,
-  parameter  int unsigned CloseDepth = 8,
   localparam int unsigned QueueLines = Cfg.WriteQueueLines,
   localparam int unsigned EntryWidth = $clog2(QueueLines)
 ) (
@@ -21,10 +20,9 @@ module dpf_hwc_rd
   input  logic       [Cfg.NumCores-1:0]                   failed_i,
   input  line_addr_t [Cfg.NumCores-1:0][SlotsPerLine-1:0] open_slot_i,
   input  slot_t      [Cfg.NumCores-1:0]                   open_count_i,
-  input  logic       [  CloseDepth-1:0]                   close_valid_i,
-  input  core_id_t   [  CloseDepth-1:0]                   close_core_i,
-  input  seq_t       [  CloseDepth-1:0]                   close_seq_i,
-  input  hist_line_t [  CloseDepth-1:0]                   close_line_i,
+  input  logic       [Cfg.NumCores-1:0]                   closed_valid_i,
+  input  seq_t       [Cfg.NumCores-1:0]                   closed_seq_i,
+  input  line_addr_t [Cfg.NumCores-1:0][SlotsPerLine-1:0] closed_slot_i,
   output core_id_t                                        lookup_core_o,
   output seq_t                                            lookup_seq_o,
   input  logic                                            lookup_hit_i,
@@ -100,8 +98,6 @@ module dpf_hwc_rd
   logic                            stale;
   logic                            open_hit;
   logic                            close_hit;
-  logic       [    CloseDepth-1:0] close_match;
-  hist_line_t                      close_line;
   logic                            to_memory;
   logic                            lookup_done;
   answer_t                         answer_new;
@@ -220,24 +216,14 @@ module dpf_hwc_rd
 
   assign open_hit = (req_q.seq == cur_seq);
 
-  // Lines between the open line and the queue RAM
-  always_comb begin
-    close_line = '0;
-    for (int unsigned i = 0; i < CloseDepth; i++) begin
-      close_match[i] = close_valid_i[i] && (close_core_i[i] == req_q.core)
-                    && (close_seq_i[i] == req_q.seq);
-      if (close_match[i]) begin
-        close_line = close_line | close_line_i[i];
-      end
-    end
-  end
-
-  assign close_hit     = (close_match != '0);
+  // Line between the open line and the queue RAM
+  assign close_hit     = req_core_ok && closed_valid_i[req_core]
+                      && (closed_seq_i[req_core] == req_q.seq);
 
   assign lookup_core_o = req_q.core;
-  assign lookup_seq_o  = req_q.seq;
+  assign lookup_seq_o = req_q.seq;
 
-  assign to_memory     = !stale && !open_hit && !close_hit && !lookup_hit_i;
+  assign to_memory = !stale && !open_hit && !close_hit && !lookup_hit_i;
 
   always_comb begin
     answer_new        = '0;
@@ -258,7 +244,8 @@ module dpf_hwc_rd
                                   open_slot_i[req_core][k] : EmptySlot;
       end
     end else if (close_hit) begin
-      answer_new.line = close_line;
+      answer_new.line.tag  = closed_seq_i[req_core][TagWidth-1:0];
+      answer_new.line.slot = closed_slot_i[req_core];
     end else begin
       answer_new_ram = 1'b1;
     end
@@ -521,9 +508,9 @@ module dpf_hwc_rd
   a_ram_read_granted: assert property (@(posedge clk_i) disable iff (!rst_ni)
     ram_wait_q |-> answer_count_q != '0 && head_need_ram)
     else $error("dpf_hwc_rd: queue read data without a waiting answer");
-  a_close_unique: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(close_match))
-    else $error("dpf_hwc_rd: line twice in the close buffer");
+  a_close_open: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(open_hit && close_hit))
+    else $error("dpf_hwc_rd: line both open and closed");
   a_rd_single: assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_done && to_memory |-> !rd_valid_q || rd_req_ready_i)
     else $error("dpf_hwc_rd: read request overwritten");

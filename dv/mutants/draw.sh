@@ -41,6 +41,7 @@ awk -F'\t' 'FILENAME == ARGV[1] {taken[$0]; next} !(($1 "\t" $3) in taken)' "$tm
 next_id=$(awk -F'\t' '!/^#/ && NF {n = $1} END {print n + 1}' "$table")
 first=$next_id
 for kind in control datapath; do
+  [ "${count[$kind]}" -gt 0 ] || continue
   awk -F'\t' -v k="$kind" '$2 == k' "$tmp/free" | shuf -n "${count[$kind]}" --random-source=<(seeded) \
     > "$tmp/$kind"
   [ "$(wc -l < "$tmp/$kind")" -eq "${count[$kind]}" ] || { echo "draw: too few $kind lines"; exit 1; }
