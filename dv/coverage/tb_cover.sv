@@ -5,7 +5,8 @@
 module tb_cover
   import dpf_pkg::*;
 #(
-  parameter int unsigned NumCores = 4
+  parameter int unsigned NumCores  = 4,
+  parameter int unsigned PbufLines = 16
 ) (
   input logic                          clk_i,
   input logic                          rst_ni,
@@ -141,7 +142,11 @@ module tb_cover
   cover property (@(posedge clk_i) two_fills_one_core);
   cover property (@(posedge clk_i) poisoned_fill);
   cover property (@(posedge clk_i) two_issues);
-  cover property (@(posedge clk_i) inflight_near_full);
+  // Every prefetch in flight holds a buffer line of its core, so a build whose buffers hold fewer
+  // lines than the figure cannot reach it and leaves the point out.
+  if (NumCores * PbufLines >= NearFull) begin : g_near_full
+    cover property (@(posedge clk_i) inflight_near_full);
+  end
   cover property (@(posedge clk_i) write_error);
   cover property (@(posedge clk_i) read_error);
   cover property (@(posedge clk_i) flush_with_fills);
@@ -152,7 +157,8 @@ module tb_cover
 endmodule
 
 bind tb_top tb_cover #(
-  .NumCores(NumCores)
+  .NumCores (NumCores),
+  .PbufLines(Cfg.PbufLines)
 ) u_cover (
   .clk_i         (clk),
   .rst_ni        (rst_ni),

@@ -95,7 +95,7 @@ module tb_llc
           entry.core   = llc_req_i[p].core;
           entry.addr   = llc_req_i[p].addr;
           entry.land   = cycle + rand_range(llc_lat_min, llc_lat_max);
-          entry.serve  = entry.land - rand_range(0, 3);
+          entry.serve  = entry.land - rand_range(llc_serve_lead_min, llc_serve_lead_max);
           entry.served = 1'b0;
           entry.poison = 1'b0;
           entry.data   = '0;

@@ -148,6 +148,9 @@ package tb_pkg;
   int unsigned llc_spent[NumLlcPorts];
   int unsigned llc_lat_min = 40;
   int unsigned llc_lat_max = 60;
+  // Cycles between serving a read and landing its response
+  int unsigned llc_serve_lead_min = 0;
+  int unsigned llc_serve_lead_max = 3;
   int unsigned llc_credit_pct = 100;  // chance an owed credit returns this cycle
   int unsigned llc_poison_pct = 0;
 

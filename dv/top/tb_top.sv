@@ -758,6 +758,9 @@ module tb_top
     line_addr_t             chain       [$];
     int unsigned            length = 40;
     longint unsigned        hits_before;
+    longint unsigned        late_before;
+    longint unsigned        hits;
+    longint unsigned        late;
     logic            [31:0] value;
     logic            [31:0] index_hits;
     u_score.expect_samples = 1'b1;
@@ -770,19 +773,29 @@ module tb_top
     reg_expect(core_reg(0, CntRecords), 32'(length), "RECORDS[0] after the chain");
 
     hits_before = u_score.hits_per_core[1];
+    late_before = tb_late[1];
     gen_walk(1, chain, 30, 16'h7, 16'h3, 1'b0);
     wait_idle(40_000);
     wait_cycles(200);
+    hits = u_score.hits_per_core[1] - hits_before;
+    late = tb_late[1] - late_before;
     tb_info($sformatf(
-            "e2e: core 1 hits %0d of %0d lookups", u_score.hits_per_core[1] - hits_before, length));
+            "e2e: core 1 hits %0d of %0d lookups, %0d lines found pending", hits, length, late));
     core_counter(1, CntIndexHits, index_hits);
     if (index_hits == 0) tb_error("core 1 trigger did not hit the index");
-    if (u_score.hits_per_core[1] - hits_before != length - 1)
+
+    // A line whose fill lands in or after the cycle of its lookup is found late, not hit
+    if (hits + late != length - 1)
       tb_error($sformatf(
-               "core 1 hit %0d of the %0d chain lines after the head",
-               u_score.hits_per_core[1] - hits_before,
+               "core 1 hit %0d and found %0d pending of the %0d chain lines after the head",
+               hits,
+               late,
                length - 1
                ));
+    core_counter(1, CntLate, value);
+    if (value != 32'(tb_late[1]))
+      tb_error($sformatf(
+               "LATE[1] %0d, testbench saw %0d lookups of pending lines", value, tb_late[1]));
     if (u_score.lat_samples == 0) tb_error("no first-successor request matched the head trigger");
     if (u_score.lat_over != 0) tb_error("first successor later than cycle 6");
     core_counter(1, CntUsed, value);
@@ -1865,6 +1878,7 @@ module tb_top
   // ==========================================================================
 
   `include "tb_top_maint.svh"
+  `include "tb_top_race.svh"
 
   // ==========================================================================
   // Main
@@ -1877,35 +1891,13 @@ module tb_top
     return name;
   endfunction
 
-  function automatic bit known_test(string name);
-    case (name)
-      "smoke",
-      "e2e_chain",
-      "random",
-      "reset_mid",
-      "r2_upgrade",
-      "r5_latency",
-      "r6_chain40",
-      "r8_flush",
-      "r9_stale_tag",
-      "snoop_race",
-      "ring_wrap",
-      "combiner_head",
-      "errors",
-      "accept_scan",
-      "accept_mixed",
-      "saturation",
-      "saturation_short",
-      "flush_asid",
-      "flush_vmid",
-      "flush_both",
-      "flush_fill",
-      "drain_resize",
-      "invall_traffic",
-      "reset_ports":
-      return 1'b1;
-      default: return 1'b0;
-    endcase
+  // Every test process registers its name at time zero, before the reset ends
+  bit test_names[string];
+
+  function automatic bit test_selected(string name);
+    if (test_names.exists(name)) $fatal(1, $sformatf("test %s defined twice", name));
+    test_names[name] = 1'b1;
+    return requested_test() == name;
   endfunction
 
   bit test_started = 1'b0;
@@ -1936,7 +1928,7 @@ module tb_top
   initial begin
     start_test();
     test_started = 1'b1;
-    if (!known_test(test_name)) begin
+    if (!test_names.exists(test_name)) begin
       tb_error($sformatf("unknown test %s", test_name));
       test_ended = 1'b1;
     end
@@ -1948,119 +1940,119 @@ module tb_top
   // Each process is compiled into one C++ function with its tasks inlined, and a single
   // dispatch process made one function of every test that dominated the C++ build.
   initial
-    if (requested_test() == "smoke") begin
+    if (test_selected("smoke")) begin
       wait (test_started);
       test_smoke();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "e2e_chain") begin
+    if (test_selected("e2e_chain")) begin
       wait (test_started);
       test_e2e_chain();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "random") begin
+    if (test_selected("random")) begin
       wait (test_started);
       test_random();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "reset_mid") begin
+    if (test_selected("reset_mid")) begin
       wait (test_started);
       test_reset_mid();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "r2_upgrade") begin
+    if (test_selected("r2_upgrade")) begin
       wait (test_started);
       test_r2_upgrade();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "r5_latency") begin
+    if (test_selected("r5_latency")) begin
       wait (test_started);
       test_r5_latency();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "r6_chain40") begin
+    if (test_selected("r6_chain40")) begin
       wait (test_started);
       test_r6_chain40();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "r8_flush") begin
+    if (test_selected("r8_flush")) begin
       wait (test_started);
       test_r8_flush();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "r9_stale_tag") begin
+    if (test_selected("r9_stale_tag")) begin
       wait (test_started);
       test_r9_stale_tag();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "snoop_race") begin
+    if (test_selected("snoop_race")) begin
       wait (test_started);
       test_snoop_fill_race();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "ring_wrap") begin
+    if (test_selected("ring_wrap")) begin
       wait (test_started);
       test_ring_wrap();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "combiner_head") begin
+    if (test_selected("combiner_head")) begin
       wait (test_started);
       test_combiner_head();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "errors") begin
+    if (test_selected("errors")) begin
       wait (test_started);
       test_errors();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "accept_scan") begin
+    if (test_selected("accept_scan")) begin
       wait (test_started);
       test_accept_scan();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "accept_mixed") begin
+    if (test_selected("accept_mixed")) begin
       wait (test_started);
       test_accept_mixed();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "saturation") begin
+    if (test_selected("saturation")) begin
       wait (test_started);
       test_saturation(1'b0);
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "saturation_short") begin
+    if (test_selected("saturation_short")) begin
       wait (test_started);
       test_saturation(1'b1);
       test_ended = 1'b1;
@@ -2068,51 +2060,80 @@ module tb_top
 
   // Maintenance tests
   initial
-    if (requested_test() == "flush_asid") begin
+    if (test_selected("flush_asid")) begin
       wait (test_started);
       test_flush_active(OpFlushAsid, 16'h0007, 16'h0000);
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "flush_vmid") begin
+    if (test_selected("flush_vmid")) begin
       wait (test_started);
       test_flush_active(OpFlushVmid, 16'h0000, 16'h0005);
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "flush_both") begin
+    if (test_selected("flush_both")) begin
       wait (test_started);
       test_flush_active(OpFlushBoth, 16'h0007, 16'h0005);
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "flush_fill") begin
+    if (test_selected("flush_fill")) begin
       wait (test_started);
       test_flush_fill();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "drain_resize") begin
+    if (test_selected("drain_resize")) begin
       wait (test_started);
       test_drain_resize();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "invall_traffic") begin
+    if (test_selected("invall_traffic")) begin
       wait (test_started);
       test_invall_traffic();
       test_ended = 1'b1;
     end
 
   initial
-    if (requested_test() == "reset_ports") begin
+    if (test_selected("reset_ports")) begin
       wait (test_started);
       test_reset_ports();
+      test_ended = 1'b1;
+    end
+
+  // Fill race and in-flight table tests
+  initial
+    if (test_selected("fill_lookup")) begin
+      wait (test_started);
+      test_fill_lookup();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("fill_snoop")) begin
+      wait (test_started);
+      test_fill_snoop();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("lookup_snoop")) begin
+      wait (test_started);
+      test_lookup_snoop();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("inflight_full")) begin
+      wait (test_started);
+      test_inflight_full();
       test_ended = 1'b1;
     end
 
