@@ -22,6 +22,15 @@ VSIM_FLAGS  := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-s
 OPT         ?= -O0
 RUN_FLAGS   := +verilator+rand+reset+2 +verilator+quiet
 
+# The C++ of the mutant builds goes through ccache where it is installed, with
+# the cache in the build folder, so that a mutant compiles again only the files
+# that its fault changes.
+CCACHE      := $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export CCACHE_DIR     := $(abspath $(BUILD)/ccache)
+export CCACHE_MAXSIZE := 2G
+endif
+
 UNIT_DIRS   := $(sort $(dir $(wildcard dv/unit/*/tests.txt)))
 UNITS       := $(patsubst dv/unit/%/,%,$(UNIT_DIRS))
 
@@ -68,24 +77,38 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 # make -j spreads them over the cores. The run scripts build the C++ under the
 # job server of the calling make (the + recipes), so make -j2 caps it as well.
 TEST_FLAGS  := $(subst -j $(JOBS) ,,$(VSIM_FLAGS))
+
+# With coverage among the goals (as in CI), or COVER=1, the unit testbenches and
+# top-level build 1 are built with coverage instrumentation, so that their test
+# runs also write the data that make coverage merges. The instrumentation only
+# counts, so the verdicts are those of a plain build, and one instrumented build
+# costs less than a plain and an instrumented one. It makes the C++ compile
+# about four times longer, so make test alone builds plain.
+COVER         ?= $(if $(filter coverage,$(MAKECMDGOALS)),1)
+COV_FLAGS     := --coverage-line --coverage-user
+COV_TOP_BUILD := 1
 opt_unit     = $(or $(OPT_$(1)),$(OPT))
 opt_top      = $(or $(OPT_top$(1)),$(OPT))
+unit_cov     = $(if $(COVER),cov)
+top_cov      = $(if $(COVER),$(if $(filter $(1),$(COV_TOP_BUILD)),cov))
 
 # Verilator's run-time library is compiled once per optimization level and
 # linked into every testbench, where each build folder would compile it again.
 # Its model holds a delay, so that it is built for timing as every testbench is.
 RUNTIME_OBJS := verilated verilated_timing verilated_threads
-runtime_stamp = $(BUILD)/runtime/$(subst -,,$(1))/built
-runtime_flags = $(foreach o,$(RUNTIME_OBJS),$(abspath $(BUILD)/runtime/$(subst -,,$(1)))/$(o).o) \
+runtime_stamp = $(BUILD)/runtime/$(subst -,,$(1))$(2)/built
+runtime_flags = $(foreach o,$(RUNTIME_OBJS) $(if $(2),verilated_cov),$(abspath $(BUILD)/runtime/$(subst -,,$(1))$(2))/$(o).o) \
                 -MAKEFLAGS VM_GLOBAL_FAST=
 
+# A folder name ending in cov holds the library of the instrumented builds.
 $(BUILD)/runtime/%/built: Makefile
 	@mkdir -p $(@D)
 	@echo 'module runtime; initial #1 $$finish; endmodule' > $(@D)/runtime.sv
-	@$(VERILATOR) $(subst --binary,--cc --exe --main,$(TEST_FLAGS)) -CFLAGS -$* $(@D)/runtime.sv \
+	@$(VERILATOR) $(subst --binary,--cc --exe --main,$(TEST_FLAGS)) $(if $(filter %cov,$*),$(COV_FLAGS)) \
+	  -CFLAGS -$(patsubst %cov,%,$*) $(@D)/runtime.sv \
 	  --top-module runtime -Mdir $(@D) > $(@D)/build.log 2>&1 || { cat $(@D)/build.log; exit 1; }
-	+@$(MAKE) -s -C $(@D) -f Vruntime.mk $(addsuffix .o,$(RUNTIME_OBJS)) >> $(@D)/build.log 2>&1 \
-	  || { tail -20 $(@D)/build.log; echo "runtime: -$* failed"; exit 1; }
+	+@$(MAKE) -s -C $(@D) -f Vruntime.mk $(addsuffix .o,$(RUNTIME_OBJS) $(if $(filter %cov,$*),verilated_cov)) \
+	  >> $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; echo "runtime: -$* failed"; exit 1; }
 	@touch $@
 
 # Lint and elaboration wait for the run-time library only so that make -j
@@ -99,6 +122,13 @@ TOP_TESTS   := $(shell awk '!/^\#/ && NF {if ($$1 == "known-fail") print "top-b"
 
 .PHONY: $(addprefix top-b,$(TOP_BUILDS)) $(TOP_TESTS)
 
+# Every library the tests and mutants link. CI builds them in a make of their
+# own, because make -j2 starts targets without prerequisites (formal, mutants)
+# ahead of the testbench builds that wait for a library.
+.PHONY: runtime
+runtime: $(call runtime_stamp,$(OPT)) $(foreach u,$(UNITS),$(call runtime_stamp,$(call opt_unit,$(u)),$(unit_cov))) \
+         $(foreach b,$(TOP_BUILDS),$(call runtime_stamp,$(call opt_top,$(b)),$(call top_cov,$(b))))
+
 # Longest builds first, so that make -j2 does not end on one of them alone
 UNITS_FIRST   := idx hwc pfq csr str
 UNITS_ORDERED := $(filter $(UNITS),$(UNITS_FIRST)) $(filter-out $(UNITS_FIRST),$(UNITS))
@@ -107,7 +137,7 @@ test: top-tests unit-tests
 
 unit-tests: $(addprefix unit-,$(UNITS_ORDERED))
 
-$(foreach u,$(UNITS),$(eval unit-$(u): $(call runtime_stamp,$(call opt_unit,$(u)))))
+$(foreach u,$(UNITS),$(eval unit-$(u): $(call runtime_stamp,$(call opt_unit,$(u)),$(unit_cov))))
 
 # A unit testbench compiles as one C++ file, because the precompiled headers
 # of a parallel build cost more than they save at this size.
@@ -115,8 +145,8 @@ UNIT_MAKEFLAGS := -MAKEFLAGS VM_PARALLEL_BUILDS=0
 
 $(addprefix unit-,$(UNITS)): unit-%:
 	+@dv/run_unit.sh $* $(BUILD)/unit/$* \
-	  "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(call opt_unit,$*) $(call runtime_flags,$(call opt_unit,$*)) \
-	  $(UNIT_MAKEFLAGS)" "$(RUN_FLAGS)"
+	  "$(VERILATOR) $(TEST_FLAGS) $(if $(unit_cov),$(COV_FLAGS)) -CFLAGS $(call opt_unit,$*) \
+	  $(call runtime_flags,$(call opt_unit,$*),$(unit_cov)) $(UNIT_MAKEFLAGS)" "$(RUN_FLAGS)"
 
 top-tests: $(addprefix top-b,$(TOP_BUILDS)) $(TOP_TESTS)
 	@[ -f $(TOP_LIST) ] || { echo "top-tests: $(TOP_LIST) missing"; exit 1; }
@@ -124,12 +154,12 @@ top-tests: $(addprefix top-b,$(TOP_BUILDS)) $(TOP_TESTS)
 	@echo "top: $(words $(TOP_TESTS)) run, $$(cat $(foreach t,$(TOP_TESTS),$(BUILD)/top/$(subst top-,,$(t)).result) \
 	  | grep -c '^KNOWN-FAIL') known failures"
 
-$(foreach b,$(TOP_BUILDS),$(eval top-b$(b): $(call runtime_stamp,$(call opt_top,$(b)))))
+$(foreach b,$(TOP_BUILDS),$(eval top-b$(b): $(call runtime_stamp,$(call opt_top,$(b)),$(call top_cov,$(b)))))
 
 $(addprefix top-b,$(TOP_BUILDS)): top-b%:
 	+@dv/run_top.sh $(BUILD)/top \
-	  "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(call opt_top,$*) $(call runtime_flags,$(call opt_top,$*))" "$(RUN_FLAGS)" \
-	  $(TOP_LIST) $* none
+	  "$(VERILATOR) $(TEST_FLAGS) $(if $(call top_cov,$*),$(COV_FLAGS)) -CFLAGS $(call opt_top,$*) \
+	  $(call runtime_flags,$(call opt_top,$*),$(call top_cov,$*))" "$(RUN_FLAGS)" $(TOP_LIST) $* none
 
 $(foreach t,$(TOP_TESTS),$(eval $(t): $(firstword $(subst /, ,$(t)))))
 
@@ -152,33 +182,22 @@ MUTANT_IDS   := $(shell awk -F'\t' -v keep=" $(strip $(MUTANT_UNITS)) " '$$1 ~ /
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	@echo "mutants: $(words $(MUTANT_IDS)) rows killed or waived"
 
+# A mutant builds one C++ file per module part, so that ccache compiles again
+# only the parts that its fault changes.
 $(addprefix mutant-,$(MUTANT_IDS)): mutant-%: $(call runtime_stamp,$(OPT))
-	+@dv/mutants/run.sh $* "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(OPT) $(call runtime_flags,$(OPT))" "$(RUN_FLAGS)"
+	+@BUILD=$(BUILD) dv/mutants/run.sh $* "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(OPT) $(call runtime_flags,$(OPT)) \
+	  -MAKEFLAGS VM_PARALLEL_BUILDS=1 $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))" "$(RUN_FLAGS)"
 
 # ----------------------------------------------------------------------------
 # Coverage: unit testbenches and top-level build 1, merged against 90%
 # ----------------------------------------------------------------------------
 
-# A failing run is only recorded here, and the report fails on it after merging.
-COV_DIR     := $(BUILD)/coverage
-COV_VCMD     = $(VERILATOR) $(TEST_FLAGS) --coverage-line --coverage-user -CFLAGS
-COV_TOP     := $(patsubst top-b1/%,cov-top-b1/%,$(filter top-b1/%,$(TOP_TESTS)))
+# The data come from the test runs of the instrumented builds. A failing test
+# fails its test target, and with it this one.
+.PHONY: coverage
 
-.PHONY: coverage cov-top-b1 $(addprefix cov-unit-,$(UNITS)) $(COV_TOP)
-
-coverage: $(addprefix cov-unit-,$(UNITS)) $(COV_TOP)
-	@dv/coverage/report.py $(COV_DIR) dv/coverage/exclude.txt 90 $(TOP_LIST) 1 $(UNITS)
-
-$(addprefix cov-unit-,$(UNITS)): cov-unit-%:
-	@mkdir -p $(COV_DIR)
-	+@dv/run_unit.sh $* $(COV_DIR)/unit/$* "$(COV_VCMD) $(or $(OPT_$*),$(OPT))" "$(RUN_FLAGS)" \
-	  2>&1 | tee $(COV_DIR)/unit-$*.log
-
-cov-top-b1:
-	+@dv/run_top.sh $(COV_DIR)/top "$(COV_VCMD) $(OPT)" "$(RUN_FLAGS)" $(TOP_LIST) 1 none
-
-$(COV_TOP): cov-top-b1/%: cov-top-b1
-	@dv/run_top.sh $(COV_DIR)/top "$(COV_VCMD)" "$(RUN_FLAGS)" $(TOP_LIST) 1 $* || true
+coverage: $(addprefix unit-,$(UNITS_ORDERED)) $(filter top-b$(COV_TOP_BUILD)/%,$(TOP_TESTS))
+	@dv/coverage/report.py $(BUILD) dv/coverage/exclude.txt 90 $(TOP_LIST) $(COV_TOP_BUILD) $(UNITS)
 
 # ----------------------------------------------------------------------------
 # Acceptance measurements at default size, outside CI for their run time

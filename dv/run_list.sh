@@ -4,10 +4,11 @@
 # ============================================================================
 # usage: run_list.sh LIST BINARY OUT_DIR "RUN FLAGS" LABEL [TEST]
 # A test passes only when the binary exits 0 and its last line is TEST PASSED.
-# TEST runs that entry alone and leaves its verdict in OUT_DIR/TEST.result.
+# TEST runs that entry alone. Every verdict is also left in OUT_DIR/TEST.result.
 # With COVERAGE_DIR set, each test writes its coverage data to COVERAGE_DIR/TEST.dat.
 set -u
 list=$1; bin=$2; out=$3; rflags=$4; label=$5; only=${6:-}
+source "$(dirname "$0")/verilate.sh"
 fails=0; known=0; ran=0
 while read -r first rest; do
   [ -z "$first" ] && continue
@@ -23,9 +24,12 @@ while read -r first rest; do
     rm -f "$COVERAGE_DIR/$name.dat"
     cov=("+verilator+coverage+file+$COVERAGE_DIR/$name.dat")
   fi
+  start=$(child_cpu)
+  begin=$SECONDS
   # shellcheck disable=SC2086
   timeout "${TEST_TIMEOUT:-900}" "$bin" $rflags +TEST=$name $rest "${cov[@]}" > "$log" 2>&1
   rc=$?
+  took="$(seconds $(($(child_cpu) - start))) s CPU, $((SECONDS - begin)) s"
   if [ $rc -eq 0 ] && [ "$(tail -n 1 "$log")" = "TEST PASSED" ]; then ok=1; else ok=0; fi
   if [ $ok -eq 1 ] && [ $expect = pass ]; then
     verdict="PASS $label/$name"
@@ -36,9 +40,9 @@ while read -r first rest; do
   else
     verdict="FAIL $label/$name (rc $rc)"; fails=$((fails + 1))
   fi
-  echo "$verdict"
+  echo "$verdict [$took]"
   [ $ok -eq 0 ] && [ $expect = pass ] && tail -15 "$log"
-  [ -n "$only" ] && echo "$verdict" > "$out/$name.result"
+  echo "$verdict" > "$out/$name.result"
 done < "$list"
 if [ -n "$only" ]; then
   [ $ran -gt 0 ] || { echo "FAIL $label/$only: not in $list"; exit 1; }

@@ -11,12 +11,15 @@ source "$(dirname "$0")/verilate.sh"
 
 dir=dv/unit/$unit
 mkdir -p "$out"
+rm -rf "$out/coverage"
 case "$vcmd" in
   *--coverage*) export COVERAGE_DIR="$out/coverage"; mkdir -p "$COVERAGE_DIR";;
 esac
 extra=()
 [ -f "$dir/files.f" ] && extra=(-f "$dir/files.f")
+begin=$SECONDS
 if ! verilate "$vcmd" "tb_$unit" "$out/obj" -f rtl/dpf.f "${extra[@]}" --top-module "tb_$unit" > "$out/build.log" 2>&1; then
   tail -40 "$out/build.log"; echo "FAIL $unit: build"; exit 1
 fi
+echo "BUILT $unit [$verilate_time, $((SECONDS - begin)) s]"
 exec "$(dirname "$0")/run_list.sh" "$dir/tests.txt" "$out/obj/tb_$unit" "$out" "$rflags" "$unit"

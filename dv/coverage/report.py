@@ -2,7 +2,9 @@
 # ============================================================================
 # report.py : Merge coverage data and report RTL line and branch figures
 # ============================================================================
-# usage: report.py COV_DIR EXCLUDE_FILE TARGET TOP_LIST TOP_BUILD UNIT...
+# usage: report.py BUILD_DIR EXCLUDE_FILE TARGET TOP_LIST TOP_BUILD UNIT...
+# Reads the verdicts and data of the instrumented test runs under BUILD_DIR and
+# writes the merged data and the report to BUILD_DIR/coverage.
 import fnmatch
 import os
 import re
@@ -10,7 +12,8 @@ import subprocess
 import sys
 from collections import defaultdict
 
-cov_dir, exclude_file, target, top_list, top_build = sys.argv[1:6]
+build_dir, exclude_file, target, top_list, top_build = sys.argv[1:6]
+cov_dir = os.path.join(build_dir, "coverage")
 units = sys.argv[6:]
 target = float(target)
 problems = []
@@ -34,7 +37,8 @@ def listed(path, build=None):
     return names
 
 
-def verdict_of(text, label, name):
+def verdict_of(path, label, name):
+    text = open(path).read() if os.path.exists(path) else ""
     found = re.search(r"^(PASS|KNOWN-FAIL|FAIL) %s/%s\b" % (re.escape(label), re.escape(name)),
                       text, re.M)
     return found.group(1) if found else None
@@ -46,17 +50,16 @@ def verdict_of(text, label, name):
 
 runs = []
 for unit in units:
-    log = os.path.join(cov_dir, "unit-%s.log" % unit)
-    text = open(log).read() if os.path.exists(log) else ""
+    unit_dir = os.path.join(build_dir, "unit", unit)
     for name in listed(os.path.join("dv/unit", unit, "tests.txt")):
-        runs.append(("unit/" + unit, name, verdict_of(text, unit, name),
-                     os.path.join(cov_dir, "unit", unit, "coverage", name + ".dat")))
+        result = os.path.join(unit_dir, name + ".result")
+        runs.append(("unit/" + unit, name, verdict_of(result, unit, name),
+                     os.path.join(unit_dir, "coverage", name + ".dat")))
 
-top_dir = os.path.join(cov_dir, "top", "b" + top_build)
+top_dir = os.path.join(build_dir, "top", "b" + top_build)
 for name in listed(top_list, top_build):
     result = os.path.join(top_dir, name + ".result")
-    text = open(result).read() if os.path.exists(result) else ""
-    runs.append(("top/" + top_build, name, verdict_of(text, "top-b" + top_build, name),
+    runs.append(("top/" + top_build, name, verdict_of(result, "top-b" + top_build, name),
                  os.path.join(top_dir, "coverage", name + ".dat")))
 
 data = []
@@ -81,6 +84,7 @@ if not data:
 # Merge and annotate
 # ----------------------------------------------------------------------------
 
+os.makedirs(cov_dir, exist_ok=True)
 merged = os.path.join(cov_dir, "merged.dat")
 tool = subprocess.run(["verilator_coverage", "--write", merged] + data,
                       capture_output=True, text=True)

@@ -6,10 +6,12 @@
 # TESTS is unit/UNIT/NAME, top/BUILD/NAME, or unit/UNIT or top/BUILD for the
 # whole list. It defaults to the row's catching test.
 # Exit 0 when every test run kills the mutant, or it survives a waived row.
-# STOP_AT_KILL=1 stops a list at its first kill.
+# STOP_AT_KILL=1 stops a list at its first kill. The copies are placed under
+# BUILD (default build).
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
+source dv/verilate.sh
 id=$1; vcmd=$2; rflags=$3
 row=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' dv/mutants/mutants.tsv)
 [ -n "$row" ] || { echo "NO ROW $id"; exit 1; }
@@ -17,7 +19,7 @@ IFS=$'\t' read -r _ file old new kind _ test waiver <<< "$row"
 tests=${4:-$test}
 [ "$tests" != gone ] || { echo "LINE GONE $id: the row has left the table"; exit 1; }
 [ "$tests" != - ] || { echo "NO TEST $id: the row has no catching test"; exit 1; }
-out=build/mutants/$id/$(echo "$tests" | tr / _)
+out=${BUILD:-build}/mutants/$id/$(echo "$tests" | tr / _)
 
 # Mutated copy of rtl/
 rm -rf "$out"
@@ -34,26 +36,28 @@ fi
 cd "$out"
 
 # Build
-begin=$(date +%s)
+begin=$SECONDS
 case $tests in
   unit/*)
     unit=$(echo "$tests" | cut -d/ -f2)
     list=dv/unit/$unit/tests.txt
     extra=()
     [ -f "dv/unit/$unit/files.f" ] && extra=(-f "dv/unit/$unit/files.f")
-    $vcmd -f rtl/dpf.f "${extra[@]}" --top-module "tb_$unit" -Mdir obj -o tb > build.log 2>&1
+    top=tb_$unit
+    verilate "$vcmd" $top obj -f rtl/dpf.f "${extra[@]}" --top-module $top > build.log 2>&1
     ;;
   top/*)
     build=$(echo "$tests" | cut -d/ -f2)
     list=build.list
     awk -v b="$build" '$1 == b {$1 = ""; print}' "$root/dv/top/tests.txt" > $list
-    $vcmd -f rtl/dpf.f -f dv/top/files.f --top-module tb_top -GBuild="$build" \
-      -Mdir obj -o tb > build.log 2>&1
+    top=tb_top
+    verilate "$vcmd" $top obj -f rtl/dpf.f -f dv/top/files.f --top-module $top -GBuild="$build" \
+      > build.log 2>&1
     ;;
   *) echo "NO TEST $id: $tests"; exit 1 ;;
 esac
-[ $? -eq 0 ] && [ -x obj/tb ] || { echo "NO BUILD $id: see $out/build.log"; exit 1; }
-built=$(($(date +%s) - begin))
+[ $? -eq 0 ] && [ -x "obj/$top" ] || { echo "NO BUILD $id: see $out/build.log"; exit 1; }
+built="$verilate_time, $((SECONDS - begin)) s"
 
 # Run the chosen tests one at a time
 name=$(echo "$tests" | cut -d/ -f3)
@@ -63,10 +67,10 @@ grep -v '^#' "$list" | awk -v n="$name" 'NF && $1 != "known-fail" && (n == "" ||
 status=0
 while read -r test_name rest; do
   echo "$test_name $rest" > one.list
-  start=$(date +%s)
-  TEST_TIMEOUT=${TEST_TIMEOUT:-600} "$root/dv/run_list.sh" one.list obj/tb . "$rflags" "$id" \
+  start=$(child_cpu)
+  TEST_TIMEOUT=${TEST_TIMEOUT:-600} "$root/dv/run_list.sh" one.list "obj/$top" . "$rflags" "$id" \
     > one.out 2>&1
-  seconds=$(($(date +%s) - start))
+  took=$(seconds $(($(child_cpu) - start)))
   log=$test_name.log
   where=${tests%/"$name"}/$test_name
   if grep -q "^PASS" one.out; then
@@ -79,7 +83,7 @@ while read -r test_name rest; do
     result=NO-RESULT
   fi
   evidence=$(grep -m1 -E '%(Error|Fatal)|TEST FAILED' "$log")
-  echo "$result $id $where build ${built}s run ${seconds}s ${evidence:0:100}"
+  echo "$result $id $where [build $built, run $took s CPU] ${evidence:0:100}"
   if [ "$result" = SURVIVED ] && [ "$waiver" != - ]; then
     echo "WAIVED $id: $waiver"
   elif [ "$result" != KILLED ]; then

@@ -34,26 +34,15 @@ module hwc_forward_fv
   // ==========================================================================
 
   // One core, a write queue of eight lines and the smallest ring of 64 lines
-  localparam dpf_cfg_t Cfg = '{
-      NumCores: 1,
-      NumStreams: 4,
-      PbufLines: 16,
-      IndexEntries: 2048,
-      InflightMax: 128,
-      AxiReadIds: 32,
-      AxiWriteIds: 16,
-      AxiIndexReadIds: 8,
-      AxiIndexWriteIds: 2,
-      LlcCredits: 64,
-      RecFifoDepth: 8,
-      WriteQueueLines: 8,
-      StreamQueueDepth: 16,
-      UpdQueueDepth: 16,
-      IflEntries: 8,
-      FilterSets: 64,
-      FilterWays: 4,
-      FilterTagWidth: 14
-  };
+  function automatic dpf_cfg_t harness_cfg();
+    dpf_cfg_t cfg = SmallCfg;
+    cfg.NumCores        = 1;
+    cfg.NumStreams      = 4;
+    cfg.WriteQueueLines = 8;
+    return cfg;
+  endfunction
+
+  localparam dpf_cfg_t Cfg = harness_cfg();
 
   localparam ring_log2_t RingLog2 = ring_log2_t'(RingLog2Min);
   localparam int unsigned Tags = 2 ** $bits(mif_tag_t);

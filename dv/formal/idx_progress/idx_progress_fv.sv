@@ -38,26 +38,13 @@ module idx_progress_fv
   // ==========================================================================
 
   // 128 entries give two rows per array
-  localparam dpf_cfg_t Cfg = '{
-      NumCores: 4,
-      NumStreams: 16,
-      PbufLines: 16,
-      IndexEntries: 128,
-      InflightMax: 128,
-      AxiReadIds: 32,
-      AxiWriteIds: 16,
-      AxiIndexReadIds: 8,
-      AxiIndexWriteIds: 2,
-      LlcCredits: 64,
-      RecFifoDepth: 8,
-      WriteQueueLines: 112,
-      StreamQueueDepth: 16,
-      UpdQueueDepth: 16,
-      IflEntries: 8,
-      FilterSets: 64,
-      FilterWays: 4,
-      FilterTagWidth: 14
-  };
+  function automatic dpf_cfg_t harness_cfg();
+    dpf_cfg_t cfg = SmallCfg;
+    cfg.IndexEntries = 128;
+    return cfg;
+  endfunction
+
+  localparam dpf_cfg_t Cfg = harness_cfg();
 
   localparam int unsigned CountWidth = $clog2(Bound + 1);
 

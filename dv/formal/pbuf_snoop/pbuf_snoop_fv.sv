@@ -34,26 +34,16 @@ module pbuf_snoop_fv
   // ==========================================================================
 
   // Four lines, two per bank, and four in-flight indices
-  localparam dpf_cfg_t Cfg = '{
-      NumCores: 1,
-      NumStreams: 4,
-      PbufLines: 4,
-      IndexEntries: 2048,
-      InflightMax: 4,
-      AxiReadIds: 32,
-      AxiWriteIds: 16,
-      AxiIndexReadIds: 8,
-      AxiIndexWriteIds: 2,
-      LlcCredits: 64,
-      RecFifoDepth: 8,
-      WriteQueueLines: 112,
-      StreamQueueDepth: 16,
-      UpdQueueDepth: 16,
-      IflEntries: 8,
-      FilterSets: 64,
-      FilterWays: 4,
-      FilterTagWidth: 14
-  };
+  function automatic dpf_cfg_t harness_cfg();
+    dpf_cfg_t cfg = SmallCfg;
+    cfg.NumCores    = 1;
+    cfg.NumStreams  = 4;
+    cfg.PbufLines   = 4;
+    cfg.InflightMax = 4;
+    return cfg;
+  endfunction
+
+  localparam dpf_cfg_t Cfg = harness_cfg();
 
   localparam int unsigned Lines = Cfg.PbufLines;
   localparam int unsigned BankLines = Lines / 2;
