@@ -162,20 +162,46 @@ module dpf_str
   assign lane_core[StartLane]  = start_i.core;
   assign lane_entry[StartLane] = start_i.entry;
 
+  // Local index and generation of each pick, from registered state
+  logic [NumCores-1:0][Lanes-1:0][LocalWidth-1:0] pick_local;
+  gen_t [NumCores-1:0][Lanes-1:0]                 pick_gen;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_pick
+    for (genvar r = 0; r < Lanes; r++) begin : g_rank
+      always_comb begin
+        pick_local[c][r] = '0;
+        pick_gen[c][r]   = '0;
+        for (int i = 0; i < Spc; i++) begin
+          if (pick[c][r][i]) begin
+            pick_local[c][r] = LocalWidth'(i);
+            pick_gen[c][r]   = gen[c*Spc+i];
+          end
+        end
+      end
+    end
+  end
+
+  logic [Lanes-1:0][  NumCores-1:0] lane_core_sel;
+  logic [Lanes-1:0][     Lanes-1:0] lane_rank_sel;
+  logic [Lanes-1:0][NumStreams-1:0] lane_target;
+
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    logic     core_ok;
     logic     flushed;
     logic     blocked;
     core_id_t ring_core;
 
-    assign core_ok = (32'(lane_core[l]) < NumCores);
+    for (genvar c = 0; c < NumCores; c++) begin : g_core_sel
+      assign lane_core_sel[l][c] = (32'(lane_core[l]) == c);
+    end
+
     assign ring_core = lane_entry[l].ptr.core;
     assign flushed = (maint_i.flush || maint_i.flush_start) && flush_match(
         lane_entry[l].asid, lane_entry[l].vmid
     );
     assign blocked   = maint_i.inv_all || flushed || drain_start[lane_core[l]] ||
                        drain_start[ring_core];
-    assign lane_want[l] = lane_valid[l] && core_ok && !blocked && lane_pf_active[l];
+    assign lane_pf_active[l] = |(pf_active_i & lane_core_sel[l]);
+    assign lane_want[l] = lane_valid[l] && !blocked && lane_pf_active[l];
 
     // Earlier lanes of the same core take the earlier picks
     always_comb begin
@@ -185,39 +211,49 @@ module dpf_str
           lane_rank[l] = lane_rank[l] + 1'b1;
         end
       end
+      lane_rank_sel[l] = '0;
+      for (int r = 0; r < Lanes; r++) begin
+        lane_rank_sel[l][r] = (32'(lane_rank[l]) == r);
+      end
     end
 
+    // The core and rank selects are one-hot. The target context is decoded
+    // from them directly, because only the outputs need the stream number.
     always_comb begin
-      logic [Spc-1:0] onehot;
-      logic           found;
-      onehot            = '0;
-      found             = 1'b0;
-      lane_pf_active[l] = 1'b0;
+      logic found;
+      found         = 1'b0;
+      lane_local[l] = '0;
+      lane_gen[l]   = '0;
       for (int c = 0; c < NumCores; c++) begin
-        if (32'(lane_core[l]) == c) begin
-          onehot            = pick[c][lane_rank[l]];
-          found             = pick_valid[c][lane_rank[l]];
-          lane_pf_active[l] = pf_active_i[c];
+        for (int r = 0; r < Lanes; r++) begin
+          if (lane_core_sel[l][c] && lane_rank_sel[l][r]) begin
+            found         = found | pick_valid[c][r];
+            lane_local[l] = lane_local[l] | pick_local[c][r];
+            lane_gen[l]   = lane_gen[l] | pick_gen[c][r];
+          end
         end
       end
       lane_alloc[l] = lane_want[l] && found;
-      lane_local[l] = '0;
-      for (int i = 0; i < Spc; i++) begin
-        if (onehot[i]) begin
-          lane_local[l] = LocalWidth'(i);
+      lane_gen[l]   = lane_gen[l] + 1'b1;
+    end
+
+    for (genvar t = 0; t < NumStreams; t++) begin : g_target
+      localparam int unsigned C = t / Spc;
+      localparam int unsigned I = t % Spc;
+
+      logic chosen;
+
+      always_comb begin
+        chosen = 1'b0;
+        for (int r = 0; r < Lanes; r++) begin
+          chosen = chosen | (lane_rank_sel[l][r] && pick[C][r][I]);
         end
       end
+
+      assign lane_target[l][t] = lane_want[l] && lane_core_sel[l][C] && chosen;
     end
 
     assign lane_stream[l] = StreamIdWidth'(32'(lane_core[l]) * Spc) + StreamIdWidth'(lane_local[l]);
-    always_comb begin
-      lane_gen[l] = '0;
-      for (int i = 0; i < NumStreams; i++) begin
-        if (lane_stream[l] == StreamIdWidth'(i)) begin
-          lane_gen[l] = gen[i] + 1'b1;
-        end
-      end
-    end
     assign lane_head[l] = lane_alloc[l] && (l < StartLane) && (lane_entry[l].succ_count != '0);
 
     // A head dropped in its own allocation cycle is settled here
@@ -247,19 +283,18 @@ module dpf_str
     assign head_o[l].gen    = lane_alloc[l] ? lane_gen[l] : '0;
   end
 
-  // Steer each allocation to its context
+  // Steer each allocation to its context, at most one lane per context
   for (genvar s = 0; s < NumStreams; s++) begin : g_alloc
     always_comb begin
       alloc[s]        = 1'b0;
-      alloc_start[s]  = 1'b0;
-      alloc_entry[s]  = lane_entry[0];
+      alloc_start[s]  = lane_target[StartLane][s];
+      alloc_entry[s]  = '0;
       alloc_issued[s] = '0;
       for (int l = 0; l < Lanes; l++) begin
-        if (lane_alloc[l] && (lane_stream[l] == StreamIdWidth'(s))) begin
+        if (lane_target[l][s]) begin
           alloc[s]        = 1'b1;
-          alloc_start[s]  = (l == StartLane);
-          alloc_entry[s]  = lane_entry[l];
-          alloc_issued[s] = lane_issued[l];
+          alloc_entry[s]  = alloc_entry[s] | lane_entry[l];
+          alloc_issued[s] = alloc_issued[s] | lane_issued[l];
         end
       end
     end

@@ -69,6 +69,10 @@ module dpf_str_ctx
 
   localparam int unsigned RefillLevel = 4;
   localparam int unsigned DepthStart = 2;
+  localparam int unsigned Banks = StreamQueueMatch;
+  localparam int unsigned BankWidth = $clog2(Banks);
+  localparam int unsigned BankRows = QueueDepth / Banks;
+  localparam int unsigned RowWidth = QIdxWidth - BankWidth;
 
   // ==========================================================================
   // State
@@ -347,8 +351,28 @@ module dpf_str_ctx
   assign depth_o  = depth_q;
   assign kill_o   = kill;
 
+  // The front is read through interleaved banks, so that each entry feeds one
+  // small multiplexer rather than every front read port.
+  logic       [BankWidth-1:0] head_bank;
+  line_addr_t [    Banks-1:0] bank_out;
+
+  assign head_bank = head_q[BankWidth-1:0];
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    line_addr_t [ BankRows-1:0] rows;
+    logic       [QIdxWidth-1:0] reach;
+
+    for (genvar r = 0; r < BankRows; r++) begin : g_row
+      assign rows[r] = queue_q[r*Banks+b];
+    end
+
+    // Banks below the head bank hold entries of the next row
+    assign reach       = head_q + QIdxWidth'(Banks - 1 - b);
+    assign bank_out[b] = rows[RowWidth'(reach>>BankWidth)];
+  end
+
   for (genvar k = 0; k < StreamQueueMatch; k++) begin : g_front
-    assign front_o[k] = queue_q[head_q+QIdxWidth'(k)];
+    assign front_o[k] = bank_out[head_bank+BankWidth'(k)];
   end
 
   // Refill when few addresses remain and a whole line fits
@@ -363,6 +387,9 @@ module dpf_str_ctx
 `ifndef SYNTHESIS
   if ((QueueDepth & (QueueDepth - 1)) != 0 || QueueDepth < 16) begin : g_depth_check
     $error("dpf_str_ctx: StreamQueueDepth must be a power of two of at least 16");
+  end
+  if ((Banks & (Banks - 1)) != 0 || Banks < 2 || Banks > QueueDepth) begin : g_bank_check
+    $error("dpf_str_ctx: StreamQueueMatch must be a power of two within the queue depth");
   end
 
   // verilog_format: off
