@@ -2,13 +2,13 @@
 # sta.tcl : Slow-corner timing and size of the synthesized netlist
 # ============================================================================
 # usage: sta -no_splash -exit syn/sta.tcl
-# environment: DPF_NETLIST, DPF_LIBS, DPF_SDC, DPF_OUT, DPF_PATHS
+# environment: DPF_TOP, DPF_NETLIST, DPF_LIBS, DPF_SDC, DPF_OUT, DPF_PATHS
 
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
 
-foreach var {DPF_NETLIST DPF_LIBS DPF_SDC DPF_OUT DPF_PATHS} {
+foreach var {DPF_TOP DPF_NETLIST DPF_LIBS DPF_SDC DPF_OUT DPF_PATHS} {
   if {![info exists ::env($var)] || $::env($var) eq ""} {
     puts "sta: $var is not set"
     exit 1
@@ -21,8 +21,8 @@ foreach lib $::env(DPF_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(DPF_NETLIST)
-if {![link_design dpf_build]} {
-  puts "sta: dpf_build does not link"
+if {![link_design $::env(DPF_TOP)]} {
+  puts "sta: $::env(DPF_TOP) does not link"
   exit 1
 }
 
@@ -33,15 +33,10 @@ read_sdc $::env(DPF_SDC)
 # Helpers
 # ----------------------------------------------------------------------------
 
-# Unit of an instance: u_top, then generate scopes, then the first u_ scope
+# Sub-unit of a cell: generate scopes, then the first u_ scope
 proc unit_of {name} {
-  set tokens [split [string map {\\ ""} $name] "/."]
-  set first [lsearch -exact $tokens u_top]
-  if {$first < 0} {
-    return "(top)"
-  }
-  set unit u_top
-  foreach token [lrange $tokens [expr {$first + 1}] end] {
+  set unit $::env(DPF_TOP)
+  foreach token [split [string map {\\ ""} $name] "/."] {
     if {[string match g_* $token]} {
       append unit "/" $token
     } elseif {[string match u_* $token]} {
