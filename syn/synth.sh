@@ -32,6 +32,7 @@ units=(
 
 export TMPDIR=/tmp
 export DPF_ABC_SCRIPT=$FLOW_HOME/scripts/abc_area.script
+export DPF_LCU_MAP=$FLOW_HOME/platforms/common/lcu_kogge_stone.v
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs="$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib* "$lib_dir"/fake*.lib | tr '\n' ' ')"
 files="$(sed "s|^|$root/|" rtl/dpf.f | tr '\n' ' ')"

@@ -42,7 +42,9 @@ set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_
 read_slang -D SYNTHESIS -D DPF_ASAP7_RAM --keep-hierarchy --ignore-assertions \
   --unroll-limit=100000 --top $unit {*}$files
 hierarchy -check -top $unit
-synth -top $unit -noabc
+# Carry chains map to Kogge-Stone prefix trees, as in the OpenROAD flow, where
+# the default map would ripple
+synth -top $unit -noabc -extra-map $::env(DPF_LCU_MAP)
 opt -purge
 
 # ----------------------------------------------------------------------------
