@@ -131,9 +131,8 @@ table says so and the case is in the known-issues list.
      - Major
      - Flops under 4,096 bits with partial tags keyed by {core, line}, two
        inserts and two reads per cycle.
-     - unit/pfq/r10. The filter is 3,968 flop bits, checked at elaboration.
-       ``make synth`` does not exist yet, so the absence of a macro is not yet
-       shown.
+     - unit/pfq/r10. The filter is 3,968 flop bits, checked at elaboration,
+       and ``make synth`` maps no RAM macro in the arbiter.
 
 2 Second review
 ===============

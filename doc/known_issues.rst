@@ -62,23 +62,24 @@ line gives the test, what it shows and the reason.
        counted by FILLS_DROPPED (section 9.1), not a sampling decision,
        which section 5.1 confines to the index updates, so the test keeps
        FILLS_DROPPED at zero.
-   * - make coverage
-     - The run of this revision (``make -j2 coverage``, 2,866 s) reached
-       821 of 826 line points (99.4%) and 996 of 1,012 branch points
-       (98.4%) in 37 RTL files, against 90% each, with no exclusion. It
-       fails on three counts. Four of the 14 top-level cover points were
-       never hit: a lookup handshaked in the cycle its line's fill lands, a
-       lookup and a snoop of one line in one cycle, an in-flight table of
-       120 or more entries (reached only by a build-0 test), and an
-       invalidate-all with fills in flight (top/1/invall_traffic, since
-       fixed, failed in that run and wrote no data). The csr unit tests
-       thr_adaptive and thr_adaptive_small failed on sampling exponents
-       (seen 5 or 6, expected 7) because the throttle model of the csr
-       testbench did not yet apply the floor of late_hi (section 10). The
-       model now applies it and both tests pass, but coverage has not been
-       run again. Tests that
-       fail write no coverage data, so unit/idx/saturation_half is not
-       counted.
+   * - make synth
+     - The clock target of 2.5 ns at the slow corner is missed in the stream
+       engine, and the index cache has no figure. ``make synth`` maps every
+       unit of the default build with its hierarchy kept and times it alone
+       against the block's SDC, without wire parasitics or buffering of long
+       nets. In its run of this revision the stream engine (``dpf_str``)
+       misses by 1,551 ps at 41,225 endpoints, on paths from the engine's
+       own state through the 64-way round-robin choice of the history
+       request (a serial chain of NAND3 stages) into unbuffered gates that
+       drive all 64 contexts, one of which takes 1.7 ns. A run with ripple
+       carry chains gave 949 ps at 35,894 endpoints on the same paths. The
+       index cache (``dpf_idx``) did not complete. Its mapping in this run
+       was stopped after 15 minutes, and an earlier run with ripple carry
+       chains stopped after 35 minutes when the disk filled. Two attempts were made on the stream engine
+       (one-hot allocation, then a queue front read through four banks),
+       which cut its netlist but did not close these paths. The choice needs
+       a pipeline stage or a prefix tree, and the context fan-out a buffer
+       tree or a registered copy per group of contexts.
 
 2 Features not built
 ====================
@@ -115,31 +116,16 @@ The following parts of the specification are not built yet.
        buffer's victim order and events, and larger sizes.
    * - Layout
      - ``make pnr`` does not exist yet.
-   * - Synthesis figures
-     - ``make synth`` runs the flow on the default build and times the
-       netlist at the slow corner, but no run has completed, so no cell
-       count, area or slack has been measured. The first runs spent over an
-       hour in ABC on the history write combiner, whose lane selection
-       unrolled into about 0.9 million bits of multiplexers. The selection
-       is now an AND-OR select per lane. The run of this revision, on a
-       machine shared with other builds, still took 26 minutes in ABC on
-       that module and was stopped in ABC on the history reader, the
-       seventh module mapped of the 41 in the design, 81 minutes after it
-       started. A unit run of the prefetch buffer alone (outside
-       ``make synth``, without wire parasitics) met 2.5 ns with 907 ps of
-       slack, the victim choice reaching the arbiter at 938 ps.
    * - Mutants
-     - The table holds 30 live rows and 7 rows whose lines are gone. On this
-       revision 28 live rows are killed by their catching tests, and rows 28
-       and 31 survive and are waived with their reasons, so CI runs the rows
-       of every unit. ``make -j2 mutants`` took 61 minutes on a shared
-       machine, so this step alone misses the half hour that CI aims at.
-       Nearly all of it is the 30 testbench builds, one per row. Row 4
-       mutates ``dpf_top``, so its test needs the build-1 top-level compile,
-       which took 12 of the 119 minutes of testbench builds. The test of
-       row 3 (unit/idx/victim_room) holds the victim requests of the index
-       arrays from the testbench, because the victim output has no ready
-       signal.
+     - The table holds 30 live rows and 8 rows whose lines are gone. Row 19
+       left the table when the combiner's close buffer was removed, and row
+       38 was drawn in its place (``draw.sh``, seed name
+       combiner-rework-replacement) and is killed by unit/csr/counters.
+       Rows 28 and 31 survive and are waived with their reasons, so CI runs
+       the rows of every unit. Nearly all of the run time is the testbench
+       builds, one per row, now compiled through ccache. The test of row 3
+       (unit/idx/victim_room) holds the victim requests of the index arrays
+       from the testbench, because the victim output has no ready signal.
 
 3 Weaknesses
 ============
@@ -154,23 +140,22 @@ fixed.
    * - Area
      - Weakness
    * - Timing
-     - No synthesis run of the whole block has completed. In the design
-       that ``make synth`` dumps for its memory check, the combiner's lane
-       selection, written as indexed writes inside the loop over cores, held
-       about 0.9 million bits of multiplexers, and the flow was still in ABC
-       on that module 100 minutes after synthesis began. The selection is
-       now an AND-OR select per lane, and the run of this revision did not
-       get past ABC on that module either (see synthesis figures). The paths most likely to miss 2.5 ns are the
-       prefetch arbiter's round-robin stage (two dependent picks over
-       16 cores), its head path (buffer probe of the first successor in 16
-       buffers, drop, issue), which the first-prefetch bound keeps in one
-       cycle, the buffer's allocation victim choice after the lookup tag
-       match, returned to the arbiter in the same cycle, and the history
-       reader's 48-bit window subtraction, which feeds the choice between
-       memory and a local answer in the cycle of the 112-entry queue
-       lookup. The index array's two placements of a merged update pair
-       were made to run side by side after the RAM output, and the window
-       check was left as it is, both before any timing report.
+     - ``make synth`` times each unit alone with 500 ps input and output
+       budgets, so a path that crosses units is judged only in parts, and
+       the top level's own logic (reset synchronizer, configuration
+       fan-out) is not synthesized. Adding the out-of-context parts, the
+       trigger path from the stream engine through the index admission to
+       the enable pins of the 27 RAM macros of one array needs about 2.6 ns
+       against 2.45 ns, 0.9 ns of it in one unbuffered gate that ABC sizes
+       without the macro pin loads. The hierarchy is kept, so ABC does not
+       optimize across module boundaries, and the area script does not
+       resize gates, so long nets (such as the 64-context fan-out in the
+       stream engine) are left to placement. The suspects named before the
+       first timing report pass in ``make synth``: the arbiter's selection
+       chain (312 ps of slack in ``dpf_pfq``) and the buffer's victim choice
+       (855 ps in ``dpf_pbuf``, 1,376 ps when added to the arbiter side).
+       The history reader's 48-bit window check beside the 112-entry queue
+       lookup is inside the failing combiner and has not been separated.
    * - Stream policy
      - Findings P6 to P10 and P12 to P21 of the reviews of the run-ahead
        policy and the arbiter's second stage are not fixed (see the design
@@ -205,15 +190,18 @@ fixed.
        line in cycle 12523 and the successor in cycle 12524. The monitor
        still misses an array hold whose eight cycles include a retry.
    * - Chain test timing
-     - top/0/e2e_chain (seed 200) passes on this revision, but an earlier
-       run hit 38 of the 39 chain lines after the head, one line being
-       found late in the cycle its fill arrived. Under the run-ahead policy
-       of section 5.2 the stream requests the fourth chain line only when
-       the demand hits the second, 7 cycles after that lookup, and the core
-       looks the fourth line up 66 cycles after it. A fill must arrive
-       before the lookup cycle, so an LLC latency of 59 or 60 cycles, within
-       the testbench's range of 40 to 60, leaves the line pending. The test
-       expects more than the specification promises.
+     - Under the run-ahead policy of section 5.2 the stream requests the
+       fourth chain line of e2e_chain only when the demand hits the second,
+       7 cycles after that lookup, and the core looks the fourth line up 66
+       cycles after it. A fill must arrive before the lookup cycle, so an
+       LLC latency of 59 or 60 cycles, within the testbench's range of 40
+       to 60, leaves the line pending, and section 5.3 makes it a miss
+       counted in LATE. The test therefore requires every chain line after
+       the head to be hit or found pending, and LATE of the replaying core
+       to equal the lookups of pending lines that the testbench saw. With
+       seed 214 at build 1, outside the test list, 38 lines hit and one was
+       found pending. A stream that trails a dependent walk at the longest
+       LLC latency can lose a line in this way.
    * - Stream contexts of build 3
      - Found by reading the RTL, not by a test. Build 3 has one stream
        context per core, and the stream engine starts at most as many
@@ -224,13 +212,12 @@ fixed.
        builds the index with one context per core. The other builds have
        four contexts per core.
    * - CI run time
-     - A run of ``.ci/run`` on a clean clone with an empty HOME, with five
-       jobs instead of two on a machine shared with a synthesis run, took
-       33 minutes and 9,370 CPU seconds, of which the mutants took about
-       3,000. On two cores that is at least 78 minutes, against the ten
-       minutes that lint, test and elab aim at and the half hour for the
-       whole run. The top-level builds and the build-2 and build-0 test runs
-       are the largest items, and each mutant rebuilds its unit testbench.
+     - CI runs test, lint, elab, coverage, formal and mutants in one make
+       with two jobs. A run of ``.ci/run`` on a clean clone of this revision
+       with an empty HOME, with six jobs in place of two (the only change),
+       took 29 minutes and 167 CPU minutes, so at least 83 minutes on two
+       cores, against the half hour that CI aims at. The top-level builds
+       and the build-2 and build-0 test runs are the largest items.
    * - Buffer replacement
      - The buffer evicts lines of reallocated streams first, but it does not
        know that a stream was killed until its context is allocated again,
@@ -305,7 +292,13 @@ fixed.
        only branch points for its conditional operators. Toggle coverage is
        not measured. The cover points see only the top-level ports, so the
        ring wrap and the stream head that reads a line in the combiner have
-       none.
+       none. The cover point for an in-flight table of 120 or more entries
+       is compiled only into builds whose buffers can hold 120 lines,
+       because every prefetch in flight holds a buffer line and build 1 has
+       64, so the build-1 coverage leaves it out. It is reached at build 0
+       by top/0/inflight_full, which pins the LLC latency at 80 cycles,
+       outside the 40 to 60 of the other tests, because at 60 cycles two
+       issues per cycle keep at most about 122 prefetches in flight.
    * - Invalidate-all timing
      - The specification gives invalidate-all no cycle by which streams are
        killed and buffer lines freed. The invalidate-all test applies the
