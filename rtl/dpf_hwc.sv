@@ -46,6 +46,10 @@ module dpf_hwc
   localparam int unsigned RankWidth = $clog2(MaxCores + 1);
   localparam int unsigned OrderCntWidth = $clog2(NumCores + 1);
 
+  // The close order ring wraps with its core_sel_t pointers, so it holds a
+  // power of two entries (two with one core)
+  localparam int unsigned OrderDepth = 2 ** CoreSelWidth;
+
   localparam slot_t LastSlot = slot_t'(SlotsPerLine - 1);
 
   typedef logic [CoreSelWidth-1:0] core_sel_t;
@@ -96,7 +100,7 @@ module dpf_hwc
   logic       [     NumCores-1:0]                   closed_valid_q;
   logic       [     UpdLanes-1:0]                   lane_close;
   core_sel_t  [     UpdLanes-1:0]                   lane_core;
-  core_sel_t  [     NumCores-1:0]                   order_q;
+  core_sel_t  [   OrderDepth-1:0]                   order_q;
   core_sel_t                                        order_head_q;
   core_sel_t                                        order_tail_q;
   logic       [OrderCntWidth-1:0]                   order_count_q;
