@@ -58,6 +58,7 @@ package dpf_pkg;
   localparam int unsigned PbufEventLanes  = 6;
   localparam int unsigned PbufProbes      = 3;
   localparam int unsigned StreamAllocLanes = 3;
+  localparam int unsigned HistSlotWidth   = 2;
 
   // AXI4 metadata manager
   localparam int unsigned AxiAddrWidth    = PhysAddrWidth;
@@ -223,6 +224,7 @@ package dpf_pkg;
   typedef logic [MaxCores-1:0]         core_mask_t;
   typedef logic [StreamIdWidth-1:0]    stream_id_t;
   typedef logic [GenWidth-1:0]         gen_t;
+  typedef logic [HistSlotWidth-1:0]    hist_slot_t;
   typedef logic [PbufIdxWidth-1:0]     pbuf_idx_t;
   typedef logic [InflightIdxWidth-1:0] inflight_idx_t;
   typedef logic [LineWidth-1:0]        line_data_t;
@@ -300,9 +302,10 @@ package dpf_pkg;
   } rec_mode_e;
 
   typedef enum logic [1:0] {
-    HistOk    = 2'd0,
-    HistStale = 2'd1,
-    HistError = 2'd2
+    HistOk        = 2'd0,
+    HistStale     = 2'd1,
+    HistError     = 2'd2,
+    HistUnwritten = 2'd3
   } hist_status_e;
 
   // Buffer and drop events that end one issued prefetch
@@ -514,18 +517,22 @@ package dpf_pkg;
     line_addr_t succ1;
   } upd_cand_t;
 
+  // Read token: context, generation, queue line slot and expected seq
   typedef struct packed {
     logic       valid;
     core_id_t   core;
     seq_t       seq;
     stream_id_t stream;
     gen_t       gen;
+    hist_slot_t slot;
   } hist_req_t;
 
   typedef struct packed {
     logic         valid;
     stream_id_t   stream;
     gen_t         gen;
+    hist_slot_t   slot;
+    seq_t         seq;
     hist_status_e status;
     logic         from_mem;
     logic [3:0]   filled;
