@@ -23,6 +23,7 @@ rtl/dpf_ifl_wb.sv
 rtl/dpf_ifl.sv
 rtl/dpf_str_ctx.sv
 rtl/dpf_str_core.sv
+rtl/dpf_str_hist.sv
 rtl/dpf_str.sv
 rtl/dpf_pfq_filter.sv
 rtl/dpf_pfq_inflight.sv

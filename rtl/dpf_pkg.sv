@@ -110,7 +110,7 @@ package dpf_pkg;
     LlcCredits:       64,
     RecFifoDepth:     8,
     WriteQueueLines:  112,
-    StreamQueueDepth: 16,
+    StreamQueueDepth: 36,
     UpdQueueDepth:    16,
     IflEntries:       8,
     FilterSets:       64,
@@ -132,7 +132,7 @@ package dpf_pkg;
     LlcCredits:       64,
     RecFifoDepth:     8,
     WriteQueueLines:  112,
-    StreamQueueDepth: 16,
+    StreamQueueDepth: 36,
     UpdQueueDepth:    16,
     IflEntries:       8,
     FilterSets:       64,
@@ -154,7 +154,7 @@ package dpf_pkg;
     LlcCredits:       64,
     RecFifoDepth:     8,
     WriteQueueLines:  112,
-    StreamQueueDepth: 16,
+    StreamQueueDepth: 36,
     UpdQueueDepth:    16,
     IflEntries:       8,
     FilterSets:       64,
@@ -176,7 +176,7 @@ package dpf_pkg;
     LlcCredits:       64,
     RecFifoDepth:     8,
     WriteQueueLines:  112,
-    StreamQueueDepth: 16,
+    StreamQueueDepth: 36,
     UpdQueueDepth:    16,
     IflEntries:       8,
     FilterSets:       64,
@@ -769,6 +769,7 @@ package dpf_pkg;
     logic [1:0]                   started;
     logic [StrKillCountWidth-1:0] killed;
     logic                         late;
+    logic                         starved;
   } str_cnt_t;
 
   typedef struct packed {

@@ -28,6 +28,7 @@ module dpf_str
   output hist_req_t                                                  hist_req_o,
   input  logic                                                       hist_req_ready_i,
   input  hist_rsp_t                                                  hist_rsp_i,
+  output logic            [    Cfg.NumCores-1:0]                     ring_busy_o,
   output str_cnt_t        [    Cfg.NumCores-1:0]                     cnt_o
 );
 
@@ -37,7 +38,10 @@ module dpf_str
   localparam int unsigned QueueDepth = Cfg.StreamQueueDepth;
   localparam int unsigned QIdxWidth = $clog2(QueueDepth);
   localparam int unsigned QCntWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned LineSlots = QueueDepth / SlotsPerLine;
+  localparam int unsigned OutWidth = $clog2(LineSlots + 1);
   localparam int unsigned IssueWidth = 5;
+  localparam int unsigned HeldWidth = 6;
   localparam int unsigned PopWidth = 3;
   localparam int unsigned RelWidth = 4;
   localparam int unsigned PushWidth = 4;
@@ -61,17 +65,21 @@ module dpf_str
   logic       [NumStreams-1:0][       QCntWidth-1:0]          qcount;
   line_addr_t [NumStreams-1:0][StreamQueueMatch-1:0]          front;
   logic       [NumStreams-1:0][      IssueWidth-1:0]          issued;
-  logic       [NumStreams-1:0]                                hist_want;
+  logic       [NumStreams-1:0][       HeldWidth-1:0]          held;
+  hist_slot_t [NumStreams-1:0]                                line_head;
+  logic       [NumStreams-1:0][        OutWidth-1:0]          lines_out;
+  logic       [NumStreams-1:0][       LineSlots-1:0]          line_filled;
+  logic       [NumStreams-1:0]                                reading;
   logic       [NumStreams-1:0]                                kill;
   logic       [NumStreams-1:0]                                maint_kill;
 
   // Per-core control
   logic       [  NumCores-1:0]                                mismatch;
   logic       [  NumCores-1:0]                                late;
+  logic       [  NumCores-1:0]                                starved;
   logic       [NumStreams-1:0][        PopWidth-1:0]          pop;
   logic       [NumStreams-1:0]                                issue;
   logic       [NumStreams-1:0][        RelWidth-1:0]          release_count;
-  logic       [NumStreams-1:0]                                credit;
   logic       [NumStreams-1:0][        RelWidth-1:0]          confirm;
   logic       [NumStreams-1:0][        RelWidth-1:0]          refund;
   logic       [NumStreams-1:0]                                advance;
@@ -308,11 +316,18 @@ module dpf_str
   stream_id_t                    rsp_stream;
   logic                          rsp_active;
   gen_t                          rsp_gen;
-  hist_tag_t                     rsp_tag;
-  logic                          rsp_current;
+  seq_t                          rsp_seq;
+  slot_t                         rsp_first;
+  hist_slot_t                    rsp_line_head;
+  logic       [    OutWidth-1:0] rsp_lines_out;
+  logic       [   LineSlots-1:0] rsp_filled;
+  logic       [   QIdxWidth-1:0] rsp_tail;
+  logic       [    OutWidth-1:0] rsp_dist;
+  seq_t       [   LineSlots-1:0] rsp_seq_back;
+  logic                          rsp_match;
   logic                          rsp_tag_bad;
-  logic                          rsp_ok;
   logic                          rsp_bad;
+  logic                          rsp_unwritten;
   slot_t                         rsp_start;
   logic                          rsp_complete;
   logic       [     SlotWidth:0] rsp_limit;
@@ -320,7 +335,7 @@ module dpf_str
   logic                          rsp_end;
   slot_t                         rsp_next_slot;
   logic       [   PushWidth-1:0] rsp_push_count;
-  logic       [   QIdxWidth-1:0] rsp_tail;
+  logic       [   QIdxWidth-1:0] rsp_base;
   line_addr_t [SlotsPerLine-1:0] rsp_rotated;
   logic       [  QueueDepth-1:0] rsp_push_mask;
   line_addr_t [  QueueDepth-1:0] rsp_push_data;
@@ -340,28 +355,55 @@ module dpf_str
 
   // Context of the response
   always_comb begin
-    rsp_active = 1'b0;
-    rsp_gen    = '0;
-    rsp_tag    = '0;
-    rsp_start  = '0;
-    rsp_tail   = '0;
+    rsp_active    = 1'b0;
+    rsp_gen       = '0;
+    rsp_seq       = '0;
+    rsp_first     = '0;
+    rsp_line_head = '0;
+    rsp_lines_out = '0;
+    rsp_filled    = '0;
+    rsp_tail      = '0;
     for (int i = 0; i < NumStreams; i++) begin
       if (rsp_stream == StreamIdWidth'(i)) begin
-        rsp_active = active[i];
-        rsp_gen    = gen[i];
-        rsp_tag    = seq[i][TagWidth-1:0];
-        rsp_start  = slot[i];
-        rsp_tail   = tail[i];
+        rsp_active    = active[i];
+        rsp_gen       = gen[i];
+        rsp_seq       = seq[i];
+        rsp_first     = slot[i];
+        rsp_line_head = line_head[i];
+        rsp_lines_out = lines_out[i];
+        rsp_filled    = line_filled[i];
+        rsp_tail      = tail[i];
       end
     end
   end
 
-  assign rsp_current  = rsp_q.valid && rsp_active && (rsp_gen == rsp_q.gen);
-  assign rsp_tag_bad  = rsp_q.from_mem && (rsp_q.line.tag != rsp_tag);
-  assign rsp_ok       = rsp_current && (rsp_q.status == HistOk) && !rsp_tag_bad;
-  assign rsp_bad      = rsp_current && ((rsp_q.status != HistOk) || rsp_tag_bad);
-  assign rsp_complete = (rsp_q.filled >= 4'(SlotsPerLine));
-  assign rsp_limit    = rsp_complete ? 5'(SlotsPerLine) : {1'b0, rsp_q.filled};
+  // The line k places behind the oldest one waited for has seq + k. The
+  // candidates are formed from the flop, beside the context multiplexer.
+  always_comb begin
+    logic [HistSlotWidth:0] back;
+    back = {1'b0, rsp_q.slot} - {1'b0, rsp_line_head};
+    if (back[HistSlotWidth]) begin
+      back = back + (HistSlotWidth + 1)'(LineSlots);
+    end
+    rsp_dist = OutWidth'(back);
+    for (int k = 0; k < LineSlots; k++) begin
+      rsp_seq_back[k] = rsp_q.seq - seq_t'(k);
+    end
+  end
+
+  // Accepted only with stream, generation, slot and seq all as waited for
+  assign rsp_match = rsp_q.valid && rsp_active && (rsp_gen == rsp_q.gen) &&
+                     (rsp_dist < rsp_lines_out) && !rsp_filled[rsp_q.slot] &&
+                     (rsp_seq_back[rsp_dist] == rsp_seq);
+
+  assign rsp_tag_bad = rsp_q.from_mem && (rsp_q.line.tag != rsp_q.seq[TagWidth-1:0]);
+  assign rsp_unwritten = (rsp_q.status == HistUnwritten);
+  assign rsp_bad       = (rsp_q.status == HistStale) || (rsp_q.status == HistError) ||
+                         ((rsp_q.status == HistOk) && rsp_tag_bad);
+  assign rsp_start = (rsp_dist == '0) ? rsp_first : '0;
+  assign rsp_complete = (rsp_q.status == HistOk) && (rsp_q.filled >= 4'(SlotsPerLine));
+  assign rsp_limit     = rsp_complete ? 5'(SlotsPerLine) :
+                         (rsp_q.status == HistOk) ? {1'b0, rsp_q.filled} : '0;
 
   // Stop at the fill limit or the first empty slot from the start slot
   always_comb begin
@@ -377,7 +419,21 @@ module dpf_str
   assign rsp_push_count = (rsp_stop > {1'b0, rsp_start}) ? PushWidth'(rsp_stop - {1'b0, rsp_start}) : '0;
   assign rsp_next_slot = (rsp_stop > {1'b0, rsp_start}) ? SlotWidth'(rsp_stop) : rsp_start;
 
-  // Align the line to the start slot, then to the queue tail
+  // A line's share of the queue follows those of the older lines waited for
+  always_comb begin
+    logic [QIdxWidth+1:0] base;
+    base = {2'b0, rsp_tail};
+    if (rsp_dist != '0) begin
+      base = base + (QIdxWidth + 2)'(SlotsPerLine) * (QIdxWidth + 2)'(rsp_dist) -
+             (QIdxWidth + 2)'(rsp_first);
+    end
+    if (base >= (QIdxWidth + 2)'(QueueDepth)) begin
+      base = base - (QIdxWidth + 2)'(QueueDepth);
+    end
+    rsp_base = QIdxWidth'(base);
+  end
+
+  // Align the line to the start slot, then to the line's share of the queue
   always_comb begin
     for (int k = 0; k < SlotsPerLine; k++) begin
       rsp_rotated[k] = '0;
@@ -390,9 +446,14 @@ module dpf_str
   end
 
   for (genvar i = 0; i < QueueDepth; i++) begin : g_push
-    logic [QIdxWidth-1:0] offset;
+    logic [QIdxWidth:0] offset;
 
-    assign offset           = QIdxWidth'(i) - rsp_tail;
+    always_comb begin
+      offset = (QIdxWidth + 1)'(i) - {1'b0, rsp_base};
+      if (offset[QIdxWidth]) begin
+        offset = offset + (QIdxWidth + 1)'(QueueDepth);
+      end
+    end
 
     assign rsp_push_mask[i] = (32'(offset) < 32'(rsp_push_count));
 
@@ -410,46 +471,34 @@ module dpf_str
   // History requests
   // ==========================================================================
 
-  hist_req_t                          hist_req_q;
-  logic                               hist_load;
-  logic      [        NumStreams-1:0] hist_req;
-  logic      [        NumStreams-1:0] hist_gnt;
-  logic      [$clog2(NumStreams)-1:0] hist_gnt_idx;
-  logic                               hist_gnt_valid;
-  logic      [        NumStreams-1:0] hist_grant;
+  logic       [NumStreams-1:0] hist_want;
+  logic       [NumStreams-1:0] hist_first;
+  logic       [NumStreams-1:0] hist_pend;
+  hist_slot_t [NumStreams-1:0] hist_slot;
+  logic       [NumStreams-1:0] hist_grant;
+  logic       [NumStreams-1:0] hist_take;
+  logic       [NumStreams-1:0] hist_drop;
 
-  assign hist_load = !hist_req_q.valid || hist_req_ready_i;
-  assign hist_req  = hist_want & ~alloc;
-
-  dpf_rr_arb #(
-    .N(NumStreams)
-  ) u_hist_arb (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .req_i    (hist_req),
-    .advance_i(hist_load),
-    .gnt_o    (hist_gnt),
-    .gnt_idx_o(hist_gnt_idx),
-    .valid_o  (hist_gnt_valid)
+  dpf_str_hist #(
+    .Cfg(Cfg)
+  ) u_hist (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .want_i          (hist_want & ~alloc),
+    .first_i         (hist_first),
+    .pend_i          (hist_pend),
+    .ring_i          (ring),
+    .seq_i           (seq),
+    .lines_out_i     (lines_out),
+    .slot_i          (hist_slot),
+    .gen_i           (gen),
+    .grant_o         (hist_grant),
+    .take_o          (hist_take),
+    .drop_o          (hist_drop),
+    .hist_req_o      (hist_req_o),
+    .hist_req_ready_i(hist_req_ready_i),
+    .ring_busy_o     (ring_busy_o)
   );
-
-  assign hist_grant = hist_load ? hist_gnt : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hist_req_q <= '0;
-    end else if (hist_load) begin
-      hist_req_q.valid <= hist_gnt_valid;
-      if (hist_gnt_valid) begin
-        hist_req_q.core   <= ring[hist_gnt_idx];
-        hist_req_q.seq    <= seq[hist_gnt_idx];
-        hist_req_q.stream <= StreamIdWidth'(hist_gnt_idx);
-        hist_req_q.gen    <= gen[hist_gnt_idx];
-      end
-    end
-  end
-
-  assign hist_req_o = hist_req_q;
 
   // ==========================================================================
   // Contexts
@@ -474,7 +523,6 @@ module dpf_str
       .alloc_issued_i  (alloc_issued[s]),
       .kill_i          (maint_kill[s]),
       .mismatch_i      (mismatch[C]),
-      .credit_i        (credit[s]),
       .release_i       (release_count[s]),
       .issue_i         (issue[s]),
       .pop_i           (pop[s]),
@@ -482,11 +530,16 @@ module dpf_str
       .refund_i        (refund[s]),
       .advance_i       (advance[s]),
       .hist_grant_i    (hist_grant[s]),
-      .rsp_done_i      (rsp_here),
-      .rsp_apply_i     (rsp_here && rsp_ok),
-      .rsp_kill_i      (rsp_here && rsp_bad),
+      .hist_take_i     (hist_take[s]),
+      .hist_drop_i     (hist_drop[s]),
+      .rsp_here_i      (rsp_here),
+      .rsp_slot_i      (rsp_q.slot),
+      .rsp_match_i     (rsp_match),
+      .rsp_bad_i       (rsp_bad),
+      .rsp_unwritten_i (rsp_unwritten),
       .rsp_complete_i  (rsp_complete),
       .rsp_end_i       (rsp_end),
+      .rsp_dist_i      (rsp_dist),
       .rsp_next_slot_i (rsp_next_slot),
       .rsp_push_count_i(rsp_push_count),
       .rsp_push_mask_i (rsp_push_mask),
@@ -502,10 +555,18 @@ module dpf_str
       .qcount_o        (qcount[s]),
       .front_o         (front[s]),
       .issued_o        (issued[s]),
+      .held_o          (held[s]),
       .ahead_o         (ahead[s]),
       .depth_o         (depth[s]),
       .exempt_o        (exempt[s]),
+      .line_head_o     (line_head[s]),
+      .lines_out_o     (lines_out[s]),
+      .line_filled_o   (line_filled[s]),
+      .hist_slot_o     (hist_slot[s]),
       .hist_want_o     (hist_want[s]),
+      .hist_first_o    (hist_first[s]),
+      .hist_pend_o     (hist_pend[s]),
+      .reading_o       (reading[s]),
       .kill_o          (kill[s])
     );
   end
@@ -538,18 +599,20 @@ module dpf_str
       .qcount_i    (qcount[Hi:Lo]),
       .front_i     (front[Hi:Lo]),
       .issued_i    (issued[Hi:Lo]),
+      .held_i      (held[Hi:Lo]),
+      .reading_i   (reading[Hi:Lo]),
       .alloc_i     (alloc[Hi:Lo]),
       .kill_i      (kill[Hi:Lo]),
       .pop_o       (pop[Hi:Lo]),
       .issue_o     (issue[Hi:Lo]),
       .release_o   (release_count[Hi:Lo]),
-      .credit_o    (credit[Hi:Lo]),
       .confirm_o   (confirm[Hi:Lo]),
       .refund_o    (refund[Hi:Lo]),
       .advance_o   (advance[Hi:Lo]),
       .ahead_i     (ahead[Hi:Lo]),
       .depth_i     (depth[Hi:Lo]),
       .exempt_i    (exempt[Hi:Lo]),
+      .starved_o   (starved[c]),
       .pick_valid_o(pick_valid[c]),
       .pick_o      (pick[c]),
       .cand_o      (cand_o[c]),
@@ -566,6 +629,7 @@ module dpf_str
 
   logic [NumCores-1:0][StrKillCountWidth-1:0] killed_q;
   logic [NumCores-1:0]                        late_q;
+  logic [NumCores-1:0]                        starved_q;
   logic [NumCores-1:0][                  1:0] started_q;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_cnt
@@ -591,10 +655,12 @@ module dpf_str
       if (!rst_ni) begin
         killed_q[c]  <= '0;
         late_q[c]    <= 1'b0;
+        starved_q[c] <= 1'b0;
         started_q[c] <= '0;
       end else begin
         killed_q[c]  <= killed_now;
         late_q[c]    <= late[c];
+        starved_q[c] <= starved[c];
         started_q[c] <= started_now;
       end
     end
@@ -603,6 +669,7 @@ module dpf_str
     assign cnt_o[c].started  = started_q[c];
     assign cnt_o[c].killed   = killed_q[c];
     assign cnt_o[c].late     = late_q[c];
+    assign cnt_o[c].starved  = starved_q[c];
   end
 
   // ==========================================================================
@@ -615,12 +682,12 @@ module dpf_str
   end
 
   // verilog_format: off
-  a_hist_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hist_req_q.valid && !hist_req_ready_i |=> hist_req_q.valid && $stable(hist_req_q))
-    else $error("dpf_str: history request changed before acceptance");
   a_rsp_stream: assert property (@(posedge clk_i) disable iff (!rst_ni)
     hist_rsp_i.valid |-> 32'(hist_rsp_i.stream) < NumStreams)
     else $error("dpf_str: history response for an unknown stream");
+  a_rsp_slot: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hist_rsp_i.valid |-> 32'(hist_rsp_i.slot) < LineSlots)
+    else $error("dpf_str: history response for an unknown line slot");
   a_rsp_filled: assert property (@(posedge clk_i) disable iff (!rst_ni)
     hist_rsp_i.valid && (hist_rsp_i.status == HistOk) |-> 32'(hist_rsp_i.filled) <= SlotsPerLine)
     else $error("dpf_str: history response with more than twelve slots");

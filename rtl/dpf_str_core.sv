@@ -10,6 +10,7 @@ module dpf_str_core
   localparam int unsigned Spc        = Cfg.NumStreams / Cfg.NumCores,
   localparam int unsigned QCntWidth  = $clog2(Cfg.StreamQueueDepth + 1),
   localparam int unsigned IssueWidth = 5,
+  localparam int unsigned HeldWidth  = 6,
   localparam int unsigned PopWidth   = 3,
   localparam int unsigned RelWidth   = 4,
   localparam int unsigned OfferSlots = 2,
@@ -32,18 +33,20 @@ module dpf_str_core
   input  logic       [Spc-1:0][       QCntWidth-1:0] qcount_i,
   input  line_addr_t [Spc-1:0][StreamQueueMatch-1:0] front_i,
   input  logic       [Spc-1:0][      IssueWidth-1:0] issued_i,
+  input  logic       [Spc-1:0][       HeldWidth-1:0] held_i,
+  input  logic       [Spc-1:0]                       reading_i,
   input  logic       [Spc-1:0]                       alloc_i,
   input  logic       [Spc-1:0]                       kill_i,
   output logic       [Spc-1:0][        PopWidth-1:0] pop_o,
   output logic       [Spc-1:0]                       issue_o,
   output logic       [Spc-1:0][        RelWidth-1:0] release_o,
-  output logic       [Spc-1:0]                       credit_o,
   output logic       [Spc-1:0][        RelWidth-1:0] confirm_o,
   output logic       [Spc-1:0][        RelWidth-1:0] refund_o,
   output logic       [Spc-1:0]                       advance_o,
   input  logic       [Spc-1:0][      IssueWidth-1:0] ahead_i,
   input  logic       [Spc-1:0][      IssueWidth-1:0] depth_i,
   input  logic       [Spc-1:0][      OfferSlots-1:0] exempt_i,
+  output logic                                       starved_o,
 
   // Replacement order for new streams
   output logic [PickLanes-1:0]          pick_valid_o,
@@ -62,6 +65,8 @@ module dpf_str_core
   localparam int unsigned LocalWidth = (Spc > 1) ? $clog2(Spc) : 1;
   localparam int unsigned EvLanes = PbufEventLanes + 1 + TrigLanes;
   localparam int unsigned StreamBase = Core * Spc;
+
+  logic [Spc-1:0]                       credit;
 
   // ==========================================================================
   // Queue match against the lookup
@@ -128,13 +133,13 @@ module dpf_str_core
 
     always_comb begin
       release_o[s] = '0;
-      credit_o[s]  = 1'b0;
+      credit[s]    = 1'b0;
       confirm_o[s] = '0;
       refund_o[s]  = '0;
       for (int e = 0; e < EvLanes; e++) begin
         release_o[s] = release_o[s] + RelWidth'(hit[e]);
         if (hit[e] && (events[e].kind == EvUsed)) begin
-          credit_o[s] = 1'b1;
+          credit[s] = 1'b1;
         end
         if (hit[e] && ((events[e].kind == EvUsed) || (events[e].kind == EvLate))) begin
           confirm_o[s] = confirm_o[s] + 1'b1;
@@ -154,7 +159,7 @@ module dpf_str_core
   logic [Spc-1:0][Spc-1:0] older_q;
   logic [Spc-1:0]          refresh;
 
-  assign refresh = credit_o | alloc_i;
+  assign refresh = credit | alloc_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,6 +234,7 @@ module dpf_str_core
   logic     [IssueWidth-1:0] limit;
   logic                      staged_next;
   logic     [       Spc-1:0] clear;
+  logic     [       Spc-1:0] starved;
 
   assign cand_local = LocalWidth'(cand_q.stream - StreamIdWidth'(StreamBase));
   assign handshake = cand_q.valid && cand_ready_i;
@@ -246,6 +252,7 @@ module dpf_str_core
     logic [ QCntWidth-1:0] qcount_next;
     logic [IssueWidth-1:0] ahead_next;
     logic                  within_limits;
+    logic                  held_room;
     logic                  exempt;
 
     assign is_staged = (cand_local == LocalWidth'(s));
@@ -256,12 +263,18 @@ module dpf_str_core
     assign ahead_next = ahead_i[s] + IssueWidth'(issue_o[s]);
     assign within_limits = (issued_next < limit) && (ahead_next < limit) &&
                            (ahead_next < depth_i[s]);
+    // Detached lines included, a stream holds at most twice its lookahead
+    assign held_room = (held_i[s] + HeldWidth'(issue_o[s])) < {limit, 1'b0};
+
+    // Allowed to issue, nothing queued, and a history read under way
+    assign starved[s] = active_i[s] && (qcount_i[s] == '0) && reading_i[s] &&
+                        (issued_i[s] < limit) && (ahead_i[s] < limit) && (ahead_i[s] < depth_i[s]);
 
     // The second stored successor goes whatever the counts
     assign exempt = staged_pop[s] ? exempt_i[s][1] : exempt_i[s][0];
 
     assign eligible[s] = active_i[s] && !alloc_i[s] && !kill_i[s] && !addr_match_any[s] &&
-                         (qcount_next != '0) && (within_limits || exempt);
+                         (qcount_next != '0) && ((within_limits && held_room) || exempt);
     assign advance_o[s] = late_hit[s];
 
     // A late match removes the staged address along with the ones behind it
@@ -312,7 +325,8 @@ module dpf_str_core
     end
   end
 
-  assign cand_o = cand_q;
+  assign cand_o    = cand_q;
+  assign starved_o = |starved;
 
   // ==========================================================================
   // Assertions

@@ -7,9 +7,12 @@ module dpf_str_ctx
 #(
   parameter  dpf_cfg_t    Cfg        = DefaultCfg,
   localparam int unsigned QueueDepth = Cfg.StreamQueueDepth,
+  localparam int unsigned LineSlots  = QueueDepth / SlotsPerLine,
   localparam int unsigned QIdxWidth  = $clog2(QueueDepth),
   localparam int unsigned QCntWidth  = $clog2(QueueDepth + 1),
+  localparam int unsigned OutWidth   = $clog2(LineSlots + 1),
   localparam int unsigned IssueWidth = 5,
+  localparam int unsigned HeldWidth  = 6,
   localparam int unsigned PopWidth   = 3,
   localparam int unsigned RelWidth   = 4,
   localparam int unsigned OfferSlots = 2,
@@ -28,7 +31,6 @@ module dpf_str_ctx
   // Per-cycle control from the core logic
   input logic                kill_i,
   input logic                mismatch_i,
-  input logic                credit_i,
   input logic [RelWidth-1:0] release_i,
   input logic                issue_i,
   input logic [PopWidth-1:0] pop_i,
@@ -36,13 +38,20 @@ module dpf_str_ctx
   input logic [RelWidth-1:0] refund_i,
   input logic                advance_i,
 
-  // History reads
-  input logic                        hist_grant_i,
-  input logic                        rsp_done_i,
-  input logic                        rsp_apply_i,
-  input logic                        rsp_kill_i,
+  // History requests
+  input logic hist_grant_i,
+  input logic hist_take_i,
+  input logic hist_drop_i,
+
+  // History responses
+  input logic                        rsp_here_i,
+  input hist_slot_t                  rsp_slot_i,
+  input logic                        rsp_match_i,
+  input logic                        rsp_bad_i,
+  input logic                        rsp_unwritten_i,
   input logic                        rsp_complete_i,
   input logic                        rsp_end_i,
+  input logic       [  OutWidth-1:0] rsp_dist_i,
   input slot_t                       rsp_next_slot_i,
   input logic       [ PushWidth-1:0] rsp_push_count_i,
   input logic       [QueueDepth-1:0] rsp_push_mask_i,
@@ -60,19 +69,42 @@ module dpf_str_ctx
   output logic       [       QCntWidth-1:0] qcount_o,
   output line_addr_t [StreamQueueMatch-1:0] front_o,
   output logic       [      IssueWidth-1:0] issued_o,
+  output logic       [       HeldWidth-1:0] held_o,
   output logic       [      IssueWidth-1:0] ahead_o,
   output logic       [      IssueWidth-1:0] depth_o,
   output logic       [      OfferSlots-1:0] exempt_o,
+  output hist_slot_t                        line_head_o,
+  output logic       [        OutWidth-1:0] lines_out_o,
+  output logic       [       LineSlots-1:0] line_filled_o,
+  output hist_slot_t                        hist_slot_o,
   output logic                              hist_want_o,
+  output logic                              hist_first_o,
+  output logic                              hist_pend_o,
+  output logic                              reading_o,
   output logic                              kill_o
 );
 
-  localparam int unsigned RefillLevel = 4;
   localparam int unsigned DepthStart = 2;
   localparam int unsigned Banks = StreamQueueMatch;
   localparam int unsigned BankWidth = $clog2(Banks);
   localparam int unsigned BankRows = QueueDepth / Banks;
   localparam int unsigned RowWidth = QIdxWidth - BankWidth;
+  localparam int unsigned RoomWidth = QCntWidth + 2;
+
+  typedef logic [QIdxWidth-1:0] qidx_t;
+
+  // Queue positions wrap at the depth, which need not be a power of two
+  function automatic qidx_t qwrap(logic [QIdxWidth:0] pos);
+    return (pos >= (QIdxWidth + 1)'(QueueDepth)) ? qidx_t'(pos - (QIdxWidth + 1)'(QueueDepth)) :
+                                                   qidx_t'(pos);
+  endfunction
+
+  function automatic hist_slot_t slot_step(hist_slot_t base, logic [OutWidth-1:0] step);
+    logic [HistSlotWidth:0] sum;
+    sum = {1'b0, base} + (HistSlotWidth + 1)'(step);
+    return (sum >= (HistSlotWidth + 1)'(LineSlots)) ?
+        hist_slot_t'(sum - (HistSlotWidth + 1)'(LineSlots)) : hist_slot_t'(sum);
+  endfunction
 
   // ==========================================================================
   // State
@@ -87,15 +119,24 @@ module dpf_str_ctx
   slot_t                            slot_q;
   logic                             rd_pending_q;
   logic                             rd_wait_q;
-  logic                             rd_busy_q;
   logic                             end_q;
   logic       [KillThreshWidth-1:0] mismatch_q;
   logic       [     IssueWidth-1:0] issued_q;
   logic       [     IssueWidth-1:0] ahead_q;
   logic       [     IssueWidth-1:0] depth_q;
-  logic       [      QIdxWidth-1:0] head_q;
+  qidx_t                            head_q;
   logic       [      QCntWidth-1:0] qcount_q;
   line_addr_t [     QueueDepth-1:0] queue_q;
+
+  // Line slots, oldest first from line_head_q
+  hist_slot_t                       line_head_q;
+  logic       [       OutWidth-1:0] lines_out_q;
+  logic       [      LineSlots-1:0] filled_q;
+  logic       [      LineSlots-1:0] line_end_q;
+  logic       [      PushWidth-1:0] line_len_q      [LineSlots];
+  logic       [      LineSlots-1:0] busy_q;
+  logic                             pend_q;
+  logic                             first_q;
 
   logic                             confirmed;
   logic                             mismatch_kill;
@@ -136,8 +177,53 @@ module dpf_str_ctx
   assign mismatch_kill = mismatch_i && !confirmed && (kill_threshold_i != '0) &&
                          (mismatch_inc >= {1'b0, kill_threshold_i});
   assign end_kill = end_q && (qcount_q == '0);
-  assign kill = active_q && !alloc_i && (kill_i || mismatch_kill || end_kill || rsp_kill_i);
-  assign push = rsp_apply_i && !kill && !alloc_i;
+  assign kill = active_q && !alloc_i && (kill_i || mismatch_kill || end_kill ||
+                                         (rsp_here_i && rsp_match_i && rsp_bad_i));
+
+  // ==========================================================================
+  // History answers
+  // ==========================================================================
+
+  logic                       rsp_ok;
+  logic                       rsp_oldest;
+  logic                       rsp_partial;
+  logic                       rsp_keep;
+  logic                       rsp_cut;
+  logic       [ OutWidth-1:0] cut_lines;
+  logic                       stored_ready;
+  logic                       apply;
+  logic       [PushWidth-1:0] apply_len;
+  logic                       apply_end;
+  logic                       apply_partial;
+  logic                       cancel;
+  logic                       take;
+  hist_slot_t                 alloc_slot;
+
+  assign alloc_slot = slot_step(line_head_q, lines_out_q);
+
+  assign rsp_ok = rsp_here_i && rsp_match_i && !rsp_bad_i && !rsp_unwritten_i;
+  assign rsp_oldest = (rsp_dist_i == '0);
+  assign rsp_partial = rsp_ok && !rsp_complete_i;
+
+  // A partial line is kept only as the oldest one, because a later one would
+  // leave a gap behind it
+  assign rsp_keep = rsp_ok && (rsp_complete_i || rsp_oldest);
+  assign push = rsp_keep && !kill && !alloc_i;
+
+  // Lines after an end, a partial line or a line not yet written are dropped
+  assign rsp_cut       = rsp_here_i && rsp_match_i && !rsp_bad_i &&
+                         (rsp_unwritten_i || !rsp_complete_i || rsp_end_i);
+  assign cut_lines = (rsp_end_i || (rsp_partial && rsp_oldest)) ? rsp_dist_i + 1'b1 : rsp_dist_i;
+
+  // One line is appended to the queue per cycle, in order
+  assign stored_ready = (lines_out_q != '0) && filled_q[line_head_q];
+  assign apply = (stored_ready || (rsp_keep && rsp_oldest)) && !kill && !alloc_i;
+  assign apply_len = stored_ready ? line_len_q[line_head_q] : rsp_push_count_i;
+  assign apply_end = stored_ready ? line_end_q[line_head_q] : rsp_end_i;
+  assign apply_partial = !stored_ready && rsp_partial;
+
+  assign cancel = kill || alloc_i || rsp_cut;
+  assign take = hist_take_i && !cancel;
 
   // ==========================================================================
   // Context registers
@@ -183,38 +269,101 @@ module dpf_str_ctx
         mismatch_q <= mismatch_inc[KillThreshWidth-1:0];
       end
 
-      // History pointer
-      if (push) begin
-        if (rsp_end_i) begin
-          rd_pending_q <= 1'b0;
-          end_q        <= 1'b1;
-        end else if (rsp_complete_i) begin
+      // Walk position of the oldest line
+      if (apply) begin
+        if (apply_partial) begin
+          slot_q <= rsp_next_slot_i;
+        end else begin
           seq_q  <= seq_q + 1'b1;
           slot_q <= '0;
-        end else begin
-          slot_q    <= rsp_next_slot_i;
-          rd_wait_q <= 1'b1;
         end
-      end else if (credit_i) begin
+        if (apply_end) begin
+          end_q <= 1'b1;
+        end
+      end
+
+      // No read past an end, and after a partial or unwritten line none
+      // before the next confirmation
+      if (rsp_cut && rsp_end_i) begin
+        rd_pending_q <= 1'b0;
+      end
+      if (rsp_cut && !rsp_end_i) begin
+        rd_wait_q <= 1'b1;
+      end else if (confirmed) begin
         rd_wait_q <= 1'b0;
       end
     end
   end
 
-  // One read per context id, whatever the generation
+  // Line slots. A slot stays busy while a read naming it may be answered,
+  // whatever the occupant, so that every token is unique while outstanding.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_busy_q <= 1'b0;
-    end else if (hist_grant_i) begin
-      rd_busy_q <= 1'b1;
-    end else if (rsp_done_i) begin
-      rd_busy_q <= 1'b0;
+      line_head_q <= '0;
+      lines_out_q <= '0;
+      filled_q    <= '0;
+      line_end_q  <= '0;
+      line_len_q  <= '{default: '0};
+      busy_q      <= '0;
+      pend_q      <= 1'b0;
+      first_q     <= 1'b0;
+    end else begin
+      for (int unsigned i = 0; i < LineSlots; i++) begin
+        if (hist_take_i && (alloc_slot == hist_slot_t'(i))) begin
+          busy_q[i] <= 1'b1;
+        end else if (rsp_here_i && (rsp_slot_i == hist_slot_t'(i))) begin
+          busy_q[i] <= 1'b0;
+        end
+      end
+
+      if (alloc_i) begin
+        lines_out_q <= '0;
+        pend_q      <= 1'b0;
+        first_q     <= 1'b1;
+        // Begin at a slot with no read of the previous occupant outstanding
+        for (int i = LineSlots - 1; i >= 0; i--) begin
+          if (!busy_q[i]) begin
+            line_head_q <= hist_slot_t'(i);
+          end
+        end
+      end else if (kill) begin
+        lines_out_q <= '0;
+        pend_q      <= 1'b0;
+      end else begin
+        lines_out_q <= (rsp_cut ? cut_lines : lines_out_q) - OutWidth'(apply) + OutWidth'(take);
+        if (apply) begin
+          line_head_q <= slot_step(line_head_q, OutWidth'(1));
+        end
+
+        if (take) begin
+          filled_q[alloc_slot] <= 1'b0;
+          first_q              <= 1'b0;
+        end
+        if (rsp_keep && !rsp_oldest) begin
+          filled_q[rsp_slot_i]   <= 1'b1;
+          line_end_q[rsp_slot_i] <= rsp_end_i;
+          line_len_q[rsp_slot_i] <= rsp_push_count_i;
+        end
+        if (stored_ready) begin
+          filled_q[line_head_q] <= 1'b0;
+        end
+
+        if (hist_grant_i && !cancel) begin
+          pend_q <= 1'b1;
+        end else if (hist_take_i || hist_drop_i || cancel) begin
+          pend_q <= 1'b0;
+        end
+      end
     end
   end
 
+  // ==========================================================================
+  // Issue counts
+  // ==========================================================================
+
   // Issued but unresolved lines
-  logic [IssueWidth:0] issued_sum;
-  logic                detached_q;
+  logic [ IssueWidth:0] issued_sum;
+  logic [HeldWidth-1:0] held_q;
 
   assign issued_sum = {1'b0, issued_q} + (IssueWidth + 1)'(issue_i);
 
@@ -232,14 +381,15 @@ module dpf_str_ctx
     end
   end
 
-  // Set once a late advance has detached lines of this occupant
+  // Every line ends in exactly one event, so the lines held, detached ones
+  // included, are counted exactly
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      detached_q <= 1'b0;
+      held_q <= '0;
     end else if (alloc_i) begin
-      detached_q <= 1'b0;
-    end else if (advance_i) begin
-      detached_q <= 1'b1;
+      held_q <= HeldWidth'(alloc_issued_i);
+    end else begin
+      held_q <= held_q + HeldWidth'(issue_i) - HeldWidth'(release_i);
     end
   end
 
@@ -313,12 +463,13 @@ module dpf_str_ctx
     end else if (kill) begin
       qcount_q <= '0;
     end else begin
-      head_q   <= head_q + QIdxWidth'(pop_i);
-      qcount_q <= qcount_q - QCntWidth'(pop_i) + (push ? QCntWidth'(rsp_push_count_i) : '0);
+      head_q   <= qwrap(head_after_pop);
+      qcount_q <= qcount_q - QCntWidth'(pop_i) + (apply ? QCntWidth'(apply_len) : '0);
     end
   end
 
-  // Queue payload, not reset
+  // Queue payload, not reset. A line is written where its slot's share of the
+  // queue begins, which may be before the older lines have arrived.
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < QueueDepth; i++) begin
       if (alloc_i) begin
@@ -337,19 +488,27 @@ module dpf_str_ctx
   // Outputs
   // ==========================================================================
 
-  assign active_o = active_q;
-  assign gen_o    = gen_q;
-  assign asid_o   = asid_q;
-  assign vmid_o   = vmid_q;
-  assign ring_o   = ring_q;
-  assign seq_o    = seq_q;
-  assign slot_o   = slot_q;
-  assign tail_o   = head_q + QIdxWidth'(qcount_q);
-  assign qcount_o = qcount_q;
-  assign issued_o = issued_q;
-  assign ahead_o  = ahead_q;
-  assign depth_o  = depth_q;
-  assign kill_o   = kill;
+  assign active_o      = active_q;
+  assign gen_o         = gen_q;
+  assign asid_o        = asid_q;
+  assign vmid_o        = vmid_q;
+  assign ring_o        = ring_q;
+  assign seq_o         = seq_q;
+  assign slot_o        = slot_q;
+  assign tail_o        = qwrap({1'b0, head_q} + (QIdxWidth + 1)'(qcount_q));
+  assign qcount_o      = qcount_q;
+  assign issued_o      = issued_q;
+  assign held_o        = held_q;
+  assign ahead_o       = ahead_q;
+  assign depth_o       = depth_q;
+  assign kill_o        = kill;
+  assign line_head_o   = line_head_q;
+  assign lines_out_o   = lines_out_q;
+  assign line_filled_o = filled_q;
+  assign hist_slot_o   = alloc_slot;
+  assign hist_first_o  = first_q;
+  assign hist_pend_o   = pend_q;
+  assign reading_o     = (lines_out_q != '0);
 
   // The front is read through interleaved banks, so that each entry feeds one
   // small multiplexer rather than every front read port.
@@ -359,15 +518,15 @@ module dpf_str_ctx
   assign head_bank = head_q[BankWidth-1:0];
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
-    line_addr_t [ BankRows-1:0] rows;
-    logic       [QIdxWidth-1:0] reach;
+    line_addr_t [BankRows-1:0] rows;
+    qidx_t                     reach;
 
     for (genvar r = 0; r < BankRows; r++) begin : g_row
       assign rows[r] = queue_q[r*Banks+b];
     end
 
     // Banks below the head bank hold entries of the next row
-    assign reach       = head_q + QIdxWidth'(Banks - 1 - b);
+    assign reach       = qwrap({1'b0, head_q} + (QIdxWidth + 1)'(Banks - 1 - b));
     assign bank_out[b] = rows[RowWidth'(reach>>BankWidth)];
   end
 
@@ -375,43 +534,76 @@ module dpf_str_ctx
     assign front_o[k] = bank_out[head_bank+BankWidth'(k)];
   end
 
-  // Refill when few addresses remain and a whole line fits
-  assign hist_want_o = active_q && rd_pending_q && !rd_wait_q && !rd_busy_q &&
-                       (qcount_q <= QCntWidth'(RefillLevel)) &&
-                       (32'(qcount_q) + SlotsPerLine <= QueueDepth);
+  // Ask for the next line as soon as its share of the queue is free, counting
+  // the shares of the lines already asked for
+  logic [RoomWidth-1:0] room_need;
+
+  assign room_need = RoomWidth'(qcount_q) + RoomWidth'(SlotsPerLine) * RoomWidth'(lines_out_q + 1'b1)
+                   - RoomWidth'(slot_q);
+
+  assign hist_want_o = active_q && rd_pending_q && !rd_wait_q && !pend_q &&
+                       (32'(lines_out_q) < LineSlots) && !busy_q[alloc_slot] &&
+                       (room_need <= RoomWidth'(QueueDepth));
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  if ((QueueDepth & (QueueDepth - 1)) != 0 || QueueDepth < 16) begin : g_depth_check
-    $error("dpf_str_ctx: StreamQueueDepth must be a power of two of at least 16");
+  if ((QueueDepth % SlotsPerLine) != 0 || LineSlots < 2 || LineSlots > 2 ** HistSlotWidth ||
+      (QueueDepth % Banks) != 0) begin : g_depth_check
+    $error("dpf_str_ctx: StreamQueueDepth must be 2 to 4 lines of twelve slots");
   end
-  if ((Banks & (Banks - 1)) != 0 || Banks < 2 || Banks > QueueDepth) begin : g_bank_check
-    $error("dpf_str_ctx: StreamQueueMatch must be a power of two within the queue depth");
+  if ((Banks & (Banks - 1)) != 0 || Banks < 2) begin : g_bank_check
+    $error("dpf_str_ctx: StreamQueueMatch must be a power of two");
+  end
+
+  // Lines issued and not yet ended, counted without the detach rule
+  int unsigned unresolved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unresolved <= 0;
+    end else if (alloc_i) begin
+      unresolved <= 32'(alloc_issued_i);
+    end else begin
+      unresolved <= unresolved + 32'(issue_i) - 32'(release_i);
+    end
   end
 
   // verilog_format: off
   a_issued_no_wrap: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !alloc_i |-> 33'(issued_q) + 33'(issue_i) < 33'(2 ** IssueWidth))
     else $error("dpf_str_ctx: issued count wrapped (%0d + %0d)", issued_q, issue_i);
-  a_release_attached: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !alloc_i && !detached_q |-> 33'(issued_q) + 33'(issue_i) >= 33'(release_i))
-    else $error("dpf_str_ctx: %0d releases against %0d + %0d issued lines", release_i, issued_q,
+  a_release_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !alloc_i |-> 33'(unresolved) + 33'(issue_i) >= 33'(release_i))
+    else $error("dpf_str_ctx: %0d releases against %0d + %0d issued lines", release_i, unresolved,
                 issue_i);
+  a_held_exact: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(held_q) == unresolved)
+    else $error("dpf_str_ctx: %0d lines held, %0d unresolved", held_q, unresolved);
+  a_held_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    unresolved <= 2 * LookaheadMax)
+    else $error("dpf_str_ctx: %0d unresolved lines", unresolved);
   a_pop_within: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !alloc_i && !kill |-> 32'(pop_i) <= 32'(qcount_q))
     else $error("dpf_str_ctx: pop beyond queued addresses");
-  a_push_fits: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> 32'(qcount_q) + 32'(rsp_push_count_i) <= QueueDepth)
+  a_queue_fits: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(qcount_q) + SlotsPerLine * 32'(lines_out_q) - 32'(slot_q) <= QueueDepth ||
+    lines_out_q == '0)
     else $error("dpf_str_ctx: queue overflow");
-  a_grant_idle: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hist_grant_i |-> !rd_busy_q)
-    else $error("dpf_str_ctx: second history read for one context");
+  a_lines_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(lines_out_q) <= LineSlots)
+    else $error("dpf_str_ctx: %0d lines out", lines_out_q);
+  a_take_pending: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    hist_take_i |-> pend_q && !busy_q[alloc_slot])
+    else $error("dpf_str_ctx: history request taken without a pending one");
   a_rsp_busy: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rsp_done_i |-> rd_busy_q)
+    rsp_here_i |-> busy_q[rsp_slot_i])
     else $error("dpf_str_ctx: history response without a request");
+  a_match_in_use: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_here_i && rsp_match_i |-> (rsp_dist_i < lines_out_q) && !filled_q[rsp_slot_i])
+    else $error("dpf_str_ctx: history response for a line not waited for");
   a_depth_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     active_q |-> (32'(depth_q) >= DepthStart) && (32'(depth_q) <= LookaheadMax))
     else $error("dpf_str_ctx: depth %0d out of range", depth_q);

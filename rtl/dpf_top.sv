@@ -101,6 +101,7 @@ module dpf_top
   hist_req_t                                                  hist_req;
   logic                                                       hist_req_ready;
   hist_rsp_t                                                  hist_rsp;
+  logic            [        NumCores-1:0]                     str_ring_busy;
 
   // Metadata clients
   logic                                                       hist_rd_req_valid;
@@ -381,6 +382,7 @@ module dpf_top
     .hist_req_o      (hist_req),
     .hist_req_ready_i(hist_req_ready),
     .hist_rsp_i      (hist_rsp),
+    .ring_busy_o     (str_ring_busy),
     .cnt_o           (str_cnt)
   );
 

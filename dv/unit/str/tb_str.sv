@@ -111,7 +111,8 @@ module tb_str;
     .dut_ahead       (dut.ahead),
     .dut_depth       (dut.depth),
     .dut_qcount      (dut.qcount),
-    .dut_front       (dut.front)
+    .dut_front       (dut.front),
+    .dut_take        (dut.hist_take)
   );
 
   // A head can also be dropped in its own cycle, as a combinational pfq would
@@ -186,6 +187,7 @@ module tb_str;
   bit            passed;
   bit            debug;
   hline_t        hmem              [longint];
+  seq_t          ring_top          [int];
   hpend_t        hpend             [          $];
   sched_t        sched             [          $];
   idx_entry_t    idx_map           [line_addr_t];
@@ -527,9 +529,13 @@ module tb_str;
     r.valid  = 1'b1;
     r.stream = rq.stream;
     r.gen    = rq.gen;
+    r.slot   = rq.slot;
+    r.seq    = rq.seq;
     k        = hkey(int'(rq.core), rq.seq);
     if (!hmem.exists(k)) begin
-      r.status = HistStale;
+      // Beyond the newest line of the ring it is not yet written
+      r.status = (!ring_top.exists(int'(rq.core)) || rq.seq > ring_top[int'(rq.core)]) ?
+          HistUnwritten : HistStale;
       return r;
     end
     r.status   = hmem[k].status;
@@ -674,6 +680,10 @@ module tb_str;
     lk_set[c]         = 1;
   endtask
 
+  function automatic void note_line(int core, seq_t seq);
+    if (!ring_top.exists(core) || seq > ring_top[core]) ring_top[core] = seq;
+  endfunction
+
   // Records line addresses into a ring, complete lines from memory
   task automatic hist_write(int core, seq_t seq0, int slot0, line_addr_t addrs[$],
                             bit last_open = 0);
@@ -692,6 +702,7 @@ module tb_str;
         for (int j = 0; j < SlotsPerLine; j++) hmem[k].slot[j] = EmptySlot;
       end
       hmem[k].slot[sl] = addrs[i];
+      note_line(core, sq);
       if (sl + 1 > hmem[k].filled) hmem[k].filled = sl + 1;
       sl++;
       if (sl == SlotsPerLine) begin
@@ -705,6 +716,7 @@ module tb_str;
   // Open line with nothing recorded yet
   task automatic hist_open_empty(int core, seq_t seq);
     longint k;
+    note_line(core, seq);
     k                = hkey(core, seq);
     hmem[k].filled   = 0;
     hmem[k].from_mem = 0;

@@ -14,8 +14,11 @@ module tb_str_model
   localparam int unsigned NumStreams = Cfg.NumStreams,
   localparam int unsigned Spc        = NumStreams / NumCores,
   localparam int unsigned QCntWidth  = $clog2(Cfg.StreamQueueDepth + 1),
+  localparam int          QueueDepth = Cfg.StreamQueueDepth,
+  localparam int          LineSlots  = Cfg.StreamQueueDepth / SlotsPerLine,
   localparam int          DepthStart = 2,
-  localparam int          DepthMax   = 16
+  localparam int          DepthMax   = 16,
+  localparam int          HeldMax    = 32
 ) (
   input logic                                                         clk_i,
   input logic                                                         rst_ni,
@@ -45,7 +48,8 @@ module tb_str_model
   input logic            [      NumStreams-1:0][                 4:0] dut_ahead,
   input logic            [      NumStreams-1:0][                 4:0] dut_depth,
   input logic            [      NumStreams-1:0][       QCntWidth-1:0] dut_qcount,
-  input line_addr_t      [      NumStreams-1:0][StreamQueueMatch-1:0] dut_front
+  input line_addr_t      [      NumStreams-1:0][StreamQueueMatch-1:0] dut_front,
+  input logic            [      NumStreams-1:0]                       dut_take
 );
 
   // ==========================================================================
@@ -57,53 +61,75 @@ module tb_str_model
     int         id;
   } qentry_t;
 
-  bit                       m_active         [NumStreams];
-  gen_t                     m_gen            [NumStreams];
-  asid_t                    m_asid           [NumStreams];
-  vmid_t                    m_vmid           [NumStreams];
-  int                       m_ring           [NumStreams];
-  seq_t                     m_seq            [NumStreams];
-  int                       m_slot           [NumStreams];
-  qentry_t                  m_q              [NumStreams] [         $];
-  int                       m_issued         [NumStreams];
-  int                       m_ahead          [NumStreams];
-  int                       m_depth          [NumStreams];
-  int                       m_exempt         [NumStreams];
-  int                       m_mism           [NumStreams];
-  longint                   m_age            [NumStreams];
-  bit                       m_pend           [NumStreams];
-  bit                       m_wait           [NumStreams];
-  bit                       m_busy           [NumStreams];
-  bit                       m_end            [NumStreams];
-  bit                       m_detached       [NumStreams];
-  int                       m_staged         [  NumCores];
+  bit         m_active   [NumStreams];
+  gen_t       m_gen      [NumStreams];
+  asid_t      m_asid     [NumStreams];
+  vmid_t      m_vmid     [NumStreams];
+  int         m_ring     [NumStreams];
+  seq_t       m_seq      [NumStreams];
+  int         m_slot     [NumStreams];
+  qentry_t    m_q        [NumStreams] [        $];
+  int         m_issued   [NumStreams];
+  int         m_ahead    [NumStreams];
+  int         m_depth    [NumStreams];
+  int         m_exempt   [NumStreams];
+  int         m_mism     [NumStreams];
+  longint     m_age      [NumStreams];
+  bit         m_pend     [NumStreams];
+  bit         m_wait     [NumStreams];
+  bit         m_end      [NumStreams];
+  bit         m_first    [NumStreams];
+  bit         m_detached [NumStreams];
+  int         m_held     [NumStreams];
+
+  // Line slots of each stream, oldest first from m_ln_head
+  int         m_ln_head  [NumStreams];
+  int         m_ln_out   [NumStreams];
+  bit         m_ln_filled[NumStreams] [LineSlots];
+  bit         m_ln_end   [NumStreams] [LineSlots];
+  line_addr_t m_ln_data  [NumStreams] [LineSlots] [$];
+  bit         m_busy     [NumStreams] [LineSlots];
+  int         m_want_age [NumStreams];
+
+  // History request log, for the directed tests
+  typedef struct {
+    longint cycle;
+    int     stream;
+    bit     first;
+    seq_t   seq;
+  } hreq_log_t;
+  hreq_log_t                hreq_log         [       $];
+  int                       m_staged         [NumCores];
   int                       next_id;
 
   // Checks carried to the next cycle
-  trig_req_t                exp_trig         [  NumCores];
+  trig_req_t                exp_trig         [NumCores];
   bit                       hist_load_prev;
-  bit                       hist_ok_prev     [NumStreams];
-  hist_req_t                hist_exp_prev    [NumStreams];
-  bit                       hist_must_prev;
-  bit                       cand_load_prev   [  NumCores];
-  bit                       cand_ok_prev     [  NumCores] [NumStreams];
-  pf_cand_t                 cand_exp_prev    [  NumCores] [NumStreams];
-  int                       cand_id_prev     [  NumCores] [NumStreams];
-  bit                       cand_must_prev   [  NumCores];
+  bit                       hist_exp_valid;
+  hist_req_t                hist_exp;
+  bit                       hist_exp_first;
+  hist_req_t                hist_prev;
+  bit                       cand_load_prev   [NumCores];
+  bit                       cand_ok_prev     [NumCores] [NumStreams];
+  pf_cand_t                 cand_exp_prev    [NumCores] [NumStreams];
+  int                       cand_id_prev     [NumCores] [NumStreams];
+  bit                       cand_must_prev   [NumCores];
   hist_rsp_t                rsp_pipe;
   logic      [MaxCores-1:0] drain_prev;
 
   // Totals
   int                       errors;
   longint                   cyc;
-  int                       m_cnt_trig       [  NumCores];
-  int                       m_cnt_started    [  NumCores];
-  int                       m_cnt_killed     [  NumCores];
-  int                       m_cnt_late       [  NumCores];
-  int                       d_cnt_trig       [  NumCores];
-  int                       d_cnt_started    [  NumCores];
-  int                       d_cnt_killed     [  NumCores];
-  int                       d_cnt_late       [  NumCores];
+  int                       m_cnt_trig       [NumCores];
+  int                       m_cnt_started    [NumCores];
+  int                       m_cnt_killed     [NumCores];
+  int                       m_cnt_late       [NumCores];
+  int                       m_cnt_starved    [NumCores];
+  int                       d_cnt_starved    [NumCores];
+  int                       d_cnt_trig       [NumCores];
+  int                       d_cnt_started    [NumCores];
+  int                       d_cnt_killed     [NumCores];
+  int                       d_cnt_late       [NumCores];
   int                       n_kills_mismatch;
   int                       n_kills_hist;
   int                       n_kills_end;
@@ -111,6 +137,9 @@ module tb_str_model
   int                       n_late_pops;
   int                       n_pushes;
   int                       n_absorbed;
+  int                       n_unwritten;
+  int                       n_partial;
+  int                       n_ignored;
 
   function automatic void fail(string msg);
     errors++;
@@ -156,6 +185,20 @@ module tb_str_model
     return (n < 0) ? 0 : n;
   endfunction
 
+  function automatic int slot_step(int base, int step);
+    return (base + step) % LineSlots;
+  endfunction
+
+  // Room for one more line behind the queued and requested ones
+  function automatic bit line_room(int s);
+    return m_q[s].size() + SlotsPerLine * (m_ln_out[s] + 1) - m_slot[s] <= QueueDepth;
+  endfunction
+
+  function automatic bit hist_eligible(int s);
+    return m_active[s] && m_pend[s] && !m_wait[s] && (m_ln_out[s] < LineSlots) &&
+           !m_busy[s][slot_step(m_ln_head[s], m_ln_out[s])] && line_room(s);
+  endfunction
+
   function automatic int depth_next(int s, int confirms, bit advance);
     return min_int(DepthMax, m_depth[s] + confirms + int'(advance));
   endfunction
@@ -170,18 +213,27 @@ module tb_str_model
       m_seq[s]    = '0;
       m_slot[s]   = 0;
       m_q[s].delete();
-      m_issued[s]     = 0;
-      m_detached[s]   = 0;
-      m_ahead[s]      = 0;
-      m_depth[s]      = 0;
-      m_exempt[s]     = -1;
-      m_mism[s]       = 0;
-      m_age[s]        = 0;
-      m_pend[s]       = 0;
-      m_wait[s]       = 0;
-      m_busy[s]       = 0;
-      m_end[s]        = 0;
-      hist_ok_prev[s] = 0;
+      m_issued[s]   = 0;
+      m_detached[s] = 0;
+      m_held[s]     = 0;
+      m_ln_head[s]  = 0;
+      m_ln_out[s]   = 0;
+      m_first[s]    = 0;
+      m_want_age[s] = 0;
+      for (int k = 0; k < LineSlots; k++) begin
+        m_ln_filled[s][k] = 0;
+        m_ln_end[s][k]    = 0;
+        m_busy[s][k]      = 0;
+        m_ln_data[s][k].delete();
+      end
+      m_ahead[s]  = 0;
+      m_depth[s]  = 0;
+      m_exempt[s] = -1;
+      m_mism[s]   = 0;
+      m_age[s]    = 0;
+      m_pend[s]   = 0;
+      m_wait[s]   = 0;
+      m_end[s]    = 0;
     end
     for (int c = 0; c < NumCores; c++) begin
       m_staged[c]       = -1;
@@ -190,8 +242,11 @@ module tb_str_model
       cand_must_prev[c] = 0;
       for (int s = 0; s < NumStreams; s++) cand_ok_prev[c][s] = 0;
     end
-    hist_load_prev = 0;
-    hist_must_prev = 0;
+    hist_load_prev = 1;
+    hist_exp_valid = 0;
+    hist_exp       = '0;
+    hist_exp_first = 0;
+    hist_prev      = '0;
     rsp_pipe       = '0;
     drain_prev     = '0;
   endfunction
@@ -205,6 +260,8 @@ module tb_str_model
       m_cnt_started[c] = 0;
       m_cnt_killed[c]  = 0;
       m_cnt_late[c]    = 0;
+      m_cnt_starved[c] = 0;
+      d_cnt_starved[c] = 0;
       d_cnt_trig[c]    = 0;
       d_cnt_started[c] = 0;
       d_cnt_killed[c]  = 0;
@@ -217,6 +274,9 @@ module tb_str_model
     n_late_pops      = 0;
     n_pushes         = 0;
     n_absorbed       = 0;
+    n_unwritten      = 0;
+    n_partial        = 0;
+    n_ignored        = 0;
     reset_model();
   end
 
@@ -249,11 +309,18 @@ module tb_str_model
     bit                       late_core       [  NumCores];
     bit                       addr_hit        [NumStreams];
     bit                       push_now        [NumStreams];
-    bit                       busy_start      [NumStreams];
+    bit                       r_match;
+    bit                       r_unwritten;
+    int                       r_dist;
     qentry_t                  push_list       [         $];
     int                       push_stream;
     bit                       push_end;
     bit                       push_complete;
+    bit                       take_now        [NumStreams];
+    int                       snap_head       [NumStreams];
+    int                       snap_out        [NumStreams];
+    hist_req_t                snap_req        [NumStreams];
+    bit                       snap_first      [NumStreams];
     int                       push_next_slot;
     int                       rsp_kill_stream;
     logic      [MaxCores-1:0] drain_start;
@@ -296,31 +363,35 @@ module tb_str_model
         fail($sformatf("core %0d trig fields %h, model %h", c, trig_o[c].addr, exp_trig[c].addr));
     end
 
-    // New history request, chosen in the previous cycle
-    if (hist_load_prev) begin
-      if (hist_req_o.valid) begin
-        int s;
-        s = int'(hist_req_o.stream);
-        if (s >= NumStreams || !hist_ok_prev[s]) begin
-          fail($sformatf("history request for stream %0d not eligible", s));
-        end else if (hist_req_o.core !== hist_exp_prev[s].core || hist_req_o.seq !== hist_exp_prev[s].seq ||
-                     hist_req_o.gen !== hist_exp_prev[s].gen) begin
-          fail($sformatf(
-               "history request stream %0d core %0d seq %0d gen %0d, model %0d %0d %0d",
-               s,
-               hist_req_o.core,
-               hist_req_o.seq,
-               hist_req_o.gen,
-               hist_exp_prev[s].core,
-               hist_exp_prev[s].seq,
-               hist_exp_prev[s].gen
-               ));
-        end
-        if (s < NumStreams) m_busy[s] = 1;
-      end else if (hist_must_prev) begin
-        fail("history request withheld while a stream was eligible");
+    // History request at the port: the one taken in the previous cycle, held
+    // while not accepted, and none otherwise
+    if (hist_exp_valid) begin
+      if (!hist_req_o.valid || hist_req_o.stream !== hist_exp.stream || hist_req_o.gen !== hist_exp.gen ||
+          hist_req_o.slot !== hist_exp.slot || hist_req_o.seq !== hist_exp.seq ||
+          hist_req_o.core !== hist_exp.core) begin
+        fail($sformatf(
+             "history request stream %0d gen %0d slot %0d core %0d seq %0d, model %0d %0d %0d %0d %0d",
+             hist_req_o.stream,
+             hist_req_o.gen,
+             hist_req_o.slot,
+             hist_req_o.core,
+             hist_req_o.seq,
+             hist_exp.stream,
+             hist_exp.gen,
+             hist_exp.slot,
+             hist_exp.core,
+             hist_exp.seq
+             ));
       end
+      hreq_log.push_back('{cyc, int'(hist_exp.stream), hist_exp_first, hist_exp.seq});
+    end else if (!hist_load_prev) begin
+      if (hist_req_o !== hist_prev) fail("history request changed before acceptance");
+    end else if (hist_req_o.valid) begin
+      fail($sformatf("history request for stream %0d not taken by its context", hist_req_o.stream));
     end
+    hist_load_prev = !hist_req_o.valid || hist_req_ready_i;
+    hist_prev      = hist_req_o;
+    hist_exp_valid = 0;
 
     // New candidates, chosen in the previous cycle
     for (int c = 0; c < NumCores; c++) begin
@@ -356,11 +427,43 @@ module tb_str_model
       d_cnt_started[c] += int'(cnt_o[c].started);
       d_cnt_killed[c] += int'(cnt_o[c].killed);
       d_cnt_late[c] += int'(cnt_o[c].late);
+      d_cnt_starved[c] += int'(cnt_o[c].starved);
+    end
+
+    // Streams allowed to issue with nothing queued while a line is read
+    for (int c = 0; c < NumCores; c++) begin
+      bit starved;
+      starved = 0;
+      for (int i = 0; i < Spc; i++) begin
+        int s;
+        s = c * Spc + i;
+        if (m_active[s] && m_q[s].size() == 0 && m_ln_out[s] != 0 && m_issued[s] < la_limit(
+                c
+            ) && m_ahead[s] < min_int(
+                la_limit(c), m_depth[s]
+            ))
+          starved = 1;
+      end
+      m_cnt_starved[c] += int'(starved);
     end
 
     // ------------------------------------------------------------------------
     // Decisions of this cycle
     // ------------------------------------------------------------------------
+
+    // Request fields as the core stage saw them, before any allocation below
+    for (int s = 0; s < NumStreams; s++) begin
+      snap_head[s]       = m_ln_head[s];
+      snap_out[s]        = m_ln_out[s];
+      snap_first[s]      = m_first[s];
+      snap_req[s]        = '0;
+      snap_req[s].valid  = 1'b1;
+      snap_req[s].core   = core_id_t'(m_ring[s]);
+      snap_req[s].seq    = m_seq[s] + seq_t'(m_ln_out[s]);
+      snap_req[s].stream = StreamIdWidth'(s);
+      snap_req[s].gen    = m_gen[s];
+      snap_req[s].slot   = hist_slot_t'(slot_step(m_ln_head[s], m_ln_out[s]));
+    end
     for (int s = 0; s < NumStreams; s++) begin
       alloc_now[s] = 0;
       kill_now[s]  = 0;
@@ -581,13 +684,18 @@ module tb_str_model
           m_exempt[s]   = (sc == 2) ? m_q[s][m_q[s].size()-1].id : -1;
           m_issued[s]   = (head_issue && !dropped) ? 1 : 0;
           m_detached[s] = 0;
+          m_held[s]     = m_issued[s];
           m_ahead[s]    = m_issued[s];
           m_depth[s]    = DepthStart;
           m_mism[s]     = 0;
           m_pend[s]     = 1;
           m_wait[s]     = 0;
           m_end[s]      = 0;
-          m_age[s]      = cyc;
+          m_first[s]    = 1;
+          m_ln_out[s]   = 0;
+          m_want_age[s] = 0;
+          for (int k = LineSlots - 1; k >= 0; k--) if (!m_busy[s][k]) m_ln_head[s] = k;
+          m_age[s] = cyc;
           for (int cc = 0; cc < NumCores; cc++)
           if (m_staged[cc] >= 0 && cand_o[cc].valid && int'(cand_o[cc].stream) == s)
             m_staged[cc] = -1;
@@ -595,23 +703,42 @@ module tb_str_model
       end
     end
 
-    // History response registered in the previous cycle
-    for (int s = 0; s < NumStreams; s++) busy_start[s] = m_busy[s];
+    // History response registered in the previous cycle. Only the line the
+    // stream waits for is taken: stream, generation, slot and seq must match.
     push_stream     = -1;
     rsp_kill_stream = -1;
+    r_match         = 0;
+    r_unwritten     = 0;
+    r_dist          = 0;
+    push_end        = 0;
+    push_complete   = 0;
+    push_next_slot  = 0;
     if (rsp_pipe.valid) begin
       int s;
-      s         = int'(rsp_pipe.stream);
-      m_busy[s] = 0;
-      if (m_active[s] && m_gen[s] == rsp_pipe.gen && !alloc_now[s]) begin
-        if (rsp_pipe.status != HistOk ||
-            (rsp_pipe.from_mem && rsp_pipe.line.tag != m_seq[s][TagWidth-1:0])) begin
+      s = int'(rsp_pipe.stream);
+      if (s < NumStreams && m_active[s] && m_gen[s] == rsp_pipe.gen && !alloc_now[s] &&
+          int'(rsp_pipe.slot) < LineSlots) begin
+        r_dist = (int'(rsp_pipe.slot) - m_ln_head[s] + LineSlots) % LineSlots;
+        if (r_dist < m_ln_out[s] && !m_ln_filled[s][rsp_pipe.slot] &&
+            rsp_pipe.seq == m_seq[s] + seq_t'(r_dist))
+          r_match = 1;
+      end
+      if (!r_match) n_ignored++;
+      if (r_match) begin
+        push_stream = s;
+        if (rsp_pipe.status == HistStale || rsp_pipe.status == HistError ||
+            (rsp_pipe.status == HistOk && rsp_pipe.from_mem &&
+             rsp_pipe.line.tag != rsp_pipe.seq[TagWidth-1:0])) begin
           rsp_kill_stream = s;
+          push_stream     = -1;
+        end else if (rsp_pipe.status == HistUnwritten) begin
+          r_unwritten = 1;
+          n_unwritten++;
         end else begin
           int start;
           int lim;
           int k;
-          start         = m_slot[s];
+          start         = (r_dist == 0) ? m_slot[s] : 0;
           push_complete = (rsp_pipe.filled >= SlotsPerLine);
           lim           = push_complete ? SlotsPerLine : int'(rsp_pipe.filled);
           k             = start;
@@ -621,7 +748,7 @@ module tb_str_model
           end
           push_end       = push_complete && (k < SlotsPerLine);
           push_next_slot = (k > start) ? k : start;
-          push_stream    = s;
+          if (!push_complete) n_partial++;
         end
       end
     end
@@ -668,6 +795,7 @@ module tb_str_model
         pops = (late_pop[s] != 0) ? late_pop[s] : int'(hs_pop[s]);
         if (m_q[s].size() <= pops) continue;
         exempt = (m_q[s][pops].id == m_exempt[s]);
+        if (!exempt && (m_held[s] + int'(inc[s]) >= 2 * la_limit(c))) continue;
         if (!exempt && (issued_next(s, inc[s], rel[s], late_pop[s] != 0) >= la_limit(c))) continue;
         if (!exempt && (ahead_next(
                 s, inc[s], confirm[s], refund[s], late_pop[s] != 0
@@ -685,23 +813,70 @@ module tb_str_model
                 c
             )) && (m_ahead[s] + int'(inc[s]) < min_int(
                 la_limit(c), m_depth[s]
+            )) && (m_held[s] + int'(inc[s]) < 2 * la_limit(
+                c
             )))))
           cand_must_prev[c] = 1;
       end
     end
 
-    // History request choices for the next cycle
-    hist_load_prev = !hist_req_o.valid || hist_req_ready_i;
-    hist_must_prev = 0;
+    // History requests taken from the core stage. A take in a cycle that
+    // cuts, kills or reallocates the stream still leaves, and only marks its
+    // slot busy.
     for (int s = 0; s < NumStreams; s++) begin
-      hist_ok_prev[s] = m_active[s] && m_pend[s] && !m_wait[s] && !busy_start[s] &&
-                        (m_q[s].size() <= 4) && !alloc_now[s];
-      hist_exp_prev[s].valid = 1;
-      hist_exp_prev[s].core = core_id_t'(m_ring[s]);
-      hist_exp_prev[s].seq = m_seq[s];
-      hist_exp_prev[s].stream = StreamIdWidth'(s);
-      hist_exp_prev[s].gen = m_gen[s];
-      if (hist_ok_prev[s] && hist_load_prev) hist_must_prev = 1;
+      take_now[s] = 0;
+      if (!dut_take[s]) continue;
+      begin
+        int        slot;
+        bit        cut;
+        hist_req_t rq;
+        slot = slot_step(snap_head[s], snap_out[s]);
+        cut  = (s == push_stream) && (r_unwritten || !push_complete || push_end);
+        if (m_busy[s][slot])
+          fail($sformatf("stream %0d history request on busy slot %0d", s, slot));
+        rq = snap_req[s];
+        if (hist_exp_valid) fail("two history requests taken in one cycle");
+        hist_exp_valid = 1;
+        hist_exp       = rq;
+        hist_exp_first = snap_first[s];
+        if (kill_now[s] || alloc_now[s] || cut) begin
+          m_busy[s][slot] = 1;
+          continue;
+        end
+        if (!hist_eligible(s))
+          fail($sformatf(
+               "stream %0d history request not eligible (pend %0b wait %0b lines %0d room %0b)",
+               s,
+               m_pend[s],
+               m_wait[s],
+               m_ln_out[s],
+               line_room(
+                   s
+               )
+               ));
+        m_busy[s][slot] = 1;
+        take_now[s]     = 1;
+      end
+    end
+
+    // A response clears the busy slot it names, whatever it carries
+    if (rsp_pipe.valid && int'(rsp_pipe.stream) < NumStreams && int'(rsp_pipe.slot) < LineSlots) begin
+      if (!m_busy[rsp_pipe.stream][rsp_pipe.slot])
+        fail(
+            $sformatf(
+            "history response stream %0d slot %0d without a request", rsp_pipe.stream, rsp_pipe.slot
+            ));
+      m_busy[rsp_pipe.stream][rsp_pipe.slot] = 0;
+    end
+
+    // A stream that may read must be served
+    for (int s = 0; s < NumStreams; s++) begin
+      if (hist_eligible(s) && !alloc_now[s] && !kill_now[s] && !take_now[s]) begin
+        m_want_age[s]++;
+        if (m_want_age[s] == 400) fail($sformatf("stream %0d history read withheld", s));
+      end else begin
+        m_want_age[s] = 0;
+      end
     end
 
     // ------------------------------------------------------------------------
@@ -718,15 +893,21 @@ module tb_str_model
         n_absorbed += rel[s] - m_issued[s] - int'(inc[s]);
       m_issued[s] = issued_next(s, inc[s], rel[s], late_pop[s] != 0);
       if (late_pop[s] != 0) m_detached[s] = 1;
+
+      // Every line ends in one event, so the lines held are exact
+      m_held[s] = m_held[s] + int'(inc[s]) - rel[s];
+      if (m_held[s] < 0) fail($sformatf("stream %0d holds fewer than zero lines", s));
+      if (m_held[s] > HeldMax) fail($sformatf("stream %0d holds %0d lines", s, m_held[s]));
       m_ahead[s] = ahead_next(s, inc[s], confirm[s], refund[s], late_pop[s] != 0);
       m_depth[s] = depth_next(s, confirm[s], late_pop[s] != 0);
       if (kill_now[s]) begin
         m_active[s] = 0;
         m_q[s].delete();
-        m_pend[s] = 0;
-        m_wait[s] = 0;
-        m_end[s]  = 0;
-        m_mism[s] = 0;
+        m_pend[s]   = 0;
+        m_wait[s]   = 0;
+        m_end[s]    = 0;
+        m_mism[s]   = 0;
+        m_ln_out[s] = 0;
         continue;
       end
       if (credit[s]) m_age[s] = cyc;
@@ -741,23 +922,71 @@ module tb_str_model
       end else if (hs_pop[s]) begin
         void'(m_q[s].pop_front());
       end
-      if (s == push_stream) begin
-        foreach (push_list[j]) m_q[s].push_back('{push_list[j].addr, next_id++});
-        n_pushes += push_list.size();
-        if (push_end) begin
-          m_pend[s] = 0;
-          m_end[s]  = 1;
-        end else if (push_complete) begin
-          m_seq[s]  = m_seq[s] + 1;
-          m_slot[s] = 0;
-        end else begin
-          m_slot[s] = push_next_slot;
-          m_wait[s] = 1;
+      begin
+        bit stored;
+        bit keep;
+        bit cut;
+        bit apply;
+        int cut_lines;
+        int head;
+        int alloc_slot;
+        head       = m_ln_head[s];
+        alloc_slot = slot_step(head, m_ln_out[s]);
+        stored     = (m_ln_out[s] != 0) && m_ln_filled[s][head];
+        keep       = (s == push_stream) && !r_unwritten && (push_complete || r_dist == 0);
+        cut        = (s == push_stream) && (r_unwritten || !push_complete || push_end);
+        apply      = stored || (keep && r_dist == 0);
+
+        // A later line waits for the older ones, a partial one is kept only
+        // as the oldest
+        if (keep && r_dist != 0) begin
+          int slot;
+          slot                 = int'(rsp_pipe.slot);
+          m_ln_filled[s][slot] = 1;
+          m_ln_end[s][slot]    = push_end;
+          m_ln_data[s][slot].delete();
+          foreach (push_list[j]) m_ln_data[s][slot].push_back(push_list[j].addr);
         end
-      end else if (credit[s]) begin
-        m_wait[s] = 0;
+
+        // One line joins the queue per cycle, in order
+        if (apply) begin
+          line_addr_t data    [$];
+          bit         ends;
+          bit         partial;
+          if (stored) begin
+            data                 = m_ln_data[s][head];
+            ends                 = m_ln_end[s][head];
+            partial              = 0;
+            m_ln_filled[s][head] = 0;
+          end else begin
+            foreach (push_list[j]) data.push_back(push_list[j].addr);
+            ends    = push_end;
+            partial = !push_complete;
+          end
+          foreach (data[j]) m_q[s].push_back('{data[j], next_id++});
+          n_pushes += data.size();
+          if (partial) begin
+            m_slot[s] = push_next_slot;
+          end else begin
+            m_seq[s]  = m_seq[s] + 1;
+            m_slot[s] = 0;
+          end
+          if (ends) m_end[s] = 1;
+          m_ln_head[s] = slot_step(head, 1);
+        end
+
+        cut_lines = (push_end || (!push_complete && !r_unwritten && r_dist == 0)) ? r_dist + 1 :
+                                                                                  r_dist;
+        m_ln_out[s] = (cut ? cut_lines : m_ln_out[s]) - int'(apply) + int'(take_now[s]);
+        if (take_now[s]) begin
+          m_ln_filled[s][alloc_slot] = 0;
+          m_first[s]                 = 0;
+        end
+        if (cut && push_end) m_pend[s] = 0;
+        if (cut && !push_end) m_wait[s] = 1;
+        else if (confirm[s] != 0 || late_pop[s] != 0) m_wait[s] = 0;
       end
-      if (m_q[s].size() > 16) fail($sformatf("stream %0d queue over 16", s));
+      if (m_q[s].size() > QueueDepth) fail($sformatf("stream %0d queue over %0d", s, QueueDepth));
     end
     for (int s = 0; s < NumStreams; s++) if (credit[s] && alloc_now[s]) m_age[s] = cyc;
 
@@ -790,6 +1019,9 @@ module tb_str_model
              ));
       if (d_cnt_late[c] != m_cnt_late[c])
         fail($sformatf("core %0d late counted %0d, model %0d", c, d_cnt_late[c], m_cnt_late[c]));
+      if (d_cnt_starved[c] != m_cnt_starved[c])
+        fail($sformatf(
+             "core %0d starved counted %0d, model %0d", c, d_cnt_starved[c], m_cnt_starved[c]));
     end
   endfunction
 

@@ -90,14 +90,15 @@ task automatic test_trigger();
   pf_active[1] = 1'b1;
   tick(3);
 
-  // A stream with a queue that does not drain
+  // A stream with a queue that does not drain: both stored successors, then
+  // slots 3 to 11 of line 50 and all of line 51, read at once
   cand_ready_pct = 0;
   run_addrs(1, 24, q);
   hist_write(2, 50, 0, q);
   e = make_entry(q[0], 2, 50, 0, q[1], q[2]);
   start_stream(2, e, s);
   tick(30);
-  check(int'(dut.qcount[s]) == 11, $sformatf("queue holds %0d, expected 11", dut.qcount[s]));
+  check(int'(dut.qcount[s]) == 23, $sformatf("queue holds %0d, expected 23", dut.qcount[s]));
 
   // Queued address at position two: late, no trigger
   do_lookup(2, q[3]);
@@ -105,7 +106,7 @@ task automatic test_trigger();
   check(!trig[2].valid, "queued address triggered");
   check(cnt[2].late, "late advance not counted");
   tick();
-  check(int'(dut.qcount[s]) == 8, $sformatf("late advance left %0d queued", dut.qcount[s]));
+  check(int'(dut.qcount[s]) == 20, $sformatf("late advance left %0d queued", dut.qcount[s]));
   check(dut.front[s][0] == q[4], "late advance front");
 
   // Queued but beyond the first four: trigger
@@ -116,14 +117,14 @@ task automatic test_trigger();
   // Hit on the front: nothing moves
   do_lookup(2, q[4], 1'b1, 1'b0);
   tick(2);
-  check(int'(dut.qcount[s]) == 8, "buffer hit moved the queue");
+  check(int'(dut.qcount[s]) == 20, "buffer hit moved the queue");
 
   // Pending on the front: late advance without a mismatch
   do_lookup(2, q[4], 1'b0, 1'b1);
   tick();
   check(!trig[2].valid, "pending queued line triggered");
   tick();
-  check(int'(dut.qcount[s]) == 7, "pending match did not advance");
+  check(int'(dut.qcount[s]) == 19, "pending match did not advance");
   t              = cyc;
   cand_ready_pct = 100;
   auto_events    = 1;
@@ -320,29 +321,35 @@ task automatic test_partial();
   e = make_entry(q[0], 0, 300, 0, q[1], q[2]);
   trigger_stream(0, e, s);
   tick(40);
+
+  // The open line and two lines not yet written, asked for at once
   reads = hist_req_count;
-  check(reads == 1, $sformatf("%0d history reads, expected 1", reads));
+  check(reads == 3, $sformatf("%0d history reads, expected 3", reads));
   want = '{q[2]};
   expect_list("second successor only", cand_log[s], want);
+  check(dut.active[s], "stream killed by a line not yet written");
 
-  // The line grows, but no read prior a credit
+  // The line grows, but no read before a confirmation
   k = hkey(0, 300);
   for (int i = 5; i < 8; i++) hmem[k].slot[i] = q[i];
   hmem[k].filled = 8;
   tick(60);
-  check(hist_req_count == reads, "partial line read again without a credit");
+  check(hist_req_count == reads, "partial line read again without a confirmation");
 
-  // A late line confirms the stream but is no credit
+  // A line found late confirms the stream, which reads on from slot 5
   send_event(0, 0, EvLate, s, dut.gen[s]);
   tick(30);
-  check(hist_req_count == reads, "release acted as a credit");
-  want = '{q[2], q[3], q[4]};
+  check(hist_req_count > reads, "no read after a late line");
+  reads = hist_req_count;
+  want  = '{q[2], q[3], q[4]};
   expect_list("after a late line", cand_log[s], want);
+  tick(60);
+  check(hist_req_count == reads, "read again without a second confirmation");
 
-  // A credit allows one read
+  // A credit confirms it again
   send_event(0, 0, EvUsed, s, dut.gen[s]);
   tick(40);
-  check(hist_req_count == reads + 1, "no read after the credit");
+  check(hist_req_count > reads, "no read after the credit");
   want = '{q[2], q[3], q[4], q[5], q[6]};
   expect_list("after the first credit", cand_log[s], want);
 
@@ -353,8 +360,6 @@ task automatic test_partial();
   hist_write(0, 301, 0, part, 1'b1);
   send_event(0, 0, EvUsed, s, dut.gen[s]);
   tick(60);
-  check(hist_req_count == reads + 3, $sformatf("%0d reads, expected %0d", hist_req_count, reads + 3
-        ));
   for (int i = 7; i < 9; i++) want.push_back(q[i]);
   expect_list("after the line completed", cand_log[s], want);
   for (int i = 0; i < 3; i++) begin
@@ -657,7 +662,10 @@ task automatic test_empty_slot();
   tick(900);
   check(cand_log[s].size() == 17, $sformatf("%0d candidates, expected 17", cand_log[s].size()));
   check(!dut.active[s], "stream not killed at the empty slot");
-  check(hist_req_count == reads + 2, "read past the closed line");
+
+  // Lines 900 and 901 and the read-ahead of 902, all asked for at allocation
+  check(hist_req_count == reads + 3, $sformatf(
+        "%0d history reads, expected 3", hist_req_count - reads));
   wait_quiet();
 endtask
 
