@@ -31,6 +31,17 @@ module tb_axi_mem
 
   initial trace = $test$plusargs("trace_axi");
 
+  // Scripted reads: the next reads that start within [script_lo, script_hi] take these
+  // latencies and responses, one step each in AR order
+  typedef struct {
+    int unsigned latency;
+    axi_resp_t   resp;
+  } read_step_t;
+
+  read_step_t read_script[$];
+  axi_addr_t  script_lo;
+  axi_addr_t  script_hi;
+
   // Completed writes: history lines leave the write queue, table writes are victims
   function automatic void count_write(burst_t burst);
     phys_addr_t table_end = sh_table_base + (phys_addr_t'(1) << (sh_table_log2 + 8));
@@ -54,6 +65,7 @@ module tb_axi_mem
       write_q.delete();
       b_q.delete();
       r_q.delete();
+      read_script.delete();
       r_active           = 1'b0;
       hist_lines_acked   = 0;
       table_writes_ok    = 0;
@@ -121,6 +133,12 @@ module tb_axi_mem
         entry.done  = 0;
         entry.resp  = axi_error_for(entry.addr, entry.beats, 1'b0);
         entry.due   = cycle + rand_range(axi_r_lat_min, axi_r_lat_max);
+        if (read_script.size() != 0 && entry.addr >= script_lo && entry.addr <= script_hi) begin
+          read_step_t step;
+          step      = read_script.pop_front();
+          entry.due = cycle + step.latency;
+          if (step.resp != AxiRespOkay) entry.resp = step.resp;
+        end
         r_q.push_back(entry);
       end
 

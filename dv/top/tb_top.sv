@@ -1756,129 +1756,13 @@ module tb_top
     u_score.check_table(NumCores);
   endtask
 
-  // Saturation: four records and two prefetch issues per cycle
-  task automatic test_saturation(input bit short_run);
-    line_addr_t chains[MaxCores][$];
-    counters_t cnt_start;
-    counters_t cnt_end;
-    longint unsigned issued_start;
-    longint unsigned records_start;
-    longint unsigned window = short_run ? 600 : 2000;
-    int unsigned short_cycles = 0;
-    int unsigned length;
-    int unsigned records;
-    int unsigned dropped;
-    logic [31:0] global_start[4];
-    logic [31:0] global_end[4];
-    logic [15:0] drop_regs[4] = '{RegUpdDropped, RegFillsDropped, RegVictimsDrop, RegUpdSampled};
-    string drop_names[3] = '{"UPD_DROPPED", "FILLS_DROPPED", "VICTIMS_DROPPED"};
-    // Half the cores replay chains at one line per 4 cycles each, two lines per cycle in all, and
-    // record them again. The other half retire noise at the same pace, so four records per cycle.
-    int unsigned replayers = NumCores / 2;
-    int unsigned gap = 4;
-    if ($value$plusargs("window=%d", window));
-    length = int'((500 + window) / gap) + 50;
-    if ($value$plusargs("chain=%d", length));
-    u_score.expect_samples = 1'b1;
-    init_block(2'd1, 12, 0, 16, 0);
-    for (int c = 0; c < replayers; c++) new_chain(chains[c], length);
-
-    // Training at one record per cycle and full sampling, so every chain line is in the index
-    // and no update is dropped. Retires without lookups start no trigger and no bucket fill.
-    for (int c = 0; c < replayers; c++) begin
-      if (c != 0) push_op(c, OpIdle, '0, 16'h1, 16'h1, 1'b0, c);
-      foreach (chains[c][i]) push_op(c, OpRetire, chains[c][i], 16'h1, 16'h1, 1'b0, replayers);
-    end
-    wait_idle(40_000);
-    wait_cycles(200);
-    read_counters_settled(cnt_start);
-    for (int i = 0; i < 4; i++) reg_read(drop_regs[i], global_start[i]);
-
-    // Replay at 1/4 sampling under metadata write backpressure
-    reg_write(RegThrottle, 32'h1 | (32'd16 << 4) | (32'h1 << 12) | (32'd2 << 16));
-    axi_aw_ready_pct = 80;
-    axi_w_ready_pct  = 90;
-    axi_b_lat_min    = 60;
-    axi_b_lat_max    = 120;
-
-    // Two cores start in each of the first four cycles, so two lookups and four retires fall in
-    // every cycle
-    for (int c = 0; c < NumCores; c++) begin
-      int unsigned offset = (c % replayers) / 2;
-      if (offset != 0) push_op(c, OpIdle, '0, 16'h1, 16'h1, 1'b0, offset);
-      for (int i = 0; i < length; i++) begin
-        if (c < replayers)
-          push_op(c, OpAccessFast, chains[(c+1)%replayers][i], 16'h1, 16'h1, 1'b0, gap);
-        else push_op(c, OpRetire, mix_line(11, $urandom, i), 16'h1, 16'h1, 1'b0, gap);
-      end
-    end
-    wait_cycles(500);
-    issued_start  = stat_issued;
-    records_start = stat_records;
-    repeat (window) begin
-      @(posedge clk);
-      if (!(llc_req[0].valid && llc_req[1].valid)) short_cycles++;
-    end
-    tb_info($sformatf(
-            "saturation: window of %0d cycles from cycle %0d, 500 cycles into the replay",
-            window,
-            cycle - window
-            ));
-    tb_info($sformatf(
-            "saturation: %0d issues in %0d cycles (%0.2f per cycle), %0d cycles with fewer than two",
-            stat_issued - issued_start,
-            window,
-            real'(stat_issued - issued_start) / real'(window),
-            short_cycles
-            ));
-    tb_info($sformatf(
-            "saturation: %0d records presented in the window (%0.2f per cycle)",
-            stat_records - records_start,
-            real'(stat_records - records_start) / real'(window)
-            ));
-    if ((stat_records - records_start) * 100 < window * 4 * 95)
-      tb_error("the trace did not present four records per cycle");
-    wait_idle(40_000);
-    wait_cycles(200);
-    read_counters_settled(cnt_end);
-    for (int i = 0; i < 4; i++) reg_read(drop_regs[i], global_end[i]);
-    records = sum_counter(cnt_end, CntRecords) - sum_counter(cnt_start, CntRecords);
-    dropped = sum_counter(cnt_end, CntRecDropped) - sum_counter(cnt_start, CntRecDropped);
-    tb_info($sformatf(
-            "saturation: %0d records, %0d dropped; updates sampled %0d, dropped %0d; fills dropped %0d; victims dropped %0d",
-            records,
-            dropped,
-            global_end[3] - global_start[3],
-            global_end[0] - global_start[0],
-            global_end[1] - global_start[1],
-            global_end[2] - global_start[2]
-            ));
-    tb_info($sformatf(
-            "saturation: whole test, REC_DROPPED %0d, UPD_DROPPED %0d, FILLS_DROPPED %0d, VICTIMS_DROPPED %0d",
-            sum_counter(
-                cnt_end, CntRecDropped
-            ),
-            global_end[0],
-            global_end[1],
-            global_end[2]
-            ));
-    if (sum_counter(cnt_end, CntRecDropped) != 0) tb_error("records dropped at four per cycle");
-    for (int i = 0; i < 3; i++) begin
-      if (global_end[i] != 0)
-        tb_error($sformatf("%s reads %0d under saturation", drop_names[i], global_end[i]));
-    end
-    if (short_cycles * 100 > window) tb_error("two prefetch issues per cycle not sustained");
-    check_counters(cnt_end, 1'b1);
-    u_score.check_rings(NumCores);
-    u_score.check_table(NumCores);
-  endtask
-
   // ==========================================================================
   // Maintenance and build-range tests
   // ==========================================================================
 
   `include "tb_top_maint.svh"
   `include "tb_top_race.svh"
+  `include "tb_top_sat.svh"
 
   // ==========================================================================
   // Main
@@ -2047,14 +1931,50 @@ module tb_top
   initial
     if (test_selected("saturation")) begin
       wait (test_started);
-      test_saturation(1'b0);
+      test_sat_recurring(4000, 256, 1500);
       test_ended = 1'b1;
     end
 
   initial
     if (test_selected("saturation_short")) begin
       wait (test_started);
-      test_saturation(1'b1);
+      test_sat_recurring(1000, 128, 1000);
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("saturation_overload")) begin
+      wait (test_started);
+      test_sat_overload(2000);
+      test_ended = 1'b1;
+    end
+
+  // History supply tests
+  initial
+    if (test_selected("v1_open_line")) begin
+      wait (test_started);
+      test_v1_open_line();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("v2_realloc")) begin
+      wait (test_started);
+      test_v2_realloc(1'b0);
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("v2_realloc_stale")) begin
+      wait (test_started);
+      test_v2_realloc(1'b1);
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("v2_drain_move")) begin
+      wait (test_started);
+      test_v2_drain_move();
       test_ended = 1'b1;
     end
 

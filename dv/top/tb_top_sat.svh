@@ -1,0 +1,1025 @@
+// ============================================================================
+// tb_top_sat.svh : Saturation and history-supply tests
+// ============================================================================
+
+// ==========================================================================
+// Port monitors
+// ==========================================================================
+
+// Issues, lookups and retires over the measured window
+bit              sat_measure;
+longint unsigned sat_cycles;
+longint unsigned sat_issues;
+longint unsigned sat_two_issues;
+longint unsigned sat_retires;
+longint unsigned sat_lookups;
+
+// Prefetches a core must not request from hist_forbid_from on
+bit              hist_forbid                [   key_t];
+longint unsigned hist_forbid_from = NotDone;
+longint unsigned hist_forbid_seen;
+
+// Reads of one metadata region: outstanding, completed and failed
+phys_addr_t      region_lo;
+phys_addr_t      region_hi;
+bit              region_read                [axi_id_t];
+int unsigned     region_outstanding;
+longint unsigned region_reads;
+longint unsigned region_errors;
+longint unsigned region_last_done;
+bit              region_burst_error         [axi_id_t];
+
+// History lines written per core, counted on OKAY write responses
+bit              hist_count_on;
+longint unsigned hist_lines_written         [MaxCores];
+axi_addr_t       write_addr                 [axi_id_t];
+int unsigned     write_beats                [axi_id_t];
+
+function automatic int ring_owner(phys_addr_t addr);
+  for (int c = 0; c < NumCores; c++) begin
+    phys_addr_t size = phys_addr_t'(1) << (sh_ring_log2[c] + 6);
+    if (addr >= sh_ring_base[c] && addr < sh_ring_base[c] + size) return c;
+  end
+  return -1;
+endfunction
+
+always @(posedge clk) begin
+  if (rst_ni) begin
+    int unsigned issues;
+    key_t        key;
+    bit          in_region;
+    int          owner;
+    issues = 0;
+    for (int p = 0; p < NumLlcPorts; p++) begin
+      if (llc_req[p].valid === 1'b1) begin
+        key = make_key(int'(llc_req[p].core), llc_req[p].addr);
+        issues++;
+        if (hist_forbid.exists(key) && cycle >= hist_forbid_from) begin
+          hist_forbid_seen++;
+          tb_error($sformatf(
+                   "core %0d prefetch of %h, a line of the old stream's ring",
+                   llc_req[p].core,
+                   llc_req[p].addr
+                   ));
+        end
+      end
+    end
+    if (sat_measure) begin
+      sat_cycles++;
+      sat_issues += issues;
+      if (issues == NumLlcPorts) sat_two_issues++;
+      for (int c = 0; c < NumCores; c++) begin
+        if (retire_req[c].valid && retire_ready[c]) sat_retires++;
+        if (lookup_req[c].valid && lookup_ready[c]) sat_lookups++;
+      end
+    end
+
+    // Region reads
+    if (axi_req.ar_valid === 1'b1 && axi_rsp.ar_ready === 1'b1) begin
+      in_region = axi_req.ar.addr >= region_lo && axi_req.ar.addr <= region_hi;
+      region_read[axi_req.ar.id] = in_region;
+      region_burst_error[axi_req.ar.id] = 1'b0;
+      if (in_region) begin
+        region_outstanding++;
+        region_reads++;
+      end
+    end
+    if (axi_rsp.r_valid === 1'b1 && axi_req.r_ready === 1'b1 && region_read.exists(
+            axi_rsp.r.id
+        ) && region_read[axi_rsp.r.id]) begin
+      if (axi_rsp.r.resp != AxiRespOkay) region_burst_error[axi_rsp.r.id] = 1'b1;
+      if (axi_rsp.r.last) begin
+        if (region_burst_error[axi_rsp.r.id]) region_errors++;
+        region_read[axi_rsp.r.id] = 1'b0;
+        region_outstanding--;
+        region_last_done = cycle;
+      end
+    end
+
+    // History writes
+    if (axi_req.aw_valid === 1'b1 && axi_rsp.aw_ready === 1'b1) begin
+      write_addr[axi_req.aw.id]  = axi_req.aw.addr;
+      write_beats[axi_req.aw.id] = int'(axi_req.aw.len) + 1;
+    end
+    if (hist_count_on && axi_rsp.b_valid === 1'b1 && axi_req.b_ready === 1'b1 &&
+        axi_rsp.b.resp == AxiRespOkay && write_addr.exists(
+            axi_rsp.b.id
+        )) begin
+      owner = ring_owner(write_addr[axi_rsp.b.id]);
+      if (owner >= 0) hist_lines_written[owner] += write_beats[axi_rsp.b.id] / 2;
+    end
+  end
+end
+
+// An AR of the region presented and not yet accepted
+function automatic bit region_ar_waiting();
+  return axi_req.ar_valid === 1'b1 && axi_req.ar.addr >= region_lo && axi_req.ar.addr <= region_hi;
+endfunction
+
+task automatic region_watch(input phys_addr_t lo, input phys_addr_t hi);
+  region_lo          = lo;
+  region_hi          = hi;
+  region_outstanding = 0;
+  region_reads       = 0;
+  region_errors      = 0;
+  region_read.delete();
+endtask
+
+function automatic phys_addr_t ring_end(int core);
+  return sh_ring_base[core] + (phys_addr_t'(1) << (sh_ring_log2[core] + 6)) - 1;
+endfunction
+
+// ==========================================================================
+// Counter snapshots at the window ends
+// ==========================================================================
+
+typedef enum int {
+  SatDrop,
+  SatFilter,
+  SatStarved,
+  SatRecords,
+  SatOther
+} sat_kind_e;
+
+typedef struct {
+  logic [15:0]     addr;
+  string           name;
+  int              core;
+  sat_kind_e       kind;
+  logic [31:0]     first;
+  logic [31:0]     last;
+  longint unsigned first_at;
+  longint unsigned last_at;
+} sat_reg_t;
+
+sat_reg_t sat_regs[$];
+
+// Per-core offsets of the counters that later revisions add, read only where the build maps them
+localparam logic [15:0] CntFiltInflight = 16'h7C;
+localparam logic [15:0] CntFiltHeld = 16'h80;
+localparam logic [15:0] CntFiltRecent = 16'h84;
+localparam logic [15:0] CntFiltDemand = 16'h88;
+localparam logic [15:0] CntHistStarved = 16'h8C;
+
+function automatic void sat_add(logic [15:0] addr, string name, int core, sat_kind_e kind);
+  sat_reg_t entry;
+  entry.addr = addr;
+  entry.name = name;
+  entry.core = core;
+  entry.kind = kind;
+  sat_regs.push_back(entry);
+endfunction
+
+// An unmapped offset answers PSLVERR, so a counter that the build lacks is found by one read
+task automatic sat_probe(input logic [15:0] offset, output bit present);
+  logic [31:0] data;
+  bit          slverr;
+  apb_access(core_reg(0, offset), 1'b0, '0, data, slverr);
+  present = !slverr;
+endtask
+
+// Every drop counter of the specification, and the filter, refusal and starvation counts
+task automatic sat_list();
+  bit present[5];
+  logic [15:0] extra_offset[5] = '{
+      CntFiltInflight,
+      CntFiltHeld,
+      CntFiltRecent,
+      CntFiltDemand,
+      CntHistStarved
+  };
+  string extra_name[5] = '{
+      "FILT_INFLIGHT",
+      "FILT_HELD",
+      "FILT_RECENT",
+      "FILT_DEMAND",
+      "HIST_STARVED"
+  };
+  sat_regs.delete();
+  sat_add(RegUpdDropped, "UPD_DROPPED", -1, SatDrop);
+  sat_add(RegFillsDropped, "FILLS_DROPPED", -1, SatDrop);
+  sat_add(RegVictimsDrop, "VICTIMS_DROPPED", -1, SatDrop);
+  sat_add(RegStrayOrError, "STRAY_OR_ERROR", -1, SatDrop);
+  sat_add(RegUpdSampled, "UPD_SAMPLED", -1, SatOther);
+  for (int c = 0; c < NumCores; c++) begin
+    sat_add(core_reg(c, CntRecDropped), "REC_DROPPED", c, SatDrop);
+    sat_add(core_reg(c, CntDuplicates), "DUPLICATES", c, SatDrop);
+    sat_add(core_reg(c, CntRecords), "RECORDS", c, SatRecords);
+    sat_add(core_reg(c, CntRefused), "REFUSED", c, SatOther);
+    sat_add(core_reg(c, CntPoisoned), "POISONED", c, SatOther);
+  end
+  for (int i = 0; i < 5; i++) begin
+    sat_probe(extra_offset[i], present[i]);
+    if (!present[i]) begin
+      tb_info($sformatf(
+              "%s (per-core offset +0x%h) is not mapped in this build and is not read",
+              extra_name[i],
+              extra_offset[i]
+              ));
+      continue;
+    end
+    for (int c = 0; c < NumCores; c++)
+    sat_add(core_reg(c, extra_offset[i]), extra_name[i], c, (i == 4) ? SatStarved : SatFilter);
+  end
+endtask
+
+task automatic sat_read(input bit at_end);
+  foreach (sat_regs[i]) begin
+    logic [31:0] value;
+    reg_read(sat_regs[i].addr, value);
+    if (at_end) begin
+      sat_regs[i].last    = value;
+      sat_regs[i].last_at = cycle;
+    end else begin
+      sat_regs[i].first    = value;
+      sat_regs[i].first_at = cycle;
+    end
+  end
+endtask
+
+// Totals over the cores of one counter at both ends, and its change
+function automatic longint unsigned sat_delta(string name);
+  longint unsigned total = 0;
+  foreach (sat_regs[i]) if (sat_regs[i].name == name) total += sat_regs[i].last - sat_regs[i].first;
+  return total;
+endfunction
+
+function automatic longint unsigned sat_total(string name, bit at_end);
+  longint unsigned total = 0;
+  foreach (sat_regs[i])
+  if (sat_regs[i].name == name) total += at_end ? sat_regs[i].last : sat_regs[i].first;
+  return total;
+endfunction
+
+function automatic bit sat_has(string name);
+  foreach (sat_regs[i]) if (sat_regs[i].name == name) return 1'b1;
+  return 1'b0;
+endfunction
+
+// Drop counters at both ends, then the other counts beside them
+task automatic sat_report(input string name, input bit drops_fixed);
+  string names[$] = '{
+      "REC_DROPPED",
+      "DUPLICATES",
+      "UPD_DROPPED",
+      "FILLS_DROPPED",
+      "VICTIMS_DROPPED",
+      "STRAY_OR_ERROR",
+      "UPD_SAMPLED",
+      "REFUSED",
+      "POISONED",
+      "FILT_INFLIGHT",
+      "FILT_HELD",
+      "FILT_RECENT",
+      "FILT_DEMAND",
+      "HIST_STARVED"
+  };
+  foreach (names[n]) begin
+    if (!sat_has(names[n])) continue;
+    tb_info($sformatf(
+            "%s: %-15s %8d at the start, %8d at the end, change %0d",
+            name,
+            names[n],
+            sat_total(
+                names[n], 1'b0
+            ),
+            sat_total(
+                names[n], 1'b1
+            ),
+            sat_delta(
+                names[n]
+            )
+            ));
+  end
+  if (!drops_fixed) return;
+  foreach (sat_regs[i]) begin
+    if (sat_regs[i].kind == SatDrop && sat_regs[i].last != sat_regs[i].first)
+      tb_error($sformatf(
+               "%s%s changed from %0d to %0d in the window",
+               sat_regs[i].name,
+               sat_regs[i].core >= 0 ? $sformatf(
+                   "[%0d]", sat_regs[i].core
+               ) : "",
+               sat_regs[i].first,
+               sat_regs[i].last
+               ));
+    if (sat_regs[i].kind == SatStarved && sat_regs[i].last != sat_regs[i].first)
+      tb_error($sformatf(
+               "HIST_STARVED[%0d] rose by %0d in the window",
+               sat_regs[i].core,
+               sat_regs[i].last - sat_regs[i].first
+               ));
+  end
+endtask
+
+// Records per cycle from the RECORDS counters, each over its own read interval
+function automatic real sat_record_rate();
+  real rate = 0.0;
+  foreach (sat_regs[i]) begin
+    if (sat_regs[i].kind == SatRecords && sat_regs[i].last_at > sat_regs[i].first_at)
+      rate += real'(sat_regs[i].last - sat_regs[i].first) /
+          real'(sat_regs[i].last_at - sat_regs[i].first_at);
+  end
+  return rate;
+endfunction
+
+task automatic sat_window(input longint unsigned window);
+  sat_cycles     = 0;
+  sat_issues     = 0;
+  sat_two_issues = 0;
+  sat_retires    = 0;
+  sat_lookups    = 0;
+  @(posedge clk);
+  sat_measure = 1'b1;
+  wait_cycles(window);
+  sat_measure = 1'b0;
+endtask
+
+task automatic sat_figures(input string name, input longint unsigned window,
+                           input longint unsigned start);
+  tb_info($sformatf(
+          "%s: window of %0d cycles from cycle %0d, counters read from cycle %0d to %0d",
+          name,
+          sat_cycles,
+          start,
+          sat_regs[0].first_at,
+          sat_regs[sat_regs.size()-1].last_at
+          ));
+  tb_info($sformatf(
+          "%s: %0d issues, %0.3f per cycle, %0d cycles with two issues (fraction %0.3f)",
+          name,
+          sat_issues,
+          real'(sat_issues) / real'(sat_cycles),
+          sat_two_issues,
+          real'(sat_two_issues) / real'(sat_cycles)
+          ));
+  tb_info($sformatf(
+          "%s: %0d retires presented, %0.3f per cycle, %0d lookups, %0.3f per cycle",
+          name,
+          sat_retires,
+          real'(sat_retires) / real'(sat_cycles),
+          sat_lookups,
+          real'(sat_lookups) / real'(sat_cycles)
+          ));
+  tb_info($sformatf(
+          "%s: RECORDS counters rose by %0.3f per cycle over their read intervals",
+          name,
+          sat_record_rate()
+          ));
+endtask
+
+// ==========================================================================
+// Recurring saturation trace
+// ==========================================================================
+
+// Chain lines are consecutive line addresses in a shuffled order, so that every index set holds
+// the same number of them and the whole trace fits on chip with no eviction.
+localparam line_addr_t SatRegion = DataRegion + (line_addr_t'(14) << 28);
+localparam int unsigned SatGap = 4;
+
+task automatic test_sat_recurring(input longint unsigned window, input int unsigned length,
+                                  input longint unsigned warm);
+  line_addr_t             chains [MaxCores] [$];
+  int unsigned            order  [       $];
+  longint unsigned        start;
+  longint unsigned        needed;
+  int unsigned            rounds;
+  logic            [31:0] value;
+  counters_t              snap;
+  if ($value$plusargs("window=%d", window));
+  if ($value$plusargs("warm=%d", warm));
+  if ($value$plusargs("chain=%d", length));
+  u_score.expect_samples = 1'b1;
+
+  // Full sampling while the chains are trained, lookahead 16, kill after 4 mismatches
+  init_block(2'd1, 12, 0, 16, 4);
+  for (int i = 0; i < NumCores * length; i++) order.push_back(i);
+  order.shuffle();
+  for (int c = 0; c < NumCores; c++) begin
+    for (int i = 0; i < length; i++)
+    chains[c].push_back(SatRegion + line_addr_t'(order[c*length+i]));
+  end
+  tb_info($sformatf(
+          "saturation: %0d chains of %0d lines, %0d index entries per set",
+          NumCores,
+          length,
+          NumCores * length / (Cfg.IndexEntries / IndexWays)
+          ));
+
+  // Training at one record per cycle over the block. Each chain is followed by the head of the
+  // next one, so that its last lines have successors too.
+  for (int c = 0; c < NumCores; c++) begin
+    if (c != 0) push_op(c, OpIdle, '0, 16'h1, 16'h1, 1'b0, c);
+    foreach (chains[c][i]) push_op(c, OpRetire, chains[c][i], 16'h1, 16'h1, 1'b0, NumCores);
+    for (int i = 0; i < 2; i++)
+    push_op(c, OpRetire, chains[(c+1)%NumCores][i], 16'h1, 16'h1, 1'b0, NumCores);
+  end
+  wait_idle(100_000);
+  wait_cycles(300);
+
+  // Throttle pinned for the replay
+  reg_write(RegThrottle, 32'h1 | (32'd16 << 4) | (32'h1 << 12) | (32'd2 << 16) | (32'd4 << 24));
+  wait_cycles(4);
+  for (int c = 0; c < NumCores; c++) begin
+    reg_read(core_reg(c, CoreStatus), value);
+    if (value[8:4] != 5'd16 || value[14:12] != 3'd2)
+      tb_error($sformatf(
+               "core %0d runs at lookahead %0d and sampling exponent %0d with the throttle pinned",
+               c,
+               value[8:4],
+               value[14:12]
+               ));
+  end
+  reg_read(RegThrottle, value);
+  tb_info($sformatf(
+          "saturation: throttle pinned (THROTTLE %h), lookahead 16 and sampling 1/4 read back from every CORE_STATUS",
+          value
+          ));
+
+  // Metadata traffic under backpressure, within the read latency bound
+  axi_aw_ready_pct = 80;
+  axi_w_ready_pct  = 90;
+  axi_b_lat_min    = 60;
+  axi_b_lat_max    = 120;
+  axi_ar_ready_pct = 80;
+  axi_r_lat_min    = 4;
+  axi_r_lat_max    = 40;
+  axi_r_gap_pct    = 10;
+
+  // Replay: core c walks the chains of cores c+2, c+3 and on, one lookup and retire every four
+  // cycles, a quarter of the cores starting in each cycle. No two cores walk one chain at once,
+  // and no replayed line is among the last four that its core recorded in training.
+  sat_list();
+  needed = warm + window + 2 * 8 * sat_regs.size() + 2000;
+  rounds = int'((needed / SatGap + length - 1) / length);
+  for (int c = 0; c < NumCores; c++) begin
+    if (c % SatGap != 0) push_op(c, OpIdle, '0, 16'h1, 16'h1, 1'b0, c % SatGap);
+    for (int k = 2; k < rounds + 2; k++) begin
+      foreach (chains[(c+k)%NumCores][i])
+      push_op(c, OpAccessFast, chains[(c+k)%NumCores][i], 16'h1, 16'h1, 1'b0, SatGap);
+    end
+  end
+  wait_cycles(warm);
+
+  sat_read(1'b0);
+  start = cycle + 1;
+  sat_window(window);
+  sat_read(1'b1);
+  for (int c = 0; c < NumCores; c++) begin
+    if (core_q[c].size() == 0) tb_error($sformatf("core %0d ran out of trace before the end", c));
+  end
+
+  sat_figures("saturation", window, start);
+  sat_report("saturation", 1'b1);
+  if (sat_retires * SatGap * 100 < sat_cycles * NumCores * 99)
+    tb_error("the trace did not present a retire every four cycles on every core");
+  if (sat_issues * 100 < sat_cycles * NumLlcPorts * 99)
+    tb_error($sformatf(
+             "%0.3f issues per cycle, target two (at least 99%% of the window's port slots)",
+             real'(sat_issues) / real'(sat_cycles)
+             ));
+
+  clear_cores();
+  wait_idle(100_000);
+  wait_cycles(400);
+  read_counters_settled(snap);
+  check_counters(snap, 1'b1);
+  u_score.check_rings(NumCores);
+  u_score.check_table(NumCores);
+endtask
+
+// ==========================================================================
+// Overload by new addresses
+// ==========================================================================
+
+// Half the cores replay chains at one line per 4 cycles each and record them again, and the
+// other half retire new addresses at the same pace, so four records per cycle. Drops are
+// allowed. Every drop must be counted where the testbench can see or bound it.
+task automatic test_sat_overload(input longint unsigned window);
+  line_addr_t             chains                   [MaxCores] [$];
+  counters_t              cnt_end;
+  logic            [31:0] totals                   [       8];
+  longint unsigned        start;
+  int unsigned            length;
+  int unsigned            replayers = NumCores / 2;
+  longint unsigned        misses = 0;
+  longint unsigned        installs;
+  if ($value$plusargs("window=%d", window));
+  length = int'((500 + window) / SatGap) + 50;
+  if ($value$plusargs("chain=%d", length));
+  u_score.expect_samples = 1'b1;
+  init_block(2'd1, 12, 0, 16, 0);
+  for (int c = 0; c < MaxCores; c++) hist_lines_written[c] = 0;
+  hist_count_on = 1'b1;
+  for (int c = 0; c < replayers; c++) new_chain(chains[c], length);
+
+  // Training at one record per cycle and full sampling, no lookups
+  for (int c = 0; c < replayers; c++) begin
+    if (c != 0) push_op(c, OpIdle, '0, 16'h1, 16'h1, 1'b0, c);
+    foreach (chains[c][i]) push_op(c, OpRetire, chains[c][i], 16'h1, 16'h1, 1'b0, replayers);
+  end
+  wait_idle(40_000);
+  wait_cycles(200);
+
+  // Replay at 1/4 sampling under metadata write backpressure
+  reg_write(RegThrottle, 32'h1 | (32'd16 << 4) | (32'h1 << 12) | (32'd2 << 16));
+  axi_aw_ready_pct = 80;
+  axi_w_ready_pct  = 90;
+  axi_b_lat_min    = 60;
+  axi_b_lat_max    = 120;
+  sat_list();
+  for (int c = 0; c < NumCores; c++) begin
+    int unsigned offset = (c % replayers) / 2;
+    if (offset != 0) push_op(c, OpIdle, '0, 16'h1, 16'h1, 1'b0, offset);
+    for (int i = 0; i < length; i++) begin
+      if (c < replayers)
+        push_op(c, OpAccessFast, chains[(c+1)%replayers][i], 16'h1, 16'h1, 1'b0, SatGap);
+      else push_op(c, OpRetire, mix_line(11, $urandom, i), 16'h1, 16'h1, 1'b0, SatGap);
+    end
+  end
+  wait_cycles(500);
+  sat_read(1'b0);
+  start = cycle + 1;
+  sat_window(window);
+  sat_read(1'b1);
+  sat_figures("overload", window, start);
+  sat_report("overload", 1'b0);
+
+  // Accounting at rest, once every queued line has been written
+  wait_idle(100_000);
+  wait_cycles(400);
+  read_counters_settled(cnt_end);
+  print_counters(cnt_end);
+  check_counters(cnt_end, 1'b1);
+  for (int i = 0; i < 8; i++) reg_read(RegUpdSampled + 16'(4 * i), totals[i]);
+
+  // Records: every recorded retire is in a written history line
+  for (int c = 0; c < NumCores; c++) begin
+    longint unsigned records = cnt_end[c][cnt_index(CntRecords)];
+    if (hist_lines_written[c] != records / SlotsPerLine)
+      tb_error($sformatf(
+               "core %0d: %0d history lines written for %0d records, expected %0d",
+               c,
+               hist_lines_written[c],
+               records,
+               records / SlotsPerLine
+               ));
+  end
+
+  // Fills: every on-chip miss of a recording core ends as a completed or a dropped fill
+  for (int c = 0; c < NumCores; c++) begin
+    misses += cnt_end[c][cnt_index(CntTriggers)] - cnt_end[c][cnt_index(CntRefused)] -
+        cnt_end[c][cnt_index(CntIndexHits)];
+  end
+  tb_info($sformatf(
+          "overload: %0d admitted triggers missed on chip, FILLS %0d, FILLS_DROPPED %0d",
+          misses,
+          totals[3],
+          totals[4]
+          ));
+  if (misses != longint'(totals[3]) + longint'(totals[4]))
+    tb_error($sformatf(
+             "%0d on-chip misses, but FILLS %0d plus FILLS_DROPPED %0d is %0d",
+             misses,
+             totals[3],
+             totals[4],
+             totals[3] + totals[4]
+             ));
+
+  // Bucket traffic: each fill and each victim write-back reads its bucket once
+  tb_info($sformatf(
+          "overload: %0d bucket reads and %0d bucket writes seen, VICTIMS_WRITTEN %0d, VICTIMS_DROPPED %0d",
+          table_reads,
+          table_writes_ok,
+          totals[5],
+          totals[6]
+          ));
+  if (table_reads != longint'(totals[3]) + longint'(totals[5]))
+    tb_error($sformatf(
+             "%0d bucket reads seen, FILLS %0d plus VICTIMS_WRITTEN %0d is %0d",
+             table_reads,
+             totals[3],
+             totals[5],
+             totals[3] + totals[5]
+             ));
+
+  // Victims: every eviction comes from an update or a fill install
+  installs = longint'(totals[0]) - longint'(totals[1]) + longint'(totals[3]);
+  if (longint'(totals[5]) + longint'(totals[6]) > installs)
+    tb_error($sformatf(
+             "VICTIMS_WRITTEN %0d plus VICTIMS_DROPPED %0d exceed the %0d installs that can evict",
+             totals[5],
+             totals[6],
+             installs
+             ));
+  hist_count_on = 1'b0;
+  u_score.check_rings(NumCores);
+  u_score.check_table(NumCores);
+endtask
+
+// ==========================================================================
+// History supply at the open line
+// ==========================================================================
+
+// Records fill the recorder's open line up to slot 0, so that the chain's line positions are known
+task automatic pad_open_line(input int core, input asid_t asid, input vmid_t vmid);
+  int unsigned pad = (SlotsPerLine - cur_slot[core]) % SlotsPerLine;
+  for (int i = 0; i < pad; i++) push_op(core, OpAccessFast, fresh_line(), asid, vmid, 1'b0, 2);
+  wait_core_idle(core, 5000);
+  wait_cycles(50);
+endtask
+
+function automatic int unsigned requested_lines(int core, line_addr_t lines[$], int unsigned first,
+                                                longint unsigned since);
+  int unsigned count = 0;
+  for (int i = first; i < lines.size(); i++) if (requested_since(core, lines[i], since)) count++;
+  return count;
+endfunction
+
+// A stream starts from a record of the recorder's open line, or of the line before it, while
+// the line after the open one is not yet written. The recorder then closes the line and goes on,
+// and the follower walks the whole chain.
+task automatic v1_case(input int recorder, input int follower, input bit in_open_line);
+  localparam int unsigned Before = 2 * SlotsPerLine + 6;
+  localparam int unsigned After = 3 * SlotsPerLine;
+  line_addr_t             chain                                                            [$];
+  int unsigned            head;
+  logic            [31:0] first_count                                                      [3];
+  logic            [31:0] last_count                                                       [3];
+  longint unsigned        hits_before = u_score.hits_per_core[follower];
+  longint unsigned        triggered;
+  int unsigned            later;
+  asid_t                  asid = 16'h31;
+  vmid_t                  vmid = 16'h31;
+  string                  where = in_open_line ? "open line" : "line before the open line";
+
+  pad_open_line(recorder, asid, vmid);
+  new_chain(chain, Before + After);
+  for (int i = 0; i < Before; i++) push_op(recorder, OpAccessFast, chain[i], asid, vmid, 1'b0, 2);
+  wait_core_idle(recorder, 5000);
+  wait_cycles(300);
+  if (cur_slot[recorder] != 6)
+    tb_error($sformatf("recorder's open line holds %0d records, expected 6", cur_slot[recorder]));
+
+  // Slot 0 of the open line, or slot 8 of the line before it
+  head = in_open_line ? Before - 6 : Before - 6 - SlotsPerLine + 8;
+  reg_read(core_reg(follower, CntStarted), first_count[0]);
+  reg_read(core_reg(follower, CntKilled), first_count[1]);
+  reg_read(core_reg(follower, CntIndexHits), first_count[2]);
+  triggered = cycle;
+  push_op(follower, OpLookup, chain[head], asid, vmid, 1'b0, 120);
+
+  // The rest of the chain is recorded while the stream holds the partial line
+  push_op(recorder, OpIdle, '0, asid, vmid, 1'b0, 60);
+  for (int i = Before; i < Before + After; i++)
+    push_op(recorder, OpAccessFast, chain[i], asid, vmid, 1'b0, 4);
+  for (int i = head + 1; i < Before + After - 4; i++)
+    push_op(follower, OpLookup, chain[i], asid, vmid, 1'b1, 60);
+  wait_core_idle(follower, 60_000);
+  wait_core_idle(recorder, 5000);
+  wait_cycles(300);
+
+  reg_read(core_reg(follower, CntStarted), last_count[0]);
+  reg_read(core_reg(follower, CntKilled), last_count[1]);
+  reg_read(core_reg(follower, CntIndexHits), last_count[2]);
+  later = requested_lines(follower, chain, Before, triggered);
+  tb_info($sformatf(
+          "v1 %s: streams started %0d, killed %0d, index hits %0d, %0d of %0d walked lines hit, %0d lines recorded after the trigger prefetched",
+          where,
+          last_count[0] - first_count[0],
+          last_count[1] - first_count[1],
+          last_count[2] - first_count[2],
+          u_score.hits_per_core[follower] - hits_before,
+          Before + After - 5 - head,
+          later
+          ));
+  if (last_count[1] != first_count[1])
+    tb_error($sformatf(
+             "v1 %s: KILLED[%0d] rose by %0d", where, follower, last_count[1] - first_count[1]));
+  if (last_count[0] - first_count[0] != 1)
+    tb_error($sformatf(
+             "v1 %s: %0d streams started for one walk of the chain",
+             where,
+             last_count[0] - first_count[0]
+             ));
+  if (later == 0)
+    tb_error($sformatf("v1 %s: no line recorded after the trigger was prefetched", where));
+endtask
+
+task automatic test_v1_open_line();
+  u_score.expect_samples = 1'b1;
+  init_block(2'd1, 10, 0, 8, 4);
+  v1_case(0, 1, 1'b1);
+  v1_case(2, 3, 1'b0);
+endtask
+
+// ==========================================================================
+// History reads across a kill and a reallocation
+// ==========================================================================
+
+// Three live streams of the follower leave one context free, so that the next stream takes the
+// context of the last one killed. Kill by mismatch is off, so these streams stay live.
+task automatic occupy_contexts(input int follower, input int recorder, input asid_t asid,
+                               input vmid_t vmid, output line_addr_t fillers[3][$]);
+  logic [31:0] first_count;
+  logic [31:0] last_count;
+  for (int k = 0; k < 3; k++) begin
+    new_chain(fillers[k], 16);
+    foreach (fillers[k][i]) push_op(recorder, OpAccessFast, fillers[k][i], asid, vmid, 1'b0, 2);
+  end
+  wait_core_idle(recorder, 5000);
+  wait_cycles(300);
+  reg_read(core_reg(follower, CntStarted), first_count);
+  for (int k = 0; k < 3; k++) push_op(follower, OpLookup, fillers[k][0], asid, vmid, 1'b0, 60);
+  wait_core_idle(follower, 5000);
+  wait_cycles(300);
+  reg_read(core_reg(follower, CntStarted), last_count);
+  if (last_count - first_count != 3)
+    tb_error(
+        $sformatf(
+        "%0d filler streams started on core %0d, expected 3", last_count - first_count, follower));
+endtask
+
+// The first history read of a stream fails (or is stale), while its second read of the same
+// ring is held in flight. The context then goes to a stream of another VMID, and the held read
+// returns OKAY with the old ring's addresses.
+task automatic test_v2_realloc(input bit stale);
+  localparam int unsigned Follower = 3;
+  line_addr_t             old_chain                              [$];
+  line_addr_t             new_chain_lines                        [$];
+  line_addr_t             fillers                                [3] [$];
+  logic            [31:0] first_count                            [2];
+  logic            [31:0] last_count                             [2];
+  logic            [31:0] value;
+  seq_t                   head_seq;
+  phys_addr_t             head_line;
+  int unsigned            waited = 0;
+  longint unsigned        realloc_at;
+  asid_t                  asid = 16'h41;
+  vmid_t                  old_vmid = 16'h41;
+  vmid_t                  new_vmid = 16'h42;
+  string                  name = stale ? "v2 stale" : "v2 error";
+  u_score.expect_samples = 1'b1;
+  init_block(2'd1, 10, 0, 8, 0);
+  reg_write(RegIrqEnable, 32'h1);
+
+  // Old chain on core 0's ring, new chain of another VMID on core 1's
+  pad_open_line(0, asid, old_vmid);
+  new_chain(old_chain, 5 * SlotsPerLine);
+  new_chain(new_chain_lines, 40);
+  foreach (old_chain[i]) push_op(0, OpAccessFast, old_chain[i], asid, old_vmid, 1'b0, 2);
+  foreach (new_chain_lines[i])
+    push_op(1, OpAccessFast, new_chain_lines[i], asid, new_vmid, 1'b0, 2);
+  wait_core_idle(0, 5000);
+  wait_core_idle(1, 5000);
+  wait_cycles(400);
+  occupy_contexts(Follower, 2, asid, old_vmid, fillers);
+
+  // The head's line answers first, after 30 cycles, and the next read of the ring after 600
+  head_seq  = last_rec[old_chain[3]].seq;
+  head_line = ring_addr(0, head_seq);
+  if (stale) begin
+    axi_data_t beat;
+    beat                                    = axi_read_beat(beat_addr_t'((head_line >> 5) + 1));
+    beat[255:224]                           = ~beat[255:224];
+    axi_mem[beat_addr_t'((head_line>>5)+1)] = beat;
+    ring_check_off[0]                       = 1'b1;
+  end
+  region_watch(sh_ring_base[0], ring_end(0));
+  u_axi_mem.read_script.delete();
+  u_axi_mem.script_lo = sh_ring_base[0];
+  u_axi_mem.script_hi = ring_end(0);
+  u_axi_mem.read_script.push_back('{latency: 30, resp: stale ? AxiRespOkay : AxiRespSlvErr});
+  u_axi_mem.read_script.push_back('{latency: 600, resp: AxiRespOkay});
+
+  // Only the two stored successors of the old head may issue from now on
+  hist_forbid.delete();
+  foreach (old_chain[i]) if (i != 4 && i != 5) hist_forbid[make_key(Follower, old_chain[i])] = 1'b1;
+  hist_forbid_from = cycle;
+  reg_read(core_reg(Follower, CntStarted), first_count[0]);
+  reg_read(core_reg(Follower, CntKilled), first_count[1]);
+  push_op(Follower, OpLookup, old_chain[3], asid, old_vmid, 1'b0, 0);
+
+  // Wait for the first read to complete, then for the kill to take effect
+  while (region_reads - region_outstanding == 0 && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(10);
+  tb_info($sformatf(
+          "%s: first history read done at cycle %0d, %0d of %0d reads of the old ring still in flight",
+          name,
+          region_last_done,
+          region_outstanding,
+          region_reads
+          ));
+  if (region_reads - region_outstanding == 0)
+    tb_error($sformatf("%s: first history read never returned", name));
+  if (region_outstanding == 0)
+    tb_error($sformatf(
+             "%s: case not reached, no second history read of the old ring was in flight when the first returned",
+             name
+             ));
+
+  // Reallocation to the new VMID's stream, confirmed by its walk
+  realloc_at = cycle;
+  foreach (new_chain_lines[i])
+    push_op(Follower, OpLookup, new_chain_lines[i], asid, new_vmid, 1'b1, 40);
+  wait_core_idle(Follower, 40_000);
+  waited = 0;
+  while (region_outstanding != 0 && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(300);
+  hist_forbid_from = NotDone;
+
+  reg_read(core_reg(Follower, CntStarted), last_count[0]);
+  reg_read(core_reg(Follower, CntKilled), last_count[1]);
+  tb_info($sformatf(
+          "%s: streams started %0d, killed %0d, old-ring prefetches %0d, new chain lines requested %0d of %0d",
+          name,
+          last_count[0] - first_count[0],
+          last_count[1] - first_count[1],
+          hist_forbid_seen,
+          requested_lines(
+              Follower, new_chain_lines, 3, realloc_at
+          ),
+          new_chain_lines.size() - 3
+          ));
+  if (last_count[1] - first_count[1] != 1)
+    tb_error(
+        $sformatf(
+        "%s: KILLED[%0d] rose by %0d, expected 1", name, Follower, last_count[1] - first_count[1]));
+  if (last_count[0] - first_count[0] < 2)
+    tb_error($sformatf(
+             "%s: %0d streams started, expected the old and the new",
+             name,
+             last_count[0] - first_count[0]
+             ));
+  if (requested_lines(Follower, new_chain_lines, 3, realloc_at) == 0)
+    tb_error($sformatf("%s: the new stream issued nothing past its stored successors", name));
+  reg_read(RegErrStatus, value);
+  if (stale && value[0]) tb_error($sformatf("%s: ERR_STATUS %h after a stale answer", name, value));
+  if (!stale && (!value[0] || value[6:4] != 3'd0 || value[11:8] != 4'd0))
+    tb_error($sformatf("%s: ERR_STATUS %h, expected a history read SLVERR of core 0", name, value));
+  if (!stale && irq !== 1'b1) tb_error($sformatf("%s: irq_o low after the read error", name));
+  u_axi_mem.read_script.delete();
+endtask
+
+// ==========================================================================
+// Drain with a history read queued, then a ring move
+// ==========================================================================
+
+// The follower's stream on core 0's ring asks for a line while AR is held. Core 0 is drained,
+// AR is released only after 600 cycles or at done, and the ring moves. A stream on another ring
+// then takes the freed context before the held read can return.
+task automatic test_v2_drain_move();
+  localparam int unsigned Follower = 1;
+  line_addr_t             old_chain                               [$];
+  line_addr_t             other_chain                             [$];
+  line_addr_t             moved_chain                             [$];
+  line_addr_t             fillers                                 [3] [$];
+  logic            [31:0] value;
+  logic            [31:0] stray_before;
+  logic            [31:0] first_count                             [2];
+  logic            [31:0] last_count                              [2];
+  int unsigned            polls = 0;
+  bit                     done = 1'b0;
+  bit                     early = 1'b0;
+  phys_addr_t             old_base;
+  phys_addr_t             old_end;
+  phys_addr_t             moved_base = RingRegion + 46'h0020_0000;
+  longint unsigned        moved_at;
+  asid_t                  asid = 16'h51;
+  vmid_t                  vmid = 16'h51;
+  u_score.expect_samples = 1'b1;
+  init_block(2'd1, 10, 0, 8, 0);
+  reg_write(RegIrqEnable, 32'h1);
+  reg_read(RegStrayOrError, stray_before);
+
+  // Old chain on core 0's ring, the other chain and the fillers on core 2's
+  new_chain(old_chain, 4 * SlotsPerLine);
+  new_chain(other_chain, 40);
+  foreach (old_chain[i]) push_op(0, OpAccessFast, old_chain[i], asid, vmid, 1'b0, 2);
+  wait_core_idle(0, 5000);
+  occupy_contexts(Follower, 2, asid, vmid, fillers);
+  foreach (other_chain[i]) push_op(2, OpAccessFast, other_chain[i], asid, vmid, 1'b0, 2);
+  wait_core_idle(2, 5000);
+  wait_cycles(400);
+  old_base = sh_ring_base[0];
+  old_end  = ring_end(0);
+  region_watch(old_base, old_end);
+  u_axi_mem.read_script.delete();
+  u_axi_mem.script_lo = old_base;
+  u_axi_mem.script_hi = old_end;
+  u_axi_mem.read_script.push_back('{latency: 150, resp: AxiRespOkay});
+
+  // The old chain's stream asks for its first line while AR is held
+  axi_ar_ready_pct = 0;
+  push_op(Follower, OpLookup, old_chain[2], asid, vmid, 1'b0, 0);
+  wait_cycles(40);
+  if (!region_ar_waiting())
+    tb_error("v2 drain: case not reached, no history read of core 0's ring waits at AR");
+
+  // Drain while the read waits
+  reg_write(RegMaintCmd, 32'(OpDrain) | (32'd0 << 8));
+  while (!done && polls < 400) begin
+    wait_cycles(8);
+    reg_read(RegMaintStatus, value);
+    polls++;
+    if (polls == 50) axi_ar_ready_pct = 100;
+    if (value[StDone] && !value[StBusy]) begin
+      done = 1'b1;
+      if (region_ar_waiting() || region_outstanding != 0) early = 1'b1;
+    end
+  end
+  if (!done) tb_error("v2 drain: drain of core 0 not done");
+  if (early)
+    tb_error($sformatf(
+             "v2 drain: drain reported done by cycle %0d with a history read of the ring %s",
+             cycle,
+             region_ar_waiting() ? "waiting at AR" : "outstanding"
+             ));
+  reg_write(RegMaintStatus, 32'h1 << StDone);
+  sh_maint_busy = 1'b0;
+
+  // Ring move, after which the old ring's memory answers DECERR
+  reg_write(core_reg(0, CoreRingBaseLo), moved_base[31:0]);
+  reg_write(core_reg(0, CoreRingBaseHi), 32'(moved_base[45:32]));
+  moved_at = cycle;
+  begin
+    err_range_t range;
+    range.lo       = old_base;
+    range.hi       = old_end;
+    range.resp     = AxiRespDecErr;
+    range.on_read  = 1'b1;
+    range.on_write = 1'b1;
+    err_ranges.push_back(range);
+  end
+
+  // A stream on core 2's ring takes the freed context, then AR is released
+  reg_read(core_reg(Follower, CntStarted), first_count[0]);
+  reg_read(core_reg(Follower, CntKilled), first_count[1]);
+  foreach (other_chain[i]) push_op(Follower, OpLookup, other_chain[i], asid, vmid, 1'b1, 40);
+  wait_cycles(30);
+  axi_ar_ready_pct = 100;
+  wait_core_idle(Follower, 40_000);
+  wait_cycles(300);
+  reg_read(core_reg(Follower, CntStarted), last_count[0]);
+  reg_read(core_reg(Follower, CntKilled), last_count[1]);
+  tb_info($sformatf(
+          "v2 drain: %0d reads of the old ring, last done at cycle %0d, ring moved at cycle %0d, %0d failed",
+          region_reads,
+          region_last_done,
+          moved_at,
+          region_errors
+          ));
+  tb_info($sformatf(
+          "v2 drain: stream after the move, started %0d, killed %0d, %0d of %0d lines requested",
+          last_count[0] - first_count[0],
+          last_count[1] - first_count[1],
+          requested_lines(
+              Follower, other_chain, 3, moved_at
+          ),
+          other_chain.size() - 3
+          ));
+  if (last_count[1] != first_count[1])
+    tb_error(
+        $sformatf(
+        "v2 drain: KILLED[%0d] rose by %0d after the move", Follower, last_count[1] - first_count[1]
+        ));
+  if (requested_lines(Follower, other_chain, 3, moved_at) == 0)
+    tb_error("v2 drain: the stream after the move issued nothing past its stored successors");
+
+  // Recording resumes on the moved ring, and a stream follows it
+  reg_write(core_reg(0, CoreCtrl), 32'h1 | (32'h1 << 4) | (32'h1 << 8));
+  new_chain(moved_chain, 40);
+  foreach (moved_chain[i]) push_op(0, OpAccessFast, moved_chain[i], asid, vmid, 1'b0, 2);
+  wait_core_idle(0, 5000);
+  wait_cycles(400);
+  moved_at = cycle;
+  foreach (moved_chain[i]) push_op(3, OpLookup, moved_chain[i], asid, vmid, 1'b1, 40);
+  wait_core_idle(3, 40_000);
+  wait_cycles(300);
+  tb_info($sformatf(
+          "v2 drain: chain on the moved ring, %0d of %0d lines requested",
+          requested_lines(
+              3, moved_chain, 3, moved_at
+          ),
+          moved_chain.size() - 3
+          ));
+  if (requested_lines(3, moved_chain, 3, moved_at) == 0)
+    tb_error("v2 drain: no stream followed the chain recorded on the moved ring");
+
+  // No metadata error anywhere
+  if (region_errors != 0)
+    tb_error($sformatf("v2 drain: %0d reads of the old ring failed after the move", region_errors));
+  reg_read(RegErrStatus, value);
+  if (value[0]) tb_error($sformatf("v2 drain: ERR_STATUS %h, expected no error", value));
+  reg_read(RegStrayOrError, value);
+  if (value != stray_before)
+    tb_error($sformatf("v2 drain: STRAY_OR_ERROR rose from %0d to %0d", stray_before, value));
+  err_ranges.delete();
+  u_axi_mem.read_script.delete();
+endtask
