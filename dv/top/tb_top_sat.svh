@@ -501,16 +501,17 @@ task automatic test_sat_overload(input longint unsigned window);
   logic            [31:0] totals                   [       8];
   longint unsigned        start;
   int unsigned            length;
+  int unsigned            rounds;
   int unsigned            replayers = NumCores / 2;
   longint unsigned        misses = 0;
   longint unsigned        installs;
   if ($value$plusargs("window=%d", window));
-  length = int'((500 + window) / SatGap) + 50;
-  if ($value$plusargs("chain=%d", length));
   u_score.expect_samples = 1'b1;
   init_block(2'd1, 12, 0, 16, 0);
   for (int c = 0; c < MaxCores; c++) hist_lines_written[c] = 0;
   hist_count_on = 1'b1;
+  length        = int'((500 + window) / SatGap) + 50;
+  if ($value$plusargs("chain=%d", length));
   for (int c = 0; c < replayers; c++) new_chain(chains[c], length);
 
   // Training at one record per cycle and full sampling, no lookups
@@ -521,20 +522,24 @@ task automatic test_sat_overload(input longint unsigned window);
   wait_idle(40_000);
   wait_cycles(200);
 
-  // Replay at 1/4 sampling under metadata write backpressure
+  // Replay at 1/4 sampling under metadata write backpressure. Replaying core c walks the chains
+  // of cores c+1, c+2 and on, so that the trace outlasts the window and the counter reads.
   reg_write(RegThrottle, 32'h1 | (32'd16 << 4) | (32'h1 << 12) | (32'd2 << 16));
   axi_aw_ready_pct = 80;
   axi_w_ready_pct  = 90;
   axi_b_lat_min    = 60;
   axi_b_lat_max    = 120;
   sat_list();
+  rounds = int'(((500 + window + 2 * 8 * sat_regs.size() + 1000) / SatGap + length - 1) / length);
   for (int c = 0; c < NumCores; c++) begin
     int unsigned offset = (c % replayers) / 2;
     if (offset != 0) push_op(c, OpIdle, '0, 16'h1, 16'h1, 1'b0, offset);
-    for (int i = 0; i < length; i++) begin
-      if (c < replayers)
-        push_op(c, OpAccessFast, chains[(c+1)%replayers][i], 16'h1, 16'h1, 1'b0, SatGap);
-      else push_op(c, OpRetire, mix_line(11, $urandom, i), 16'h1, 16'h1, 1'b0, SatGap);
+    for (int k = 1; k <= rounds; k++) begin
+      for (int i = 0; i < length; i++) begin
+        if (c < replayers)
+          push_op(c, OpAccessFast, chains[(c+k)%replayers][i], 16'h1, 16'h1, 1'b0, SatGap);
+        else push_op(c, OpRetire, mix_line(11, $urandom, i), 16'h1, 16'h1, 1'b0, SatGap);
+      end
     end
   end
   wait_cycles(500);
@@ -544,6 +549,11 @@ task automatic test_sat_overload(input longint unsigned window);
   sat_read(1'b1);
   sat_figures("overload", window, start);
   sat_report("overload", 1'b0);
+  if (sat_retires * SatGap * 100 < sat_cycles * NumCores * 99)
+    tb_error("the trace did not present a retire every four cycles on every core");
+  for (int c = 0; c < NumCores; c++) begin
+    if (core_q[c].size() == 0) tb_error($sformatf("core %0d ran out of trace before the end", c));
+  end
 
   // Accounting at rest, once every queued line has been written
   wait_idle(100_000);
