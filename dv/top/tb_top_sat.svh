@@ -207,6 +207,11 @@ task automatic sat_list();
     sat_add(core_reg(c, CntRecords), "RECORDS", c, SatRecords);
     sat_add(core_reg(c, CntRefused), "REFUSED", c, SatOther);
     sat_add(core_reg(c, CntPoisoned), "POISONED", c, SatOther);
+    sat_add(core_reg(c, CntTriggers), "TRIGGERS", c, SatOther);
+    sat_add(core_reg(c, CntIndexHits), "INDEX_HITS", c, SatOther);
+    sat_add(core_reg(c, CntLate), "LATE", c, SatOther);
+    sat_add(core_reg(c, CntStarted), "STARTED", c, SatOther);
+    sat_add(core_reg(c, CntKilled), "KILLED", c, SatOther);
   end
   for (int i = 0; i < 5; i++) begin
     sat_probe(extra_offset[i], present[i]);
@@ -266,7 +271,12 @@ task automatic sat_report(input string name, input bit drops_fixed);
       "VICTIMS_DROPPED",
       "STRAY_OR_ERROR",
       "UPD_SAMPLED",
+      "TRIGGERS",
       "REFUSED",
+      "INDEX_HITS",
+      "LATE",
+      "STARTED",
+      "KILLED",
       "POISONED",
       "FILT_INFLIGHT",
       "FILT_HELD",
