@@ -1960,14 +1960,21 @@ module tb_top
   initial
     if (test_selected("v2_realloc")) begin
       wait (test_started);
-      test_v2_realloc(1'b0);
+      test_v2_realloc(1'b0, 1'b0);
       test_ended = 1'b1;
     end
 
   initial
     if (test_selected("v2_realloc_stale")) begin
       wait (test_started);
-      test_v2_realloc(1'b1);
+      test_v2_realloc(1'b1, 1'b0);
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("v2_realloc_held")) begin
+      wait (test_started);
+      test_v2_realloc(1'b0, 1'b1);
       test_ended = 1'b1;
     end
 

@@ -761,15 +761,15 @@ task automatic occupy_contexts(input int follower, input int recorder, input asi
 endtask
 
 // The first history read of a stream fails (or is stale), while its second read of the same
-// ring is held in flight. The context then goes to a stream of another VMID, and the held read
-// returns OKAY with the old ring's addresses.
-task automatic test_v2_realloc(input bit stale);
+// ring is held in flight, or held at AR when hold_ar is set. The context then goes to a stream
+// of another VMID, and the held read returns OKAY with the old ring's addresses.
+task automatic test_v2_realloc(input bit stale, input bit hold_ar);
   localparam int unsigned Follower = 3;
-  line_addr_t             old_chain                              [$];
-  line_addr_t             new_chain_lines                        [$];
-  line_addr_t             fillers                                [3] [$];
-  logic            [31:0] first_count                            [2];
-  logic            [31:0] last_count                             [2];
+  line_addr_t             old_chain                                                    [$];
+  line_addr_t             new_chain_lines                                              [$];
+  line_addr_t             fillers                                                      [3] [$];
+  logic            [31:0] first_count                                                  [2];
+  logic            [31:0] last_count                                                   [2];
   logic            [31:0] value;
   seq_t                   head_seq;
   phys_addr_t             head_line;
@@ -778,7 +778,8 @@ task automatic test_v2_realloc(input bit stale);
   asid_t                  asid = 16'h41;
   vmid_t                  old_vmid = 16'h41;
   vmid_t                  new_vmid = 16'h42;
-  string                  name = stale ? "v2 stale" : "v2 error";
+  string                  name = stale ? "v2 stale" : hold_ar ? "v2 held" : "v2 error";
+  bit                     waiting;
   u_score.expect_samples = 1'b1;
   init_block(2'd1, 10, 0, 8, 0);
   reg_write(RegIrqEnable, 32'h1);
@@ -820,24 +821,35 @@ task automatic test_v2_realloc(input bit stale);
   reg_read(core_reg(Follower, CntKilled), first_count[1]);
   push_op(Follower, OpLookup, old_chain[3], asid, old_vmid, 1'b0, 0);
 
+  // AR is held from the first read's handshake on, so that a second read waits at AR
+  if (hold_ar) begin
+    while (region_reads == 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    axi_ar_ready_pct = 0;
+  end
+
   // Wait for the first read to complete, then for the kill to take effect
   while (region_reads - region_outstanding == 0 && waited < 2000) begin
     @(posedge clk);
     waited++;
   end
   wait_cycles(10);
+  waiting = region_ar_waiting();
   tb_info($sformatf(
-          "%s: first history read done at cycle %0d, %0d of %0d reads of the old ring still in flight",
+          "%s: first history read done at cycle %0d, %0d of %0d reads of the old ring still in flight, %0d waiting at AR",
           name,
           region_last_done,
           region_outstanding,
-          region_reads
+          region_reads,
+          waiting
           ));
   if (region_reads - region_outstanding == 0)
     tb_error($sformatf("%s: first history read never returned", name));
-  if (region_outstanding == 0)
+  if (region_outstanding == 0 && !waiting)
     tb_error($sformatf(
-             "%s: case not reached, no second history read of the old ring was in flight when the first returned",
+             "%s: case not reached, no second history read of the old ring was in flight or waiting when the first returned",
              name
              ));
 
