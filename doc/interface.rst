@@ -1175,3 +1175,43 @@ a lookup applied before its same-cycle snoop, a fill that wins over the
 snoop of its cycle, and a home node that serves reads inside an ownership
 transaction each gave a counterexample. Each of those that concerns the
 buffer is a directed test of the buffer's unit testbench.
+
+13 Acceptance traces
+====================
+
+The acceptance traces present at the lookup and retire ports what a core
+presents, its L1 data misses. Each core's loads pass through a model of its
+own L1 data cache, and only the loads that miss it reach the ports, so the
+root and inner nodes of a B+-tree, which every scan reads, are mostly absent
+from the trace. The L1 model is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - Size
+     - 48 KB, 768 lines
+   * - Ways
+     - 12
+   * - Line size
+     - 64 bytes
+   * - Sets
+     - 64, indexed by the low six bits of the line address
+   * - Replacement
+     - LRU
+   * - Allocation
+     - Every load miss and every store
+   * - Load-to-use latency of a hit
+     - 5 cycles
+   * - Invalidation
+     - A store by another core or agent, or an invalidating snoop of the
+       core, removes the line
+
+Every generator of the top-level testbench (tree scans, list and hash-chain
+walks, strides, noise and their mix) presents its loads through the L1 of
+the core that runs it. A load that hits the L1 is presented at no port, and
+a dependent load after it waits for the hit's latency. The reference model
+and its recurrence oracle observe the ports, so they see the same trace of
+misses. Directed tests that drive single lookups and retires, and the
+saturation run, bypass the L1.
