@@ -33,7 +33,7 @@ module dpf_ram_1r1w
       default: '0
   };
 
-  localparam ram_tiles_t Tiles = ram_tiles(Depth, Width, Macros);
+  localparam ram_tiles_t Tiles = ram_tiles(Depth, Width, Macros, 1'b1);
   localparam bit UseMacro = Depth * Width > FlopMaxBits;
 `else
   localparam bit UseMacro = 1'b0;
@@ -52,6 +52,8 @@ module dpf_ram_1r1w
     tile_row_t  read_row_q;
     wide_data_t wdata_wide;
     wide_data_t row_rdata  [Tiles.rows];
+
+    localparam int unsigned MacroBits = Width - Tiles.rest_width;
 
     assign tile_raddr = tile_addr_t'(raddr_i);
     assign tile_waddr = tile_addr_t'(waddr_i);
@@ -74,7 +76,24 @@ module dpf_ram_1r1w
       assign read_row_q = '0;
     end
 
-    assign rdata_o = row_rdata[read_row_q][Width-1:0];
+    assign rdata_o[MacroBits-1:0] = row_rdata[read_row_q][MacroBits-1:0];
+
+    // Column remainder in flops
+    if (Tiles.rest_width > 0) begin : g_rest
+      logic [Tiles.rest_width-1:0] rest_q       [Depth];
+      logic [Tiles.rest_width-1:0] rest_rdata_q;
+
+      always_ff @(posedge clk_i) begin
+        if (we_i) begin
+          rest_q[waddr_i] <= wdata_i[Width-1:MacroBits];
+        end
+        if (re_i) begin
+          rest_rdata_q <= rest_q[raddr_i];
+        end
+      end
+
+      assign rdata_o[Width-1:MacroBits] = rest_rdata_q;
+    end
 
     // Tiles
     for (genvar r = 0; r < Tiles.rows; r++) begin : g_row

@@ -37,7 +37,9 @@ module dpf_ram_1rw
       default: '0
   };
 
-  localparam ram_tiles_t Tiles = ram_tiles(Depth, Width, Macros);
+  // No 1RW user has a column remainder that would be smaller in flops, so
+  // the option is left off
+  localparam ram_tiles_t Tiles = ram_tiles(Depth, Width, Macros, 1'b0);
   localparam bit UseMacro = Depth * Width > FlopMaxBits;
 `else
   localparam bit UseMacro = 1'b0;

@@ -1,0 +1,37 @@
+// ============================================================================
+// fakeregfile_32x46.sv : Simulation model of the ASAP7 register file
+// ============================================================================
+
+// Read data changes only on a read. A read of the row written in the same
+// cycle returns unknown data.
+module fakeregfile_32x46 (
+  input  logic        rclk,
+  input  logic        ren_in,
+  input  logic [ 4:0] raddr_in,
+  output logic [45:0] rdata_out,
+  input  logic        wclk,
+  input  logic        wen_in,
+  input  logic [ 4:0] waddr_in,
+  input  logic [45:0] wdata_in,
+  input  logic [45:0] wmask_in
+);
+
+  logic [45:0] mem[32];
+
+  initial begin
+    dpf_ram_model_pkg::instances[dpf_ram_model_pkg::Regfile32x46]++;
+  end
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= (wen_in && (waddr_in == raddr_in)) ? 'x : mem[raddr_in];
+    end
+  end
+
+endmodule
