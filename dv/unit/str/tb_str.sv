@@ -877,6 +877,11 @@ module tb_str;
       "p1_off_path":          test_p1_off_path();
       "p7_detached_hit":      test_p1_off_path(1);
       "late_clears_mismatch": test_late_clears_mismatch();
+      "v1_open_line":         test_v1_open_line();
+      "v2_token":             test_v2_token();
+      "v3_late_front":        test_v3_late_front();
+      "v4_first_line":        test_v4_first_line();
+      "detach_bound":         test_detach_bound();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});

@@ -1219,3 +1219,260 @@ task automatic test_random();
     check(issued_of(i) == 0, $sformatf("stream %0d issued count %0d at the end", i, issued_of(i)));
   end
 endtask
+
+// ==========================================================================
+// Reads at and beyond the open line
+// ==========================================================================
+
+// One stream starts in the line before core 0's open line and one in core
+// 1's open line, each with room to read ahead. The reads beyond the open
+// lines are answered as not yet written, which kills neither. Once the lines
+// close, the next confirmations let both streams read on.
+task automatic test_v1_open_line();
+  line_addr_t q          [$];
+  line_addr_t r          [$];
+  line_addr_t part       [$];
+  line_addr_t want       [$];
+  idx_entry_t e;
+  int         s;
+  int         t;
+  int         unwritten0;
+  longint     k;
+
+  auto_events  = 1;
+  events_used  = 1;
+  ev_lat_min   = 150;
+  ev_lat_max   = 250;
+  lookahead[0] = 5'd16;
+  lookahead[1] = 5'd16;
+  unwritten0   = model.n_unwritten;
+  run_addrs(180, 30, q);
+  run_addrs(181, 30, r);
+  hist_write(0, 700, 0, q[0:11]);
+  part = q[12:15];
+  hist_write(0, 701, 0, part, 1'b1);
+  part = r[0:5];
+  hist_write(1, 710, 0, part, 1'b1);
+  e = make_entry(q[0], 0, 700, 0, q[1], q[2]);
+  trigger_stream(0, e, s);
+  e = make_entry(r[0], 1, 710, 0, r[1], r[2]);
+  trigger_stream(1, e, t);
+  tick(100);
+  check(dut.active[s] && dut.active[t], "stream killed at an open line");
+  check(model.n_kills_hist == 0, "history kill at an open line");
+  check(model.n_unwritten > unwritten0, "no read answered as not yet written");
+
+  // Close both lines and open the next ones
+  k = hkey(0, 701);
+  for (int i = 16; i < 24; i++) hmem[k].slot[i-12] = q[i];
+  hmem[k].filled   = SlotsPerLine;
+  hmem[k].from_mem = 1'b1;
+  part             = q[24:26];
+  hist_write(0, 702, 0, part, 1'b1);
+  k = hkey(1, 710);
+  for (int i = 6; i < 12; i++) hmem[k].slot[i] = r[i];
+  hmem[k].filled   = SlotsPerLine;
+  hmem[k].from_mem = 1'b1;
+  part             = r[12:13];
+  hist_write(1, 711, 0, part, 1'b1);
+  for (int round = 0; round < 8; round++) tick(250);
+
+  for (int i = 2; i < 27; i++) want.push_back(q[i]);
+  expect_list("stream from the line before the open line", cand_log[s], want);
+  want.delete();
+  for (int i = 2; i < 14; i++) want.push_back(r[i]);
+  expect_list("stream from the open line", cand_log[t], want);
+  check(dut.active[s] && dut.active[t], "stream killed after its line closed");
+  check(model.n_kills_hist == 0, "history kill after the lines closed");
+  wait_quiet(4000);
+endtask
+
+// ==========================================================================
+// Read tokens across a reallocation
+// ==========================================================================
+
+// The first line of a stream answers stale while its second read is held
+// back. The stale answer kills the stream, its context is reallocated to a
+// stream of another VMID and ring, and then the held answer returns OKAY. The
+// new stream must ignore it and prefetch only its own history.
+task automatic test_v2_token();
+  line_addr_t q        [$];
+  line_addr_t r        [$];
+  line_addr_t want     [$];
+  idx_entry_t e;
+  int         s;
+  int         t;
+  int         held;
+  int         ignored0;
+  int         seen0;
+  gen_t       old_gen;
+
+  hist_lat_min = 20;
+  hist_lat_max = 20;
+  run_addrs(190, 36, q);
+  record_run(2, 800, q, 0, e);
+  hmem[hkey(2, 800)].status = HistStale;
+  trigger_stream(3, e, s);
+  old_gen = dut.gen[s];
+
+  // Hold back the answer of line 801
+  tick(12);
+  held = 0;
+  foreach (hpend[i]) begin
+    if (int'(hpend[i].req.stream) == s && hpend[i].req.seq == 801) begin
+      hpend[i].due = cyc + 200;
+      held++;
+    end
+  end
+  check(held == 1, $sformatf("%0d reads of line 801 in flight, expected 1", held));
+  tick(30);
+  check(!dut.active[s], "stream survived a stale first line");
+
+  // Same context, another VMID and ring
+  ignored0 = model.n_ignored;
+  seen0    = cand_log[s].size();
+  run_addrs(191, 36, r);
+  record_run(1, 900, r, 0, e);
+  e.vmid = 16'h33;
+  trigger_stream(3, e, t);
+  check(t == s, $sformatf("reallocation took stream %0d, expected %0d", t, s));
+  check(dut.gen[t] != old_gen, "generation unchanged");
+  auto_events = 1;
+  events_used = 1;
+  tick(300);
+  check(model.n_ignored > ignored0, "held answer not seen");
+  check(cand_log[t].size() > seen0 + 10, "new stream did not follow its own history");
+  for (int i = seen0; i < cand_log[t].size(); i++) begin
+    foreach (q[j]) check(cand_log[t][i] != q[j], "new stream prefetched the old stream's history");
+  end
+  auto_events = 1;
+  for (int i = issued_of(t); i > 0; i--) send_event(3, 2, EvEvicted, t, dut.gen[t]);
+  wait_quiet();
+endtask
+
+// ==========================================================================
+// Late advance over the whole front
+// ==========================================================================
+
+// The demand misses on the fourth queued address, which removes the whole
+// front, and in the next cycle on the address after it. The second miss must
+// match the refilled front: late, and no trigger.
+task automatic test_v3_late_front();
+  line_addr_t q     [$];
+  idx_entry_t e;
+  int         s;
+  int         late0;
+  int         trig0;
+
+  cand_ready_pct = 0;
+  run_addrs(195, 36, q);
+  hist_write(2, 950, 0, q);
+  e = make_entry(q[0], 2, 950, 0, q[1], q[2]);
+  start_stream(2, e, s);
+  tick(40);
+  check(dut.front[s][3] == q[4], "front before the advance");
+  late0 = model.m_cnt_late[2];
+  trig0 = model.m_cnt_trig[2];
+  do_lookup(2, q[4]);
+  tick();
+  do_lookup(2, q[5]);
+  tick();
+  tick(3);
+  check(model.m_cnt_late[2] - late0 == 2, $sformatf(
+        "%0d late advances, expected 2", model.m_cnt_late[2] - late0));
+  check(model.m_cnt_trig[2] == trig0, "miss on the next address triggered");
+  check(dut.front[s][0] == q[6], "front after the two advances");
+  cand_ready_pct = 100;
+  auto_events    = 1;
+  tick(200);
+  wait_quiet();
+endtask
+
+// ==========================================================================
+// First lines ahead of read-ahead
+// ==========================================================================
+
+// Sixteen triggers, two per cycle, while the combiner takes no request. Once
+// it takes them, every first line must be requested before any read-ahead.
+task automatic test_v4_first_line();
+  line_addr_t q          [$];
+  idx_entry_t e;
+  int         prior;
+  int         start;
+  int         firsts;
+  bit         ahead_seen;
+
+  hist_ready_pct = 0;
+  tick(2);
+  prior = alloc_log.size();
+  start = model.hreq_log.size();
+  for (int i = 0; i < 16; i++) begin
+    run_addrs(200 + i, 40, q);
+    record_run(i % NumCores, 1200 + 10 * i, q, 0, e);
+    idx_map[e.addr] = e;
+    do_lookup(i % NumCores, e.addr);
+    if (i % 2 == 1) tick();
+  end
+  tick(10);
+  check(alloc_log.size() == prior + 16, $sformatf(
+        "%0d streams started, expected 16", alloc_log.size() - prior));
+  hist_ready_pct = 100;
+  tick(80);
+  firsts     = 0;
+  ahead_seen = 0;
+  for (int i = start; i < model.hreq_log.size(); i++) begin
+    if (model.hreq_log[i].first) begin
+      firsts++;
+      check(!ahead_seen, $sformatf(
+            "first line of stream %0d requested after a read-ahead", model.hreq_log[i].stream));
+    end else begin
+      ahead_seen = 1;
+    end
+  end
+  check(firsts == 16, $sformatf("%0d first lines requested, expected 16", firsts));
+  check(ahead_seen, "no read-ahead requested");
+  auto_events = 1;
+  tick(300);
+  wait_quiet();
+endtask
+
+// ==========================================================================
+// Lines held after late advances
+// ==========================================================================
+
+// Lookahead 4 and no event at all: each late advance detaches the lines
+// issued so far and lets the stream issue again, but the lines it holds,
+// detached ones included, stop at twice the lookahead. Evictions of held
+// lines let it go on.
+task automatic test_detach_bound();
+  line_addr_t q     [$];
+  idx_entry_t e;
+  int         s;
+  int         lines;
+
+  lookahead[0] = 5'd4;
+  run_addrs(220, 60, q);
+  record_run(0, 1400, q, 0, e);
+  trigger_stream(0, e, s);
+  tick(20);
+  for (int i = 0; i < 4; i++) begin
+    check(dut.qcount[s] != 0, "no queued address to advance to");
+    do_lookup(0, dut.front[s][0]);
+    tick(20);
+  end
+  lines = 0;
+  foreach (issued_log[i]) if (issued_log[i].stream == s) lines++;
+  check(lines == 8, $sformatf("%0d lines held after four late advances, expected 8", lines));
+  check(int'(dut.held[s]) == 8, $sformatf("held count %0d, expected 8", dut.held[s]));
+
+  // Four evictions free room for four more
+  for (int i = 0; i < 4; i++) send_event(0, 2, EvEvicted, s, dut.gen[s]);
+  tick(20);
+  lines = 0;
+  foreach (issued_log[i]) if (issued_log[i].stream == s) lines++;
+  check(lines == 12, $sformatf("%0d lines after four evictions, expected 12", lines));
+  auto_events = 1;
+  for (int i = 0; i < 8; i++) send_event(0, 2, EvEvicted, s, dut.gen[s]);
+  tick(200);
+  wait_quiet();
+endtask
