@@ -501,7 +501,11 @@ line the stream has issued, because all of them lie behind the demand, and
 sets the unresolved count to zero. An event does not show whether its line
 was issued before or after the advance, so a later event of a detached line
 lowers the count like any other. Neither the unresolved nor the run-ahead
-count falls below zero, and the depth never rises above 16. Events of one
+count falls below zero, and the depth never rises above 16. Every line ends
+in exactly one event, so the number of lines a stream holds, detached ones
+included, is known exactly. A stream offers no address while it holds twice
+its lookahead or more, except the exempt second successor, so it never holds
+more than 32 lines. Events of one
 cycle are summed, except that a late advance leaves both counts at zero
 whatever else happens in its cycle.
 A count changed in cycle t governs the address chosen in cycle t+1, which is
@@ -522,11 +526,71 @@ count of the core's active streams. A hit on a line of a stream, a demand
 lookup that finds one of its lines pending and a late advance of the stream
 each clear that stream's count, and they outweigh an unmatched miss in the
 same cycle. A stream is killed when its mismatch count reaches
-``kill_threshold`` (0 disables the rule), when a history read is stale or
-fails, when it reaches an empty slot in a complete line, and by maintenance.
+``kill_threshold`` (0 disables the rule), when a history line it waits for is
+answered as stale or failed or carries the wrong tag (section 5.2.1), when it
+reaches an empty slot in a complete line, and by maintenance.
 When a trigger misses on chip and the core is recording, the block reads the
 in-memory bucket and, if it holds the address, installs the entry and starts a
 stream from it. Such a start has no latency bound.
+
+5.2.1 History reads
+~~~~~~~~~~~~~~~~~~~
+
+A stream keeps up to three history lines in an address queue of 36 entries,
+one share of twelve entries per line. A new stream's first share begins at
+the slot after its stored successors, and later lines begin at slot 0. The
+stream asks for its next line as soon as the queue has room for that line's
+share beside the addresses it holds and the shares of the lines it has
+already asked for, so it reads up to two lines ahead of the one it consumes.
+Lines are read in sequence order and may be answered in any order.
+
+The block is sized for an AXI read latency L of 80 cycles from the AR
+handshake of a history read to its last R beat, the longest read latency
+that the top-level testbench draws under backpressure. The request and
+answer path inside the block adds about 16 cycles. A stream that trails its
+core consumes one address every 4 cycles, 48 cycles per line, so it needs
+ceil((L + 16) / 48) + 1 = 3 lines. At saturation the history reads reach one
+line every 3 cycles (0.67 R beats per cycle), which the 24 history read IDs
+carry up to a latency of about 68 cycles. Above that the read rate is at most
+24 lines per L cycles, and bucket fills and victim reads take what remains
+of the R channel.
+
+Every read carries a token of stream, generation, line slot (0 to 2) and
+expected sequence number, and its answer echoes all four. A stream accepts an
+answer only when all four equal a line it is waiting for, and ignores every
+other answer. A line slot is not used again while a read naming it can still
+be answered, whatever the stream's generation, so a token is unique while it
+is outstanding. A kill or a reallocation drops every line the stream waits
+for and every request of it not yet presented to the combiner.
+
+The outcomes of an accepted answer are listed below. A confirmation is a hit
+on a line of the stream, a demand lookup that finds one of its lines pending,
+or a late advance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Answer
+     - Outcome
+   * - Complete line
+     - Its addresses from the line's first slot are queued. An empty slot
+       ends the history: later lines are dropped, no further line is read,
+       and the stream is killed once its queue is empty.
+   * - Partial line (fewer than 12 slots filled)
+     - Queued as a complete line when it is the oldest line the stream waits
+       for, otherwise dropped. Later lines are dropped, and the stream reads
+       again from the first address it lacks after its next confirmation.
+   * - Not yet written (beyond the ring's current sequence number)
+     - The line and later ones are dropped, and the stream reads again after
+       its next confirmation. The stream is not killed.
+   * - Stale, failed, or read from memory with a tag other than seq[31:0]
+     - The stream is killed.
+
+Answered lines join the queue in sequence order, at most one line per cycle.
+A line answered before an older one waits until the older one has joined.
+The first line of a new stream is requested ahead of every read-ahead line:
+each core offers one request per cycle, a first line before read-ahead, and
+the cores are served round robin, first lines before read-ahead.
 
 5.3 Prefetch buffer
 -------------------
@@ -685,6 +749,9 @@ meet on one address or resource.
        Software should drain the core first to avoid losing records.
    * - Stream context reused while its old lines are outstanding
      - The old lines no longer credit or release the new stream.
+   * - Stream context reused while its history reads are outstanding
+     - The old answers are ignored. The new stream asks only on line slots
+       with no read outstanding.
 
 9 Registers
 ===========
