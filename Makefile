@@ -13,9 +13,15 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
+# Verilator inlines every testbench task into each test process and expands
+# every wide operation word by word, which made the C++ of a top-level build
+# twice as large. Without both steps a top-level build compiles in two thirds
+# of the CPU time and its tests run about a third faster at -O0.
+VSIM_SIZE   := -fno-inline-funcs-eager -fno-expand
+
 VLINT_FLAGS := --lint-only -Wall -Isyn syn/lint.vlt
 VSIM_FLAGS  := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-               --x-initial unique --x-assign unique -Irtl
+               --x-initial unique --x-assign unique -Irtl $(VSIM_SIZE)
 
 # C++ optimization, set per testbench with OPT_<unit> or OPT_top<build>. Every
 # testbench takes longer to compile at -O1 than it saves in its runs.
@@ -126,7 +132,8 @@ TOP_TESTS   := $(shell awk '!/^\#/ && NF {if ($$1 == "known-fail") print "top-b"
 # own, because make -j2 starts targets without prerequisites (formal, mutants)
 # ahead of the testbench builds that wait for a library.
 .PHONY: runtime
-runtime: $(call runtime_stamp,$(OPT)) $(foreach u,$(UNITS),$(call runtime_stamp,$(call opt_unit,$(u)),$(unit_cov))) \
+runtime: $(call runtime_stamp,$(OPT)) $(call runtime_stamp,-O1) \
+         $(foreach u,$(UNITS),$(call runtime_stamp,$(call opt_unit,$(u)),$(unit_cov))) \
          $(foreach b,$(TOP_BUILDS),$(call runtime_stamp,$(call opt_top,$(b)),$(call top_cov,$(b))))
 
 # Longest builds first, so that make -j2 does not end on one of them alone
@@ -173,9 +180,13 @@ $(TOP_TESTS): top-b%:
 # Without MUTANT_UNITS every live row runs, and a row without a test (-) fails.
 # With it, only rows with a catching test in the named units run.
 MUTANT_UNITS ?=
+# The rows are ordered first mutant of every testbench, then second, and so
+# on, so that the mutants of one testbench seldom build at the same time, and
+# each one finds the C++ of the one before it in ccache.
 MUTANT_IDS   := $(shell awk -F'\t' -v keep=" $(strip $(MUTANT_UNITS)) " '$$1 ~ /^[0-9]+$$/ && $$7 != "gone" { \
-                  split($$7, t, "/"); u = (t[1] == "top") ? "top" : t[2]; \
-                  if (keep == "  " || ($$7 != "-" && index(keep, " " u " "))) print $$1 }' dv/mutants/mutants.tsv)
+                  split($$7, t, "/"); u = (t[1] == "top") ? "top" : t[2]; bench = t[1] "/" t[2]; \
+                  if (keep == "  " || ($$7 != "-" && index(keep, " " u " "))) print rank[bench]++, $$1 }' \
+                  dv/mutants/mutants.tsv | sort -n -k1,1 -k2,2 | cut -d' ' -f2)
 
 .PHONY: mutants $(addprefix mutant-,$(MUTANT_IDS))
 
@@ -227,8 +238,9 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 	@[ -n "$(FORMAL_PROOFS)" ] || { echo "formal: no proof found in dv/formal"; exit 1; }
 	@echo "formal: $(words $(FORMAL_PROOFS)) proofs and their simulations passed"
 
-$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
-	+@dv/formal/run.sh $* $(BUILD)/formal/$* "$(VERILATOR) $(TEST_FLAGS) -CFLAGS -O1" "$(RUN_FLAGS)"
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%: $(call runtime_stamp,-O1)
+	+@dv/formal/run.sh $* $(BUILD)/formal/$* "$(VERILATOR) $(TEST_FLAGS) -CFLAGS -O1 $(call runtime_flags,-O1)" \
+	  "$(RUN_FLAGS)"
 
 # ----------------------------------------------------------------------------
 # Synthesis and slow-corner timing at default size, outside CI
