@@ -237,7 +237,7 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 .PHONY: synth format format-fix
 
 synth:
-	@syn/synth.sh $(BUILD)/synth 0
+	@JOBS=$(JOBS) syn/synth.sh $(BUILD)/synth 0
 
 # ----------------------------------------------------------------------------
 # Verible formatting of RTL and testbench, outside CI

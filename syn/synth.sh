@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# synth.sh : Synthesize the default build unit by unit and time it
+# synth.sh : Synthesize the default build and time it as one block
 # ============================================================================
 # usage: syn/synth.sh BUILD_DIR [BUILD]
 set -euo pipefail
@@ -12,112 +12,297 @@ root=$(pwd)
 [ "$build" = 0 ] || { echo "synth: only the default build is synthesized"; exit 1; }
 [ -n "${FLOW_HOME:-}" ] && [ -d "$FLOW_HOME/platforms/asap7/lib/NLDM" ] \
   || { echo "synth: FLOW_HOME does not hold the ASAP7 platform"; exit 1; }
-for tool in yosys sta; do
+for tool in yosys sta openroad timeout /usr/bin/time; do
   command -v "$tool" > /dev/null || { echo "synth: $tool not found"; exit 1; }
 done
 
 # Unit, instances in the default build
 units=(
-  "dpf_hwc  1"
-  "dpf_pfq  1"
   "dpf_str  1"
+  "dpf_hwc  1"
   "dpf_idx  1"
-  "dpf_csr  1"
-  "dpf_mif  1"
-  "dpf_ifl  1"
-  "dpf_thr  1"
+  "dpf_pfq  1"
   "dpf_pbuf 16"
+  "dpf_ifl  1"
+  "dpf_mif  1"
+  "dpf_csr  1"
   "dpf_rec  16"
+  "dpf_thr  1"
 )
+unit_names=$(printf '%s\n' "${units[@]}" | awk '{print $1}' | tr '\n' ' ')
+
+# Units named in SYNTH_SKIP are not mapped and stand as empty modules, which
+# fails the target as a unit that does not map would
+export SYNTH_SKIP=${SYNTH_SKIP:-}
+
+# A unit whose mapping runs past the limit holds logic too large for one cycle.
+# The limit is on processor time, because this machine is shared and its wall
+# time depends on the load, with a wall-time limit three times longer behind it.
+export SYNTH_LIMIT=${SYNTH_LIMIT:-1800}
+export SYNTH_WALL_LIMIT=${SYNTH_WALL_LIMIT:-$(( 3 * SYNTH_LIMIT ))}
+# Three jobs at most, because the largest units take over 2 GB each
+jobs=${JOBS:-$(nproc)}
+(( jobs > 3 )) && jobs=3
 
 export TMPDIR=/tmp
 export DPF_ABC_SCRIPT=$FLOW_HOME/scripts/abc_area.script
 export DPF_LCU_MAP=$FLOW_HOME/platforms/common/lcu_kogge_stone.v
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+export DPF_UNITS=$unit_names
+platform=$FLOW_HOME/platforms/asap7
+lib_dir=$platform/lib/NLDM
 libs="$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib* "$lib_dir"/fake*.lib | tr '\n' ' ')"
-files="$(sed "s|^|$root/|" rtl/dpf.f | tr '\n' ' ')"
+lefs="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
+lefs="$lefs $(ls "$platform"/lef/fake*.lef | tr '\n' ' ')"
+files="$(sed "s|^|$root/|" rtl/dpf.f | tr '\n' ' ') $root/syn/dpf_build.sv"
+rm -rf "$out"
 mkdir -p "$out"
 
+# Wall time, processor time and peak memory of one step, from GNU time
+resources() {
+  awk -F': ' -v step="$2" '
+    /Elapsed \(wall clock\)/ {n = split($2, t, ":"); s = 0; for (i = 1; i <= n; i++) s = s * 60 + t[i]}
+    /User time|System time/ {cpu += $2}
+    /Maximum resident set size/ {kb = $2}
+    END {if (s == "" || kb == "") exit 1; printf "%-24s %9d %9d %9d\n", step, s, cpu, kb / 1024}' "$1"
+}
+export -f resources
+
 # ----------------------------------------------------------------------------
-# One unit: netlist, then slow-corner timing against the block's SDC
+# Buffering of each unit, and its timing alone against port budgets
 # ----------------------------------------------------------------------------
 
-synth_unit() {
-  local unit=$1 dir=$out/$1 start
-  start=$(date +%s)
-  rm -rf "$dir" && mkdir -p "$dir"
-  if ! yosys -q -l "$dir/yosys.log" -c syn/synth.tcl -- "$unit" "$dir" "$lib_dir" $files \
-       > /dev/null 2>&1; then
-    echo "synth: $unit failed, see $dir/yosys.log"; return 1
+# The resizer runs on each unit netlist once, because on the linked block of
+# two million cells it takes hours. The timing of a unit alone is a diagnostic.
+buffer_unit() {
+  local unit=$1 dir=$out/$1/buffered
+  mkdir -p "$dir/alone"
+  if ! DPF_TOP=$unit DPF_NETLIST=$out/$unit/netlist.v DPF_LEFS=$lefs DPF_LIBS=$libs \
+       DPF_SDC=syn/dpf.sdc DPF_OUT=$dir /usr/bin/time -v -o "$dir/time.txt" \
+       openroad -no_splash -exit syn/buffer.tcl > "$dir/openroad.log" 2>&1 \
+     || grep -q "^\[ERROR" "$dir/openroad.log"; then
+    echo "synth: buffering of $unit failed, see $dir/openroad.log"; return 1
   fi
-  if ! DPF_TOP=$unit DPF_NETLIST=$dir/netlist.v DPF_LIBS=$libs DPF_SDC=syn/dpf.sdc DPF_OUT=$dir \
-       DPF_PATHS=20 sta -no_splash -exit syn/sta.tcl > "$dir/sta.log" 2>&1; then
-    echo "synth: timing of $unit failed, see $dir/sta.log"; return 1
-  fi
-  if grep -q "^Error" "$dir/sta.log"; then
-    echo "synth: timing of $unit reported errors, see $dir/sta.log"; return 1
+  for report in netlist.v census.txt; do
+    [ -s "$dir/$report" ] || { echo "synth: $dir/$report missing"; return 1; }
+  done
+  resources "$dir/time.txt" "buffer $unit" > "$dir/resources.txt"
+
+  if ! DPF_TOP=$unit DPF_NETLIST=$dir/netlist.v DPF_LIBS=$libs DPF_SDC=syn/dpf.sdc \
+       DPF_OUT=$dir/alone DPF_PATHS=20 /usr/bin/time -v -o "$dir/alone/time.txt" \
+       sta -no_splash -exit syn/sta.tcl > "$dir/alone/sta.log" 2>&1 \
+     || grep -q "^Error" "$dir/alone/sta.log"; then
+    echo "synth: timing of $unit alone failed, see $dir/alone/sta.log"; return 1
   fi
   for report in summary paths units; do
-    [ -s "$dir/$report.txt" ] || { echo "synth: $dir/$report.txt missing"; return 1; }
+    [ -s "$dir/alone/$report.txt" ] || { echo "synth: $dir/alone/$report.txt missing"; return 1; }
   done
-  echo "synth: $unit in $(( $(date +%s) - start )) s"
+  resources "$dir/alone/time.txt" "time $unit alone" > "$dir/alone/resources.txt"
+  echo "synth: buffered and timed $unit alone"
 }
-export -f synth_unit
-export out lib_dir libs files
-
-printf '%s\n' "${units[@]}" | awk '{print $1}' \
-  | xargs -P "${JOBS:-$(nproc)}" -I{} bash -c 'synth_unit {}' \
-  || { echo "synth: a unit failed"; exit 1; }
+export -f buffer_unit
+export libs lefs
 
 # ----------------------------------------------------------------------------
-# Summary over the units, each counted once per instance
+# Mapping of every unit with its hierarchy kept, then its buffering, and the
+# mapping of the top level
 # ----------------------------------------------------------------------------
 
-value() { awk -F'  +' -v key="$2" '$1 == key {print $2}' "$out/$1/summary.txt"; }
+map_one() {
+  local name=$1 dir=$out/$1 rc=0
+  mkdir -p "$dir"
+  if [[ " $SYNTH_SKIP " == *" $name "* ]]; then
+    echo "skipped by SYNTH_SKIP" > "$dir/status"
+    printf '%-24s %9s %9s %9s\n' "map $name" - - - > "$dir/resources.txt"
+    echo "synth: map $name skipped by SYNTH_SKIP"
+    return 0
+  fi
+  (
+    ulimit -t "$SYNTH_LIMIT"
+    exec /usr/bin/time -v -o "$dir/time.txt" timeout "$SYNTH_WALL_LIMIT" \
+      yosys -q -t -l "$dir/yosys.log" -c syn/synth.tcl -- "$name" "$dir" "$lib_dir" $files \
+      > /dev/null 2>&1
+  ) || rc=$?
+  if (( rc == 0 )); then
+    echo done > "$dir/status"
+  elif grep -q "signal 24" "$dir/time.txt"; then
+    echo "stopped at the processor time limit of $SYNTH_LIMIT s" > "$dir/status"
+  elif (( rc == 124 )); then
+    echo "stopped at the wall time limit of $SYNTH_WALL_LIMIT s" > "$dir/status"
+  else
+    echo "failed ($rc)" > "$dir/status"
+  fi
+  resources "$dir/time.txt" "map $name" > "$dir/resources.txt" || true
 
-{
-  printf '%-10s %9s %10s %12s %9s %9s %s\n' Unit Instances Cells "Area/um2" "Slack/ps" Failing Macros
-  for entry in "${units[@]}"; do
-    read -r unit count <<< "$entry"
-    macros=$(awk -F'  +' '/^Macro fake/ {sub(/^Macro /, "", $1); printf "%s%s x%s", sep, $1, $2; sep=", "}' \
-      "$out/$unit/summary.txt")
-    printf '%-10s %9d %10s %12s %9s %9s %s\n' "$unit" "$count" "$(value "$unit" Cells)" \
-      "$(value "$unit" Area/um2)" "$(value "$unit" 'Worst setup slack/ps')" \
-      "$(value "$unit" 'Failing endpoints')" "${macros:--}"
-  done
-} > "$out/units.txt"
+  # Cells by module type, every instance being a module of its own
+  if [ -s "$dir/stat.txt" ]; then
+    sed 's/^\[[0-9.]*\] //' "$dir/stat.txt" | awk -v unit="$name" '
+      /^=== design hierarchy ===/ {exit}
+      /^=== .* ===$/ {module = $2; type = module; sub(/\$.*/, "", type); if (type == unit) type = unit " (own logic)"; counted = 0}
+      /^ +[0-9]+ +[0-9.Ee+-]+ cells$/ && !counted {cells[type] += $1; count[type]++; counted = 1}
+      /Chip area for module/ {area[type] += $NF}
+      END {for (t in cells) printf "%d\t%-36s %9d %10d %12.1f\n", cells[t], t, count[t], cells[t], area[t]}' \
+      | sort -nr | cut -f2- | sed '1i Module                                Instances      Cells     Area/um2' \
+      > "$dir/modules.txt"
+  fi
 
-awk 'NR > 1 {
-       cells += $2 * $3; area += $2 * $4; failing += $2 * $6
-       if (NR == 2 || $5 < worst) {worst = $5; unit = $1}
+  # Slowest passes, from the time stamps of the log
+  awk '/^\[[0-9.]+\] [0-9]+(\.[0-9]+)*\. Executing / {
+         t = substr($1, 2) + 0
+         if (pass != "") printf "%9.1f  %s\n", t - start, pass
+         start = t; pass = $2 " " $4
+       }
+       /^\[[0-9.]+\]/ {last = substr($1, 2) + 0}
+       END {if (pass != "") printf "%9.1f  %s (last)\n", last - start, pass}' "$dir/yosys.log" \
+    | sort -rn | head -15 > "$dir/passes.txt"
+  echo "synth: map $name $(cat "$dir/status"), $(awk '{print $(NF-2) " s wall, " $(NF-1) " s processor"}' "$dir/resources.txt")"
+  if [ "$name" != dpf_build ] && [ "$(cat "$dir/status")" = done ]; then
+    buffer_unit "$name" || echo failed > "$dir/buffered/status"
+  fi
+}
+export -f map_one
+export out lib_dir files
+
+printf '%s\n' $unit_names dpf_build | xargs -P "$jobs" -I{} bash -c 'map_one {}'
+
+mapped=()
+missing=()
+for name in $unit_names; do
+  if [ "$(cat "$out/$name/status")" = done ]; then mapped+=("$name"); else missing+=("$name"); fi
+done
+[ "$(cat "$out/dpf_build/status")" = done ] \
+  || { echo "synth: the top level did not map, see $out/dpf_build/yosys.log"; exit 1; }
+for name in "${mapped[@]}"; do
+  [ ! -e "$out/$name/buffered/status" ] || { echo "synth: $name could not be buffered or timed"; exit 1; }
+done
+
+# ----------------------------------------------------------------------------
+# Block: every buffered unit netlist under the top level, timed as one
+# ----------------------------------------------------------------------------
+
+# One empty module per unit, with the ports the top level connects
+awk '/^module / {
+       name = $2; sub(/^\\/, "", name); unit = name; sub(/\$.*/, "", unit)
+       skip = (unit in seen); seen[unit] = 1
+       if (!skip) {sub(/^module [^ ]+ /, "module " unit " "); print}
+       next
      }
-     END {
-       printf "%-28s %d\n", "Cells", cells
-       printf "%-28s %.1f\n", "Area/um2", area
-       printf "%-28s %.1f (%s)\n", "Worst setup slack/ps", worst, unit
-       printf "%-28s %d\n", "Failing endpoints", failing
-     }' "$out/units.txt" > "$out/summary.txt"
-for entry in "${units[@]}"; do
-  read -r unit count <<< "$entry"
-  awk -F'  +' -v n="$count" '/^Macro fake/ {sub(/^Macro /, "", $1); print $1, $2 * n}' "$out/$unit/summary.txt"
-done | awk '{total[$1] += $2} END {for (m in total) printf "%-28s %d\n", "Macro " m, total[m]}' \
-  | sort >> "$out/summary.txt"
+     /^endmodule/ {if (!skip) print; skip = 0; next}
+     !skip' "$out/dpf_build/ports.v" > "$out/dpf_build/stubs.v"
 
-# Twenty worst endpoints over every unit
+# Port declarations of a module, one per line, sorted
+ports_of() {
+  awk -v module="$2" '
+    /^module / {inside = ($2 == module || index($2, module "(") == 1)}
+    inside && /^ *(input|output|inout) / {gsub(/[;,]/, ""); print $1, $2, $3}
+    /^endmodule/ {inside = 0}' "$1" | sort
+}
+
+netlists="$out/dpf_build/netlist.v"
+census=""
+for name in $unit_names; do
+  if [ "$(cat "$out/$name/status")" = done ]; then
+    netlist=$out/$name/buffered/netlist.v
+    census="$census $name $out/$name/buffered/census.txt"
+  else
+    netlist=$out/$name/stub.v
+    awk -v unit="$name" '/^module / {keep = ($2 == unit)} keep; /^endmodule/ {keep = 0}' \
+      "$out/dpf_build/stubs.v" > "$netlist"
+    printf '%-32s %d\n%-32s %d\n%-32s %.1f\n' Cells 0 Flops 0 Area/um2 0 > "$out/$name/census.txt"
+    census="$census $name $out/$name/census.txt"
+  fi
+  [ -n "$(ports_of "$netlist" "$name")" ] || { echo "synth: no port found in $netlist"; exit 1; }
+  if ! diff <(ports_of "$out/dpf_build/stubs.v" "$name") <(ports_of "$netlist" "$name") \
+       > "$out/$name/ports.diff"; then
+    echo "synth: ports of $name differ from the top level's, see $out/$name/ports.diff"; exit 1
+  fi
+  netlists="$netlists $netlist"
+done
+
+mkdir -p "$out/block"
+block_rc=0
+DPF_TOP=dpf_build DPF_TOP_NETLIST=$out/dpf_build/netlist.v DPF_NETLISTS=$netlists \
+  DPF_UNITS=$unit_names DPF_CENSUS=$census DPF_LIBS=$libs DPF_SDC=syn/dpf.sdc DPF_OUT=$out/block \
+  DPF_PATHS=20 /usr/bin/time -v -o "$out/block/time.txt" \
+  sta -no_splash -exit syn/block.tcl > "$out/block/sta.log" 2>&1 || block_rc=$?
+resources "$out/block/time.txt" "time block" > "$out/block/resources.txt" || true
+if (( block_rc )) || grep -q "^Error" "$out/block/sta.log"; then
+  tail -5 "$out/block/sta.log"
+  echo "synth: the block timing failed, see $out/block/sta.log"; exit 1
+fi
+for report in summary units paths worst_path; do
+  [ -s "$out/block/$report.txt" ] || { echo "synth: $out/block/$report.txt missing"; exit 1; }
+done
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+
+field() {
+  local value
+  value=$(awk -v key="$2" 'index($0, key "  ") == 1 {v = substr($0, length(key) + 1); sub(/^ +/, "", v); print v}' "$1")
+  [ -n "$value" ] || { echo "synth: $2 not found in $1" >&2; return 1; }
+  echo "$value"
+}
+
+slack=$(field "$out/block/summary.txt" "Worst setup slack/ps")
+failing=$(field "$out/block/summary.txt" "Failing endpoints")
+[[ $slack =~ ^-?[0-9]+\.[0-9]$ ]] || { echo "synth: unparsed slack '$slack'"; exit 1; }
+[[ $failing =~ ^[0-9]+$ ]] || { echo "synth: unparsed endpoint count '$failing'"; exit 1; }
+
+# Unit instances as the units table counts them
+while read -r unit count; do
+  found=$(awk -v unit="$unit" '$1 == unit {print $2}' "$out/block/units.txt")
+  [ "$found" = "$count" ] || { echo "synth: $unit has ${found:-no} instances, not $count"; exit 1; }
+done < <(printf '%s\n' "${units[@]}")
+
 {
-  head -1 "$out/dpf_hwc/paths.txt"
-  for entry in "${units[@]}"; do
-    read -r unit count <<< "$entry"
-    tail -n +2 "$out/$unit/paths.txt"
-  done | sort -g -k2 | head -20
-} > "$out/paths.txt"
+  echo "Downpour-PF default build, synthesized unit by unit and timed as one block"
+  echo
+  echo "Placement: none. Wire parasitics: none, so every net is timed with its pin loads only."
+  echo "Buffers: OpenROAD buffer_ports on the inputs and repair_design in its pre-placement mode,"
+  echo "run on each unit netlist, so a net between units ends in one input buffer per unit instance."
+  if (( ${#missing[@]} )); then
+    echo "Missing units: ${missing[*]}, linked as empty modules, so no path through them is timed."
+  fi
+  echo
+  cat "$out/block/summary.txt"
+  echo
+  echo "Units, each counted once per instance"
+  cat "$out/block/units.txt"
+  echo
+  echo "Worst paths, one per endpoint"
+  cat "$out/block/paths.txt"
+  echo
+  echo "Steps"
+  printf '%-24s %9s %9s %9s\n' Step "Wall/s" "CPU/s" "Peak/MB"
+  for name in $unit_names dpf_build; do
+    cat "$out/$name/resources.txt"
+  done
+  for name in "${mapped[@]}"; do
+    cat "$out/$name/buffered/resources.txt" "$out/$name/buffered/alone/resources.txt"
+  done
+  cat "$out/block/resources.txt"
+  echo
+  echo "Each unit alone against port budgets, a diagnostic"
+  printf '%-10s %9s %9s\n' Unit "Slack/ps" Failing
+  for name in "${mapped[@]}"; do
+    printf '%-10s %9s %9s\n' "$name" \
+      "$(field "$out/$name/buffered/alone/summary.txt" "Worst setup slack/ps")" \
+      "$(field "$out/$name/buffered/alone/summary.txt" "Failing endpoints")"
+  done
+  echo
+  echo "Mapping status"
+  for name in $unit_names dpf_build; do
+    printf '%-10s %s\n' "$name" "$(cat "$out/$name/status")"
+  done
+} > "$out/report.txt"
+cat "$out/report.txt"
 
-cat "$out/units.txt" "$out/summary.txt"
+(( ${#missing[@]} == 0 )) || { echo "synth: ${missing[*]} did not map, see $out/<unit>/passes.txt"; exit 1; }
 
 # The clock is the specification's, so negative slack fails the target
-slack=$(awk '/^Worst setup slack/ {print $4}' "$out/summary.txt")
-[ -n "$slack" ] || { echo "synth: worst slack not found in $out/summary.txt"; exit 1; }
 if awk -v s="$slack" 'BEGIN {exit !(s < 0)}'; then
-  echo "synth: setup not met at 2500 ps, worst paths in $out/paths.txt"; exit 1
+  echo "synth: setup not met at 2500 ps, $failing failing endpoints, worst paths in $out/block/paths.txt"
+  exit 1
 fi
-echo "synth: setup met at 2500 ps in every unit"
+echo "synth: setup met at 2500 ps over the whole block"

@@ -1,7 +1,9 @@
 # ============================================================================
-# synth.tcl : Map one unit of the default build to ASAP7 cells
+# synth.tcl : Map one unit or the top level to ASAP7 cells
 # ============================================================================
 # usage: yosys -c syn/synth.tcl -- UNIT OUT_DIR LIB_DIR FILE...
+# UNIT dpf_build maps the top level of the default build, with the units in
+# DPF_UNITS left as black boxes for the unit netlists to fill.
 
 yosys -import
 
@@ -9,6 +11,7 @@ set unit    [lindex $argv 0]
 set out     [lindex $argv 1]
 set lib_dir [lindex $argv 2]
 set files   [lrange $argv 3 end]
+set is_top  [expr {$unit eq "dpf_build"}]
 
 # ----------------------------------------------------------------------------
 # Libraries
@@ -39,13 +42,42 @@ set dont_use {-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_
 # The update queue's age matrix unrolls past slang's default limit at 16 entries
 # Every instance keeps its own module, so that ABC maps many small modules in
 # place of one flat unit of several hundred thousand cells
-read_slang -D SYNTHESIS -D DPF_ASAP7_RAM --keep-hierarchy --ignore-assertions \
-  --unroll-limit=100000 --top $unit {*}$files
+set slang_args {-D SYNTHESIS -D DPF_ASAP7_RAM --keep-hierarchy --ignore-assertions
+  --unroll-limit=100000}
+if {$is_top} {
+  read_slang {*}$slang_args -G Build=0 --top dpf_build {*}$files
+} else {
+  read_slang {*}$slang_args --top $unit {*}$files
+}
 hierarchy -check -top $unit
+
+# Units as black boxes
+# slang names every instance's module after its path, so the sixteen prefetch
+# buffers and recorders are sixteen modules each here. Every instance links to
+# the one netlist of its unit at default parameters. The buffers differ only
+# in CoreId, which selects one bit of the snoop mask, so the timing is that of
+# the instance itself.
+set unit_modules {}
+if {$is_top} {
+  foreach name $::env(DPF_UNITS) {
+    set modules [tee -q -s result.string select -list-mod "${name}\$*"]
+    if {[llength $modules] == 0} {
+      puts "synth: $name is not instantiated in dpf_build"
+      exit 1
+    }
+    blackbox "${name}\$*"
+    foreach module $modules {
+      lappend unit_modules $module $name
+    }
+  }
+  hierarchy -top $unit
+}
+
 # Carry chains map to Kogge-Stone prefix trees, as in the OpenROAD flow, where
 # the default map would ripple
 synth -top $unit -noabc -extra-map $::env(DPF_LCU_MAP)
 opt -purge
+tee -q -o $out/stat_generic.txt stat
 
 # ----------------------------------------------------------------------------
 # Mapping
@@ -71,4 +103,20 @@ insbuf -buf BUFx2_ASAP7_75t_R A Y
 
 check -assert -mapped
 tee -o $out/stat.txt stat -top $unit {*}$lib_args
+
+# ----------------------------------------------------------------------------
+# Netlist
+# ----------------------------------------------------------------------------
+
+# Empty modules with each unit's ports stand in for a unit that has no netlist
+if {$is_top} {
+  select -none
+  select {*}[lmap name $::env(DPF_UNITS) {string cat "=" $name "\$*"}]
+  write_verilog -noattr -blackboxes -selected $out/ports.v
+  select -clear
+  foreach {module name} $unit_modules {
+    chtype -map $module $name
+  }
+}
+
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
