@@ -145,6 +145,7 @@ set total_negative [sta::total_negative_slack -max]
 set failing        [sta::endpoint_violation_count max]
 set slew_failing   [sta::max_slew_violation_count]
 set cap_failing    [sta::max_capacitance_violation_count]
+report_check_types -max_slew -max_capacitance -violators -digits 1 > $out/slew_cap.txt
 step_done timing
 
 # Units along a path
