@@ -34,7 +34,7 @@ endif
 UNIT_DIRS   := $(sort $(dir $(wildcard dv/unit/*/tests.txt)))
 UNITS       := $(patsubst dv/unit/%/,%,$(UNIT_DIRS))
 
-.PHONY: all lint test elab model accept unit-tests top-tests clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab model accept curve unit-tests top-tests clean $(addprefix unit-,$(UNITS))
 
 all: test lint elab
 
@@ -206,6 +206,10 @@ coverage: $(addprefix unit-,$(UNITS_ORDERED)) $(filter top-b$(COV_TOP_BUILD)/%,$
 # The C++ build takes its jobs from make's job server, so make -j2 accept caps it
 accept:
 	+@TEST_TIMEOUT=3600 dv/run_top.sh $(BUILD)/accept "$(VERILATOR) $(TEST_FLAGS) -CFLAGS -O1" "$(RUN_FLAGS)" dv/top/accept.txt
+
+# Range-scan accuracy at each pinned lookahead, in the folder of make accept
+curve:
+	+@TEST_TIMEOUT=3600 dv/run_top.sh $(BUILD)/accept "$(VERILATOR) $(TEST_FLAGS) -CFLAGS -O1" "$(RUN_FLAGS)" dv/top/curve.txt
 
 # ----------------------------------------------------------------------------
 # Murphi models of the buffer coherence, outside CI

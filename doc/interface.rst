@@ -1179,6 +1179,9 @@ buffer is a directed test of the buffer's unit testbench.
 13 Acceptance traces
 ====================
 
+13.1 L1 data cache model
+------------------------
+
 The acceptance traces present at the lookup and retire ports what a core
 presents, its L1 data misses. Each core's loads pass through a model of its
 own L1 data cache, and only the loads that miss it reach the ports, so the
@@ -1215,3 +1218,160 @@ a dependent load after it waits for the hit's latency. The reference model
 and its recurrence oracle observe the ports, so they see the same trace of
 misses. Directed tests that drive single lookups and retires, and the
 saturation run, bypass the L1.
+
+13.2 Range-scan trace
+---------------------
+
+The range-scan run has each of the 16 cores make 12 scans of a B+-tree with
+one root, 32-way inner nodes and 1,024 sibling-linked leaves of one line
+each. A scan reads the root, one inner node and 10 to 100 consecutive leaves
+from a random start, as dependent loads 8 cycles apart, inside a hot-region
+hint. Every core records in hinted mode into a ring of 1,024 lines, the
+sampling exponent is pinned at 2 (1/4) and the kill threshold is 4. The
+tree's leaves take 64 KB, so a core that scans leaves it read in an earlier
+scan finds part of them in its L1.
+
+Coverage is the share of demand lookups on lines recorded in some core's
+ring window that hit the buffer. Accuracy is the share of issued prefetches
+that are hit, and a line found late counts as unused. Every unused prefetch
+is given one cause, from its end and from the trace at its issue, as listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Prefetch
+   * - Late
+     - Looked up by its core before its fill had arrived.
+   * - Overrun
+     - A line of the walk the core is on, or was on before it, beyond the
+       walk's last line.
+   * - Duplicate
+     - In flight or held for any core when issued.
+   * - Behind core
+     - Already looked up by its core when issued.
+   * - Off path
+     - None of the above and not among the core's next 32 misses.
+   * - Evicted before use
+     - Among the core's next 32 misses, but evicted before the lookup.
+
+Streams are not visible at the ports, so the testbench credits each
+prefetch to the newest of its core's last 16 demand misses that a recorded
+history holds within 64 records before it. The miss is the first line of
+the core's current walk, a later line of it, or another line (a tree node
+above the leaves, or a line outside the walk), and the distance in records
+is the prefetch's position in the stream. A miss that moved a running
+stream on, rather than starting one, is credited in the same way.
+
+13.3 Range-scan figures
+-----------------------
+
+The figures of the range-scan run at seed 702 are listed below. The first
+two rows are ``make accept`` with the lookahead left to the throttle, with
+and without the L1, and the others are ``make curve`` with the lookahead
+pinned. Causes are shares of all issued prefetches, so accuracy and the
+causes add up to 100%. The last column adds the lines evicted before use,
+at most 1.3%.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Lookahead
+     - Coverage
+     - Accuracy
+     - Late
+     - Overrun
+     - Duplicate
+     - Behind core
+     - Off path or evicted
+   * - Every load, no L1
+     - Throttle, mean 6.3
+     - 77.4%
+     - 67.9%
+     - 8.9%
+     - 15.6%
+     - 5.8%
+     - 0.9%
+     - 0.9%
+   * - L1 misses
+     - Throttle, mean 7.1
+     - 76.7%
+     - 67.3%
+     - 7.5%
+     - 16.8%
+     - 5.6%
+     - 1.4%
+     - 1.4%
+   * - L1 misses
+     - 1
+     - 39.6%
+     - 42.7%
+     - 50.7%
+     - 3.0%
+     - 2.0%
+     - 0.9%
+     - 0.6%
+   * - L1 misses
+     - 2
+     - 57.3%
+     - 59.1%
+     - 31.0%
+     - 5.5%
+     - 2.4%
+     - 1.2%
+     - 0.8%
+   * - L1 misses
+     - 4
+     - 69.2%
+     - 66.4%
+     - 15.8%
+     - 11.4%
+     - 3.7%
+     - 1.4%
+     - 1.2%
+   * - L1 misses
+     - 6
+     - 75.1%
+     - 68.0%
+     - 9.6%
+     - 14.7%
+     - 4.5%
+     - 1.8%
+     - 1.4%
+   * - L1 misses
+     - 8
+     - 77.1%
+     - 65.4%
+     - 6.5%
+     - 18.8%
+     - 6.3%
+     - 1.5%
+     - 1.5%
+   * - L1 misses
+     - 12
+     - 77.8%
+     - 60.0%
+     - 5.2%
+     - 23.9%
+     - 7.0%
+     - 1.7%
+     - 2.1%
+   * - L1 misses
+     - 16
+     - 77.1%
+     - 56.4%
+     - 5.3%
+     - 26.4%
+     - 7.8%
+     - 1.6%
+     - 2.6%
+
+The L1 removes 3,333 of the 11,173 loads of the run (30%), and the block
+issues 7,616 prefetches on the trace of misses against 11,400 on the trace
+of every load. Accuracy is highest with the lookahead pinned at 6, and no
+pinned lookahead reaches the 75% target. The throttle holds the lookahead
+between 4 and 8 (mean 7.1, sampled from CORE_STATUS), near that point.
+Overrun beyond the end of a scan is the largest loss at every lookahead
+from 4 up, and late lines are the largest below 4.

@@ -1,5 +1,6 @@
 +incdir+dv/top
 dv/top/tb_pkg.sv
+dv/top/tb_l1.sv
 dv/top/tb_ref_pkg.sv
 dv/top/tb_axi_mem.sv
 dv/top/tb_axi_check.sv

@@ -11,9 +11,9 @@ package tb_l1_pkg;
   localparam int unsigned L1HitCycles = 5;
 
   class tb_l1;
-    line_addr_t      tag     [L1Sets][L1Ways];
-    bit              valid   [L1Sets][L1Ways];
-    longint unsigned last_use[L1Sets][L1Ways];
+    line_addr_t      tag      [L1Sets][L1Ways];
+    bit              valid    [L1Sets][L1Ways];
+    longint unsigned last_use [L1Sets][L1Ways];
     longint unsigned accesses;
     longint unsigned hits;
     longint unsigned now;
@@ -29,7 +29,7 @@ package tb_l1_pkg;
     endfunction
 
     // Hit or miss of one load, with the line allocated over the LRU way on a miss
-    function automatic bit access(line_addr_t addr);
+    function automatic bit access (line_addr_t addr);
       int unsigned set = set_of(addr);
       int unsigned victim = 0;
       now++;

@@ -199,14 +199,15 @@ package tb_pkg;
   // ==========================================================================
 
   typedef enum int {
-    OpAccess,     // L1 miss: lookup, then demand fetch on a buffer miss, then retire
-    OpRetire,     // retire only
-    OpLookup,     // lookup only, no retire
+    OpAccess,      // L1 miss: lookup, then demand fetch on a buffer miss, then retire
+    OpRetire,      // retire only
+    OpLookup,      // lookup only, no retire
     OpHintBegin,
     OpHintEnd,
     OpIdle,
-    OpStore,      // ownership request and write of the line
-    OpAccessFast  // lookup and retire in one cycle, no wait for the answer
+    OpStore,       // ownership request and write of the line
+    OpAccessFast,  // lookup and retire in one cycle, no wait for the answer
+    OpL1Hit        // load that hits the core's L1, nothing at the ports
   } core_op_e;
 
   typedef struct {

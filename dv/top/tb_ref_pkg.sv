@@ -37,6 +37,21 @@ package tb_ref_pkg;
     NoteKinds
   } issue_note_e;
 
+  // Origin of a prefetch: the kind of demand miss it is attributed to, and its position after
+  // that miss in a recorded history (1st, 2nd, 3rd-4th, 5th-8th, later)
+  typedef enum int {
+    TrigFirst,
+    TrigLater,
+    TrigOther,
+    TrigNone,
+    TrigKinds
+  } trig_kind_e;
+
+  localparam int unsigned PosBuckets = 5;
+  localparam int unsigned SrcKinds = TrigKinds * PosBuckets;
+  // Farthest position searched, past the stream queue and its read-ahead
+  localparam int unsigned OriginReach = 64;
+
   typedef struct {
     int unsigned     core;
     line_addr_t      addr;
@@ -44,6 +59,7 @@ package tb_ref_pkg;
     longint unsigned req_cycle;
     bit              alive;
     issue_note_e     note;
+    int unsigned     src;
   } flight_t;
 
   typedef struct {
@@ -51,6 +67,7 @@ package tb_ref_pkg;
     int unsigned     port;
     bit              maybe_evicted;
     issue_note_e     note;
+    int unsigned     src;
   } held_t;
 
   flight_t flights[inflight_idx_t];
@@ -68,6 +85,7 @@ package tb_ref_pkg;
 
   // Outcome of every issued prefetch, and the per-core counts the counters are checked against
   longint unsigned pf_end[EndKinds][NoteKinds];
+  longint unsigned pf_src[EndKinds][SrcKinds];
   longint unsigned tb_late[MaxCores];
   longint unsigned tb_snooped[MaxCores];
   longint unsigned tb_poisoned[MaxCores];
@@ -77,8 +95,9 @@ package tb_ref_pkg;
     return int'(key[LineAddrWidth+:CoreIdWidth]);
   endfunction
 
-  function automatic void count_end(int core, end_kind_e kind, issue_note_e note);
+  function automatic void count_end(int core, end_kind_e kind, issue_note_e note, int unsigned src);
     pf_end[kind][note]++;
+    pf_src[kind][src]++;
     if (kind == EndLate) tb_late[core]++;
     if (kind == EndSnooped) tb_snooped[core]++;
     if (kind == EndPoisoned) tb_poisoned[core]++;
@@ -90,7 +109,7 @@ package tb_ref_pkg;
       bank_held[key_core(key)][held[key].port]--;
       line_held[key[LineAddrWidth-1:0]]--;
       if (line_held[key[LineAddrWidth-1:0]] == 0) line_held.delete(key[LineAddrWidth-1:0]);
-      count_end(key_core(key), kind, held[key].note);
+      count_end(key_core(key), kind, held[key].note, held[key].src);
       held.delete(key);
     end
   endfunction
@@ -101,7 +120,7 @@ package tb_ref_pkg;
     foreach (flights[id]) begin
       if (flights[id].alive && make_key(flights[id].core, flights[id].addr) == key) begin
         flights[id].alive = 1'b0;
-        count_end(flights[id].core, kind, flights[id].note);
+        count_end(flights[id].core, kind, flights[id].note, flights[id].src);
       end
     end
   endfunction
@@ -157,6 +176,10 @@ package tb_ref_pkg;
     seq_t        seq;
   } last_rec_t;
   last_rec_t last_rec[line_addr_t];
+  // Position of every record in its core's history, and the last few positions of each line
+  localparam int unsigned PlacesKept = 4;
+  longint unsigned rec_count[MaxCores];
+  longint unsigned rec_place[line_addr_t][$];
 
   // ==========================================================================
   // Index model: what the on-chip index holds, where the model can know it
@@ -332,6 +355,9 @@ package tb_ref_pkg;
       last_rec[addr] = entry;
     end
     vouched[addr] = 1'b1;
+    rec_count[core]++;
+    rec_place[addr].push_back(rec_count[core] * MaxCores + longint'(core));
+    if (rec_place[addr].size() > PlacesKept) void'(rec_place[addr].pop_front());
     cur_slot[core]++;
     if (cur_slot[core] == SlotsPerLine) close_line(core, SlotsPerLine);
   endfunction
@@ -347,13 +373,47 @@ package tb_ref_pkg;
     return in_window(last_rec[addr].core, last_rec[addr].seq);
   endfunction
 
+  // Records from line from to line to in one core's history, 0 when no recent history holds
+  // them in that order within OriginReach
+  function automatic int unsigned history_distance(line_addr_t from, line_addr_t to);
+    int unsigned best = 0;
+    if (!rec_place.exists(from) || !rec_place.exists(to)) return 0;
+    foreach (rec_place[from][i]) begin
+      foreach (rec_place[to][j]) begin
+        longint unsigned a = rec_place[from][i];
+        longint unsigned b = rec_place[to][j];
+        if (a % MaxCores == b % MaxCores && b > a && (b - a) / MaxCores <= OriginReach) begin
+          if (best == 0 || int'((b - a) / MaxCores) < best) best = int'((b - a) / MaxCores);
+        end
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int unsigned origin_code(trig_kind_e kind, int unsigned position);
+    int unsigned bucket;
+    if (position <= 2) bucket = (position == 0) ? 0 : position - 1;
+    else if (position <= 4) bucket = 2;
+    else if (position <= 8) bucket = 3;
+    else bucket = 4;
+    return int'(kind) * PosBuckets + bucket;
+  endfunction
+
   // ==========================================================================
   // Maintenance and reset hooks
   // ==========================================================================
 
   function automatic void model_reset();
-    foreach (flights[id]) if (flights[id].alive) pf_end[EndMaint][flights[id].note]++;
-    foreach (held[key]) pf_end[EndMaint][held[key].note]++;
+    foreach (flights[id]) begin
+      if (flights[id].alive) begin
+        pf_end[EndMaint][flights[id].note]++;
+        pf_src[EndMaint][flights[id].src]++;
+      end
+    end
+    foreach (held[key]) begin
+      pf_end[EndMaint][held[key].note]++;
+      pf_src[EndMaint][held[key].src]++;
+    end
     flights.delete();
     key_flights.delete();
     line_flights.delete();
@@ -408,7 +468,10 @@ package tb_ref_pkg;
   // Invalidate-all started: fills in flight are discarded, open lines dropped
   function automatic void model_inv_all_start();
     foreach (flights[id]) begin
-      if (flights[id].alive) pf_end[EndMaint][flights[id].note]++;
+      if (flights[id].alive) begin
+        pf_end[EndMaint][flights[id].note]++;
+        pf_src[EndMaint][flights[id].src]++;
+      end
       flights[id].alive = 1'b0;
     end
     for (int c = 0; c < MaxCores; c++) cur_slot[c] = 0;
@@ -424,7 +487,10 @@ package tb_ref_pkg;
   endfunction
 
   function automatic void model_inv_all_done();
-    foreach (held[key]) pf_end[EndMaint][held[key].note]++;
+    foreach (held[key]) begin
+      pf_end[EndMaint][held[key].note]++;
+      pf_src[EndMaint][held[key].src]++;
+    end
     held.delete();
     line_held.delete();
     for (int c = 0; c < MaxCores; c++) begin

@@ -45,7 +45,16 @@ module tb_score
     bit              recurring;
     bit              not_pending;
     issue_note_e     note;
+    int unsigned     src;
   } lookup_t;
+
+  // Demand misses that may have started or moved a stream, newest last
+  typedef struct {
+    line_addr_t addr;
+    trig_kind_e kind;
+  } miss_origin_t;
+
+  localparam int unsigned OriginsKept = 16;
 
   // A lookup that may be a trigger, judged when its match window closes
   typedef struct {
@@ -67,6 +76,7 @@ module tb_score
   } trigger_t;
 
   lookup_t         pending           [   NumCores] [$];
+  miss_origin_t    recent_misses     [   NumCores] [$];
   trigger_t        triggers          [   NumCores] [$];
   longint unsigned since_reset;
   longint unsigned pf_off_since      [   NumCores];
@@ -170,6 +180,28 @@ module tb_score
     return NoteOffPath;
   endfunction
 
+  // Kind of a demand miss within the walk the core is on: its first line, a later line, or a
+  // line outside the walk (tree levels above the leaves, strides, noise)
+  function automatic trig_kind_e miss_kind(int core, line_addr_t addr);
+    piece_t piece;
+    if (!pieces.exists(core_piece[core]) || !origin.exists(addr)) return TrigOther;
+    piece = pieces[core_piece[core]];
+    if (origin[addr].family != piece.family || origin[addr].major != piece.major ||
+        origin[addr].minor < piece.first || origin[addr].minor > piece.last)
+      return TrigOther;
+    return (origin[addr].minor == piece.first) ? TrigFirst : TrigLater;
+  endfunction
+
+  // Streams are not visible at the ports, so a prefetch is credited to the newest earlier demand
+  // miss of its core that a recorded history places before it
+  function automatic int unsigned prefetch_origin(int core, line_addr_t addr);
+    for (int i = recent_misses[core].size() - 1; i >= 0; i--) begin
+      int unsigned distance = history_distance(recent_misses[core][i].addr, addr);
+      if (distance != 0) return origin_code(recent_misses[core][i].kind, distance);
+    end
+    return origin_code(TrigNone, 0);
+  endfunction
+
   // Judge one trigger when its window closes
   function automatic void close_trigger(int core, trigger_t tr);
     if (!tr.answered || tr.hit) return;
@@ -256,6 +288,7 @@ module tb_score
       for (int c = 0; c < NumCores; c++) begin
         pending[c].delete();
         triggers[c].delete();
+        recent_misses[c].delete();
         pf_off_since[c]       = 0;
         pf_off[c]             = 1'b1;
         // Counters restart at reset, so the testbench counts do too
@@ -365,6 +398,8 @@ module tb_score
             // The line was evicted before the lookup
             pf_end[EndUsed][lk.note]--;
             pf_end[EndEvicted][lk.note]++;
+            pf_src[EndUsed][lk.src]--;
+            pf_src[EndEvicted][lk.src]++;
           end
         end
       end
@@ -455,6 +490,7 @@ module tb_score
           fl.req_cycle             = cycle;
           fl.alive                 = 1'b1;
           fl.note                  = issue_note(c, addr);
+          fl.src                   = prefetch_origin(c, addr);
           flights[llc_req_i[p].id] = fl;
           if (!key_flights.exists(key)) key_flights[key] = 0;
           key_flights[key]++;
@@ -518,13 +554,14 @@ module tb_score
             h.port          = fl.port;
             h.maybe_evicted = 1'b0;
             h.note          = fl.note;
+            h.src           = fl.src;
             held[key]       = h;
             bank_held[fl.core][fl.port]++;
             if (!line_held.exists(fl.addr)) line_held[fl.addr] = 0;
             line_held[fl.addr]++;
           end else begin
             if (llc_rsp_i[p].poison) begin
-              if (fl.alive) count_end(fl.core, EndPoisoned, fl.note);
+              if (fl.alive) count_end(fl.core, EndPoisoned, fl.note, fl.src);
               else tb_poison_dead[fl.core]++;
             end
             bank_frees[fl.core][fl.port].push_back(cycle);
@@ -575,6 +612,7 @@ module tb_score
           lk.may_hit = held.exists(key) && held[key].fill_cycle < cycle;
           lk.not_pending = !pending_line;
           lk.note = held.exists(key) ? held[key].note : NoteDemanded;
+          lk.src = held.exists(key) ? held[key].src : 0;
           lk.data = data_read(lookup_req_i[c].addr);
           lk.recurring = recurring(lookup_req_i[c].addr);
           pending[c].push_back(lk);
@@ -588,6 +626,14 @@ module tb_score
           kill_flights(key, EndLate);
           last_lookup[key]      = cycle;
           last_lookup_miss[key] = !lk.may_hit;
+
+          if (!pending_line && !lk.may_hit) begin
+            miss_origin_t miss;
+            miss.addr = lk.addr;
+            miss.kind = miss_kind(c, lk.addr);
+            recent_misses[c].push_back(miss);
+            if (recent_misses[c].size() > OriginsKept) void'(recent_misses[c].pop_front());
+          end
 
           // A lookup that does not find its line pending may be a trigger
           if (!pending_line && !pf_off[c]) begin
@@ -650,7 +696,10 @@ module tb_score
 
   // Prefetches still held at the end were evicted or are still resident, unused either way
   function automatic void close_held();
-    foreach (held[key]) pf_end[EndLeft][held[key].note]++;
+    foreach (held[key]) begin
+      pf_end[EndLeft][held[key].note]++;
+      pf_src[EndLeft][held[key].src]++;
+    end
   endfunction
 
   function automatic void report_breakdown();
@@ -683,6 +732,105 @@ module tb_score
       for (int n = 0; n < NoteKinds; n++) line = {line, $sformatf(" %14d", pf_end[k][n])};
       tb_info(line);
     end
+  endfunction
+
+  // Unused prefetches by cause, as shares of all prefetches issued. Late lines count as unused.
+  // Lines evicted or still held at the end go by their note at issue. The buffer model cannot
+  // tell which line of a full bank was evicted, so the lines it still holds at the end are also
+  // given as one figure, evictions it did not see included.
+  function automatic int unsigned unused_cause(issue_note_e note);
+    case (note)
+      NoteOverrun:   return 1;
+      NoteDuplicate: return 2;
+      NoteBehind:    return 3;
+      NoteOffPath:   return 4;
+      default:       return 5;
+    endcase
+  endfunction
+
+  function automatic void report_unused(string name);
+    string labels[7] = '{
+        "late",
+        "overrun",
+        "duplicate",
+        "behind core",
+        "off path",
+        "evicted before use",
+        "snooped or other"
+    };
+    longint unsigned cause[7];
+    longint unsigned total = held.size();
+    longint unsigned left = held.size();
+    string line;
+    foreach (cause[i]) cause[i] = 0;
+    for (int k = 0; k < EndKinds; k++) begin
+      for (int n = 0; n < NoteKinds; n++) begin
+        total += pf_end[k][n];
+        case (end_kind_e'(k))
+          EndUsed:             ;
+          EndLate:             cause[0] += pf_end[k][n];
+          EndEvicted, EndLeft: cause[unused_cause(issue_note_e'(n))] += pf_end[k][n];
+          default:             cause[6] += pf_end[k][n];
+        endcase
+        if (k == EndLeft) left += pf_end[k][n];
+      end
+    end
+    foreach (held[key]) cause[unused_cause(held[key].note)]++;
+    line = $sformatf("%s unused of %0d prefetches:", name, total);
+    foreach (cause[i]) begin
+      line = {
+        line,
+        $sformatf(
+            " %s %0d (%0.3f),",
+            labels[i],
+            cause[i],
+            total == 0 ? 0.0 : real'(cause[i]) / real'(total)
+        )
+      };
+    end
+    tb_info($sformatf(
+            "%s held by the model at the end %0d (%0.3f)",
+            line,
+            left,
+            total == 0 ? 0.0 : real'(left) / real'(total)
+            ));
+  endfunction
+
+  // Used and unused prefetches by the kind of demand miss they are credited to and by their
+  // position after it
+  function automatic void report_origins(string name);
+    string           kinds [ TrigKinds] = '{"first line", "later line", "other miss", "no origin"};
+    string           places[PosBuckets] = '{"1st", "2nd", "3rd-4th", "5th-8th", "later"};
+    longint unsigned used  [  SrcKinds];
+    longint unsigned unused[  SrcKinds];
+    string           line;
+    foreach (used[i]) begin
+      used[i]   = pf_src[EndUsed][i];
+      unused[i] = 0;
+      for (int k = 0; k < EndKinds; k++) if (k != EndUsed) unused[i] += pf_src[k][i];
+    end
+    foreach (held[key]) unused[held[key].src]++;
+    line = $sformatf("%s origins: %-10s", name, "unused");
+    foreach (places[b]) line = {line, $sformatf(" %8s", places[b])};
+    tb_info({line, "    total     used"});
+    for (int t = 0; t < TrigKinds; t++) begin
+      longint unsigned row_unused = 0;
+      longint unsigned row_used = 0;
+      line = $sformatf("%s origins: %-10s", name, kinds[t]);
+      for (int b = 0; b < PosBuckets; b++) begin
+        line = {line, $sformatf(" %8d", unused[t*PosBuckets+b])};
+        row_unused += unused[t*PosBuckets+b];
+        row_used += used[t*PosBuckets+b];
+      end
+      tb_info({line, $sformatf(" %8d %8d", row_unused, row_used)});
+    end
+    line = $sformatf("%s origins: %-10s", name, "used");
+    for (int b = 0; b < PosBuckets; b++) begin
+      longint unsigned column = 0;
+      for (int t = 0; t < TrigKinds; t++) column += used[t*PosBuckets+b];
+      line = {line, $sformatf(" %8d", column)};
+    end
+    tb_info(line);
   endfunction
 
   // ==========================================================================

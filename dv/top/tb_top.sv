@@ -6,6 +6,7 @@ module tb_top
   import dpf_pkg::*;
   import tb_pkg::*;
   import tb_ref_pkg::*;
+  import tb_l1_pkg::*;
 #(
   parameter int unsigned Build = 1
 );
@@ -293,6 +294,10 @@ module tb_top
             end
             OpIdle:  idle_until[gc] = cycle + op.count;
             OpStore: home_write(op.addr, data_random(), core_mask_t'(1) << gc);
+            OpL1Hit: begin
+              if (op.dep) last_data[gc] = cycle + L1HitCycles;
+              else idle_until[gc] = cycle + op.count;
+            end
             default: ;
           endcase
         end
@@ -530,11 +535,31 @@ module tb_top
   // Trace generators
   // ==========================================================================
 
+  // The generators present loads through each core's L1, so only its misses reach the lookup
+  // and retire ports. Clearing l1_filter presents every load.
+  bit   l1_filter = 1'b1;
+  tb_l1 l1_cache         [NumCores];
+
+  function automatic tb_l1 core_l1(int core);
+    if (l1_cache[core] == null) l1_cache[core] = new();
+    return l1_cache[core];
+  endfunction
+
+  function automatic void push_load(int core, line_addr_t addr, asid_t asid, vmid_t vmid, bit dep,
+                                    int unsigned gap);
+    bit hit = l1_filter && core_l1(core).access(addr);
+    push_op(core, hit ? OpL1Hit : OpAccess, addr, asid, vmid, dep, gap);
+  endfunction
+
+  function automatic void l1_invalidate(line_addr_t addr, core_mask_t mask);
+    for (int c = 0; c < NumCores; c++) if (mask[c]) core_l1(c).invalidate(addr);
+  endfunction
+
   // Dependent walk with compute between the accesses
   task automatic gen_walk(input int core, input line_addr_t addrs[$], input int unsigned gap,
                           input asid_t asid, input vmid_t vmid, input bit hinted);
     if (hinted) push_op(core, OpHintBegin, '0, asid, vmid, 1'b0, 0);
-    foreach (addrs[i]) push_op(core, OpAccess, addrs[i], asid, vmid, 1'b1, gap);
+    foreach (addrs[i]) push_load(core, addrs[i], asid, vmid, 1'b1, gap);
     if (hinted) push_op(core, OpHintEnd, '0, asid, vmid, 1'b0, 0);
   endtask
 
@@ -573,10 +598,10 @@ module tb_top
     vmid_t vmid = 16'h2;
     new_piece(1, 7, start, start + length - 1);
     if (hinted) push_op(core, OpHintBegin, '0, asid, vmid, 1'b0, 0);
-    push_op(core, OpAccess, root_line(), asid, vmid, 1'b1, gap);
-    push_op(core, OpAccess, inner_line(start / TreeFanout), asid, vmid, 1'b1, gap);
+    push_load(core, root_line(), asid, vmid, 1'b1, gap);
+    push_load(core, inner_line(start / TreeFanout), asid, vmid, 1'b1, gap);
     for (int unsigned i = 0; i < length; i++) begin
-      push_op(core, OpAccess, leaf_line(start + i), asid, vmid, 1'b1, gap);
+      push_load(core, leaf_line(start + i), asid, vmid, 1'b1, gap);
     end
     if (hinted) push_op(core, OpHintEnd, '0, asid, vmid, 1'b0, 0);
   endtask
@@ -589,7 +614,7 @@ module tb_top
     new_piece(3, list, 0, length - 1);
     if (hinted) push_op(core, OpHintBegin, '0, asid, vmid, 1'b0, 0);
     for (int unsigned i = 0; i < length; i++) begin
-      push_op(core, OpAccess, mix_line(3, list, i), asid, vmid, 1'b1, gap);
+      push_load(core, mix_line(3, list, i), asid, vmid, 1'b1, gap);
     end
     if (hinted) push_op(core, OpHintEnd, '0, asid, vmid, 1'b0, 0);
   endtask
@@ -608,7 +633,7 @@ module tb_top
     new_piece(4, bucket, 0, length - 1);
     if (hinted) push_op(core, OpHintBegin, '0, asid, vmid, 1'b0, 0);
     for (int unsigned i = 0; i < length; i++) begin
-      push_op(core, OpAccess, mix_line(4, bucket, i), asid, vmid, 1'b1, gap);
+      push_load(core, mix_line(4, bucket, i), asid, vmid, 1'b1, gap);
     end
     if (hinted) push_op(core, OpHintEnd, '0, asid, vmid, 1'b0, 0);
   endtask
@@ -619,14 +644,14 @@ module tb_top
     int unsigned stride = rand_range(1, 8);
     new_piece(5, 0, 0, 0);
     for (int unsigned i = 0; i < length; i++) begin
-      push_op(core, OpAccess, base + line_addr_t'(i * stride), 16'h10, 16'h2, 1'b0, gap);
+      push_load(core, base + line_addr_t'(i * stride), 16'h10, 16'h2, 1'b0, gap);
     end
   endtask
 
   task automatic gen_noise(input int core, input int unsigned length, input int unsigned gap);
     new_piece(6, 0, 0, 0);
     for (int unsigned i = 0; i < length; i++) begin
-      push_op(core, OpAccess, mix_line(6, $urandom, i), 16'h10, 16'h2, 1'b0, gap);
+      push_load(core, mix_line(6, $urandom, i), 16'h10, 16'h2, 1'b0, gap);
     end
   endtask
 
@@ -647,9 +672,13 @@ module tb_top
     end
   endtask
 
-  // Drop every queued operation of the cores
+  // Drop every queued operation of the cores. The L1s have seen the dropped loads, so they are
+  // emptied too.
   task automatic clear_cores();
-    for (int c = 0; c < NumCores; c++) core_q[c].delete();
+    for (int c = 0; c < NumCores; c++) begin
+      core_q[c].delete();
+      if (l1_cache[c] != null) l1_cache[c].flush();
+    end
     future_at.delete();
   endtask
 
@@ -1055,10 +1084,16 @@ module tb_top
     endcase
     if (chance(50)) begin
       home_write(line, data_random(), core_mask_t'($urandom));
+      l1_invalidate(line, '1);
     end else if (chance(50)) begin
-      home_snoop(line, core_mask_t'($urandom));
+      core_mask_t mask = core_mask_t'($urandom);
+      home_snoop(line, mask);
+      l1_invalidate(line, mask);
     end else begin
-      push_op($urandom % NumCores, OpStore, line, 16'h10, 16'h2, 1'b0, 0);
+      int unsigned writer = $urandom % NumCores;
+      push_op(writer, OpStore, line, 16'h10, 16'h2, 1'b0, 0);
+      l1_invalidate(line, ~(core_mask_t'(1) << writer));
+      void'(core_l1(writer).access(line));
     end
   endtask
 
@@ -1661,66 +1696,6 @@ module tb_top
     u_score.check_rings(NumCores);
   endtask
 
-  // Coverage counts demand lookups whose line the oracle finds recorded in some core's ring
-  // window at the lookup handshake, and the buffer hits among them. Accuracy counts buffer hits
-  // over prefetch requests seen on the LLC ports, and the same from the USED and ISSUED counters.
-  task automatic report_acceptance(input string name, input counters_t snap, input bit enforce);
-    real coverage;
-    real accuracy_tb;
-    real accuracy_cnt;
-    coverage = stat_recurring == 0 ? 0.0 : real'(stat_recurring_hits) / real'(stat_recurring);
-    accuracy_tb = stat_issued == 0 ? 0.0 : real'(stat_hits) / real'(stat_issued);
-    accuracy_cnt = sum_counter(snap, CntIssued) == 0 ? 0.0 :
-        real'(sum_counter(snap, CntUsed)) / real'(sum_counter(snap, CntIssued));
-    tb_info($sformatf(
-            "%s: %0d demand lookups, %0d recurring within the ring windows, %0d of them hit, coverage %0.3f (target 0.70)",
-            name,
-            stat_lookups,
-            stat_recurring,
-            stat_recurring_hits,
-            coverage
-            ));
-    tb_info($sformatf(
-            "%s: issued %0d, used %0d, accuracy %0.3f testbench, %0.3f counters (target 0.75)",
-            name,
-            stat_issued,
-            stat_hits,
-            accuracy_tb,
-            accuracy_cnt
-            ));
-    if (stat_recurring == 0 || stat_issued == 0)
-      tb_error($sformatf("%s: nothing to measure", name));
-    if (enforce && coverage < 0.70) tb_error("coverage of recurring misses below 70%");
-    if (enforce && (accuracy_tb < 0.75 || accuracy_cnt < 0.75)) tb_error("accuracy below 75%");
-  endtask
-
-  // Acceptance: 16-core range scans, hinted, 1/4 sampling
-  task automatic test_accept_scan();
-    counters_t   snap;
-    int unsigned scans = 12;
-    int unsigned leaves = 1024;
-    if ($value$plusargs("scans=%d", scans));
-    u_score.expect_samples = 1'b1;
-    init_block(2'd2, 10, 2, 8, 4);
-
-    // Sampling stays pinned at 1/4, and the lookahead is left to the throttle
-    reg_write(RegThrottle, (32'd8 << 4) | (32'h1 << 12) | (32'd2 << 16) | (32'd4 << 24));
-    for (int s = 0; s < scans; s++) begin
-      for (int c = 0; c < NumCores; c++) begin
-        int unsigned length = rand_range(10, 100);
-        gen_scan(c, $urandom % (leaves - length), length, 8, 1'b1);
-      end
-    end
-    wait_idle(2_000_000);
-    wait_cycles(300);
-    read_counters_settled(snap);
-    print_counters(snap);
-    check_counters(snap, 1'b1);
-    report_acceptance("accept_scan", snap, 1'b1);
-    u_score.check_rings(NumCores);
-    u_score.check_table(NumCores);
-  endtask
-
   // Acceptance: every trace family interleaved over the cores, hinted, 1/4 sampling, light snoops
   task automatic test_accept_mixed();
     counters_t   snap;
@@ -1879,6 +1854,7 @@ module tb_top
 
   `include "tb_top_maint.svh"
   `include "tb_top_race.svh"
+  `include "tb_top_accept.svh"
 
   // ==========================================================================
   // Main

@@ -1,0 +1,190 @@
+// ============================================================================
+// tb_top_accept.svh : Range-scan acceptance runs and lookahead curve
+// ============================================================================
+
+// ==========================================================================
+// Figures
+// ==========================================================================
+
+// Coverage counts demand lookups whose line the oracle finds recorded in some core's ring
+// window at the lookup handshake, and the buffer hits among them. Accuracy counts buffer hits
+// over prefetch requests seen on the LLC ports, and the same from the USED and ISSUED counters.
+task automatic report_acceptance(input string name, input counters_t snap, input bit enforce);
+  real                    coverage;
+  real                    accuracy_tb;
+  real                    accuracy_cnt;
+  longint unsigned        loads = 0;
+  longint unsigned        l1_hits = 0;
+  logic            [31:0] evicted;
+  logic            [31:0] resident;
+  coverage = stat_recurring == 0 ? 0.0 : real'(stat_recurring_hits) / real'(stat_recurring);
+  accuracy_tb = stat_issued == 0 ? 0.0 : real'(stat_hits) / real'(stat_issued);
+  accuracy_cnt = sum_counter(snap, CntIssued) == 0 ? 0.0 :
+      real'(sum_counter(snap, CntUsed)) / real'(sum_counter(snap, CntIssued));
+  for (int c = 0; c < NumCores; c++) begin
+    if (l1_cache[c] != null) begin
+      loads += l1_cache[c].accesses;
+      l1_hits += l1_cache[c].hits;
+    end
+  end
+  if (l1_filter)
+    tb_info($sformatf(
+            "%s: trace of L1 misses, %0d of %0d generated loads hit the L1 (%0d KB, %0d ways)",
+            name,
+            l1_hits,
+            loads,
+            L1Sets * L1Ways * 64 / 1024,
+            L1Ways
+            ));
+  else tb_info($sformatf("%s: trace of every load, no L1", name));
+  tb_info($sformatf(
+          "%s: %0d demand lookups, %0d recurring within the ring windows, %0d of them hit, coverage %0.3f (target 0.70)",
+          name,
+          stat_lookups,
+          stat_recurring,
+          stat_recurring_hits,
+          coverage
+          ));
+  tb_info($sformatf(
+          "%s: issued %0d, used %0d, accuracy %0.3f testbench, %0.3f counters (target 0.75)",
+          name,
+          stat_issued,
+          stat_hits,
+          accuracy_tb,
+          accuracy_cnt
+          ));
+  u_score.report_unused(name);
+  evicted = sum_counter(snap, CntEvicted);
+  resident = sum_counter(snap, CntIssued) - sum_counter(snap, CntUsed) - sum_counter(snap, CntLate);
+  resident -= evicted + sum_counter(snap, CntSnooped) + sum_counter(snap, CntPoisoned);
+  tb_info($sformatf(
+          "%s: counters, %0d evicted unused and %0d still in the buffers at the end",
+          name,
+          evicted,
+          resident
+          ));
+  u_score.report_origins(name);
+  if (stat_recurring == 0 || stat_issued == 0) tb_error($sformatf("%s: nothing to measure", name));
+  if (!enforce) tb_info($sformatf("%s: a measurement, the targets are not applied", name));
+  if (enforce && coverage < 0.70) tb_error("coverage of recurring misses below 70%");
+  if (enforce && (accuracy_tb < 0.75 || accuracy_cnt < 0.75)) tb_error("accuracy below 75%");
+endtask
+
+// Lookahead of every core, sampled from CORE_STATUS while a trace runs
+longint unsigned lookahead_seen[17];
+
+task automatic sample_lookahead(ref bit stop);
+  logic [31:0] status;
+  foreach (lookahead_seen[i]) lookahead_seen[i] = 0;
+  while (!stop) begin
+    for (int c = 0; c < NumCores && !stop; c++) begin
+      reg_read(core_reg(c, CoreStatus), status);
+      if (status[8:4] == 0 || status[8:4] > 16)
+        tb_error($sformatf("core %0d lookahead %0d outside 1 to 16", c, status[8:4]));
+      else lookahead_seen[status[8:4]]++;
+    end
+    wait_cycles(500);
+  end
+endtask
+
+function automatic void report_lookahead(string name);
+  longint unsigned samples = 0;
+  real             mean = 0.0;
+  string           line = "";
+  foreach (lookahead_seen[i]) begin
+    samples += lookahead_seen[i];
+    mean += real'(i) * real'(lookahead_seen[i]);
+    if (lookahead_seen[i] != 0) line = {line, $sformatf(" %0d:%0d", i, lookahead_seen[i])};
+  end
+  if (samples == 0) begin
+    tb_error($sformatf("%s: no lookahead sample taken", name));
+    return;
+  end
+  tb_info($sformatf(
+          "%s: lookahead over %0d samples, mean %0.2f, by value%s",
+          name,
+          samples,
+          mean / real'(samples),
+          line
+          ));
+endfunction
+
+// ==========================================================================
+// Range scans
+// ==========================================================================
+
+// Lookahead pinned by a curve test or by +pin_lookahead, 0 leaves it to the throttle
+int unsigned scan_lookahead = 0;
+
+// 16-core range scans, hinted, 1/4 sampling
+task automatic test_accept_scan();
+  counters_t          snap;
+  int unsigned        scans = 12;
+  int unsigned        leaves = 1024;
+  logic        [31:0] throttle;
+  bit                 sampled = 1'b0;
+  if ($value$plusargs("scans=%d", scans));
+  if ($value$plusargs("pin_lookahead=%d", scan_lookahead));
+  if (scan_lookahead > 16) tb_error($sformatf("pinned lookahead %0d above 16", scan_lookahead));
+  u_score.expect_samples = 1'b1;
+  init_block(2'd2, 10, 2, 8, 4);
+
+  // Sampling stays pinned at 1/4, and the lookahead is the throttle's unless pinned
+  throttle = (32'h1 << 12) | (32'd2 << 16) | (32'd4 << 24);
+  if (scan_lookahead != 0) throttle |= 32'h1 | (32'(scan_lookahead) << 4);
+  else throttle |= 32'd8 << 4;
+  reg_write(RegThrottle, throttle);
+  if (scan_lookahead != 0) tb_info($sformatf("lookahead pinned at %0d", scan_lookahead));
+  else tb_info("lookahead left to the throttle");
+
+  for (int s = 0; s < scans; s++) begin
+    for (int c = 0; c < NumCores; c++) begin
+      int unsigned length = rand_range(10, 100);
+      gen_scan(c, $urandom % (leaves - length), length, 8, 1'b1);
+    end
+  end
+  fork
+    sample_lookahead(sampled);
+    begin
+      wait_idle(2_000_000);
+      sampled = 1'b1;
+    end
+  join
+  wait_cycles(300);
+  read_counters_settled(snap);
+  print_counters(snap);
+  check_counters(snap, 1'b1);
+  report_lookahead(test_name);
+  report_acceptance(test_name, snap, scan_lookahead == 0);
+  u_score.check_rings(NumCores);
+  u_score.check_table(NumCores);
+endtask
+
+// ==========================================================================
+// Test processes
+// ==========================================================================
+
+// The trace of every load, for comparison with the L1-miss trace
+initial
+  if (test_selected("accept_scan_unfiltered")) begin
+    wait (test_started);
+    l1_filter = 1'b0;
+    test_accept_scan();
+    test_ended = 1'b1;
+  end
+
+// Lookahead curve on the L1-miss range scan, one test per pinned value
+localparam int unsigned CurvePoints[7] = '{1, 2, 4, 6, 8, 12, 16};
+
+initial begin
+  int unsigned point = 0;
+  foreach (CurvePoints[i]) begin
+    if (test_selected($sformatf("scan_la%0d", CurvePoints[i]))) point = CurvePoints[i];
+  end
+  if (point != 0) begin
+    wait (test_started);
+    scan_lookahead = point;
+    test_accept_scan();
+    test_ended = 1'b1;
+  end
+end
