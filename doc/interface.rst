@@ -552,16 +552,15 @@ cycle the request is valid (cycle a) by the rules below, in order.
 
 1. A line matched by a lookup or a snoop handshaked in cycle a-1 is passed
    over while the bank has another valid line (section 8).
-2. A line is stale when the stream context that requested it was allocated
-   to a new stream in a cycle from the line's own request cycle up to cycle
-   a-1. A context allocated in cycle a does not make its lines stale for this
-   choice. The stale line requested longest ago is evicted first.
+2. A line is stale when the stream that requested it was killed, or its
+   stream context was allocated to a new stream, in a cycle from the line's
+   own request cycle up to cycle a-1. A kill or an allocation in cycle a does
+   not make lines stale for this choice. The stale line requested longest ago
+   is evicted first.
 3. Without a stale line, the valid line requested longest ago is evicted.
 
-A stream that is killed keeps its lines until its context is allocated again,
-so they count as lines of a live stream under rule 3. Context allocation is
-not visible at the ports, so the top-level testbench treats every valid line
-of a full bank as a possible victim.
+Kills and context allocations are not visible at the ports, so the top-level
+testbench treats every valid line of a full bank as a possible victim.
 
 A fill that arrives on ``llc_rsp_i`` in cycle f is seen as installed by a
 lookup handshaked in cycle f+1 or later. A lookup handshaked in cycle f or
@@ -963,6 +962,33 @@ The per-core counters are listed below.
    * - +0x78
      - KILLED
      - Streams killed
+   * - +0x7C
+     - FILT_INFLIGHT
+     - Candidates dropped because the line is in the in-flight table, or equals
+       the other candidate selected in the same cycle
+   * - +0x80
+     - FILT_HELD
+     - Candidates dropped because the line is in the core's own buffer
+   * - +0x84
+     - FILT_RECENT
+     - Candidates dropped because the recent-prefetch filter holds {core, line}
+   * - +0x88
+     - FILT_DEMAND
+     - Candidates dropped because a lookup of the line by the core was
+       handshaked in cycle r-1 or r-2, or missed after a handshake in cycle
+       r-3, where r is the cycle the request would have been valid
+
+The four FILT counters count the arbiter's candidates of the core, first
+successors and ordinary candidates alike, that were dropped before their LLC
+request. A candidate that meets several drop conditions is counted once, in
+the first of FILT_INFLIGHT, FILT_HELD, FILT_RECENT and FILT_DEMAND whose
+condition holds, in that order. A candidate removed because its stream was
+killed or its context reallocated is not a drop and is not counted. Every
+drop is counted in exactly one of the four, so their sum is the number of
+dropped candidates of the core. The in-flight table is matched on a 16-bit
+XOR fold of the line address and the filter keeps partial tags, so a line
+that aliases another can be dropped and counted in FILT_INFLIGHT or
+FILT_RECENT.
 
 10 Throttling
 =============

@@ -75,7 +75,7 @@ module dpf_csr
   localparam logic [7:0] RingSizeOff = 8'h0c;
   localparam logic [7:0] CoreStatusOff = 8'h10;
   localparam logic [7:0] CoreCntOff = 8'h40;
-  localparam logic [7:0] CoreCntEnd = 8'h78;
+  localparam logic [7:0] CoreCntEnd = 8'h88;
 
   localparam word_t IdValue = 32'h4450_4631;
 
@@ -591,9 +591,9 @@ module dpf_csr
   // Counters
   // ==========================================================================
 
-  logic [3:0] counter_index;
+  logic [4:0] counter_index;
 
-  assign counter_index = global_page ? addr_q[5:2] : 4'(core_offset[7:2] - CoreCntOff[7:2]);
+  assign counter_index = global_page ? 5'(addr_q[5:2]) : 5'(core_offset[7:2] - CoreCntOff[7:2]);
 
   dpf_csr_cnt #(
     .Cfg(Cfg)

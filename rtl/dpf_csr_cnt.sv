@@ -6,10 +6,10 @@ module dpf_csr_cnt
   import dpf_pkg::*;
 #(
   parameter  dpf_cfg_t    Cfg            = DefaultCfg,
-  localparam int unsigned CoreCounters   = 15,
+  localparam int unsigned CoreCounters   = 19,
   localparam int unsigned GlobalCounters = 8,
   localparam int unsigned CounterWidth   = 32,
-  localparam int unsigned IndexWidth     = 4
+  localparam int unsigned IndexWidth     = 5
 ) (
   input  logic                             clk_i,
   input  logic                             rst_ni,
@@ -38,7 +38,7 @@ module dpf_csr_cnt
 
   // Widest event field of any unit. A step adds at most three fields, so two
   // more bits hold every sum, whatever width a unit gives its field.
-  localparam int unsigned NumFields = 25;
+  localparam int unsigned NumFields = 29;
   localparam int unsigned FieldWidths[NumFields] = '{
       $bits(rec_cnt_i[0].records),
       $bits(rec_cnt_i[0].dropped),
@@ -54,6 +54,10 @@ module dpf_csr_cnt
       $bits(idx_cnt_i.upd_dropped),
       $bits(idx_cnt_i.merges),
       $bits(pfq_core_cnt_i[0].issued),
+      $bits(pfq_core_cnt_i[0].filt_inflight),
+      $bits(pfq_core_cnt_i[0].filt_held),
+      $bits(pfq_core_cnt_i[0].filt_recent),
+      $bits(pfq_core_cnt_i[0].filt_demand),
       $bits(pbuf_cnt_i[0].used),
       $bits(pbuf_cnt_i[0].late),
       $bits(pbuf_cnt_i[0].evicted),
@@ -99,6 +103,10 @@ module dpf_csr_cnt
   localparam int unsigned CntPoisoned = 12;
   localparam int unsigned CntStarted = 13;
   localparam int unsigned CntKilled = 14;
+  localparam int unsigned CntInflight = 15;
+  localparam int unsigned CntHeld = 16;
+  localparam int unsigned CntRecent = 17;
+  localparam int unsigned CntDemand = 18;
 
   localparam int unsigned CntUpdSampled = 0;
   localparam int unsigned CntUpdDropped = 1;
@@ -140,6 +148,10 @@ module dpf_csr_cnt
       core_step[c][CntPoisoned]   = step_t'(pbuf_cnt_i[c].poisoned);
       core_step[c][CntStarted]    = step_t'(str_cnt_i[c].started);
       core_step[c][CntKilled]     = step_t'(str_cnt_i[c].killed);
+      core_step[c][CntInflight]   = step_t'(pfq_core_cnt_i[c].filt_inflight);
+      core_step[c][CntHeld]       = step_t'(pfq_core_cnt_i[c].filt_held);
+      core_step[c][CntRecent]     = step_t'(pfq_core_cnt_i[c].filt_recent);
+      core_step[c][CntDemand]     = step_t'(pfq_core_cnt_i[c].filt_demand);
     end
 
     global_step[CntUpdSampled] = step_t'(idx_cnt_i.upd_sampled);

@@ -27,6 +27,7 @@ module dpf_pbuf
   output pbuf_idx_t       [     NumLlcPorts-1:0] free_o,
   output pf_event_t       [  PbufEventLanes-1:0] event_o,
   input  stream_realloc_t [StreamAllocLanes-1:0] realloc_i,
+  input  logic            [  Cfg.NumStreams-1:0] kill_i,
   input  maint_t                                 maint_i,
   output pbuf_cnt_t                              cnt_o
 );
@@ -38,6 +39,8 @@ module dpf_pbuf
   localparam int unsigned Lines = Cfg.PbufLines;
   localparam int unsigned BankLines = Lines / 2;
   localparam int unsigned BankIdxWidth = (BankLines > 1) ? $clog2(BankLines) : 1;
+  localparam int unsigned OwnStreams = streams_per_core(Cfg);
+  localparam int unsigned OwnBase = CoreId * OwnStreams;
 
   localparam int unsigned LaneLookup = 0;
   localparam int unsigned LaneSnoop = 1;
@@ -268,14 +271,39 @@ module dpf_pbuf
   // Cycle 1: next state
   // ==========================================================================
 
-  logic [Lines-1:0] realloc_hit;
-  logic [Lines-1:0] alloc_unlinked;
-  logic [Lines-1:0] linked_now;
+  logic [      Lines-1:0] realloc_hit;
+  logic [      Lines-1:0] kill_hit;
+  logic [NumLlcPorts-1:0] alloc_killed;
+  logic [      Lines-1:0] alloc_unlinked;
+  logic [      Lines-1:0] linked_now;
+  logic [ OwnStreams-1:0] own_kill;
+
+  // Only the core's own stream contexts ever own its lines, so the kills of
+  // other cores' contexts are left unused
+  logic                   kill_unused;
+
+  assign own_kill    = kill_i[OwnBase+:OwnStreams];
+  assign kill_unused = ^kill_i;
+
+  function automatic logic own_killed(logic [OwnStreams-1:0] kill, stream_id_t stream);
+    logic killed;
+    killed = 1'b0;
+    for (int unsigned k = 0; k < OwnStreams; k++) begin
+      if (kill[k] && (stream == stream_id_t'(OwnBase + k))) begin
+        killed = 1'b1;
+      end
+    end
+    return killed;
+  endfunction
 
   always_comb begin
+    for (int unsigned b = 0; b < NumLlcPorts; b++) begin
+      alloc_killed[b] = own_killed(own_kill, alloc_i[b].stream);
+    end
     for (int unsigned i = 0; i < Lines; i++) begin
       realloc_hit[i]    = 1'b0;
-      alloc_unlinked[i] = maint_i.inv_all;
+      kill_hit[i]       = own_killed(own_kill, tag_q[i].stream);
+      alloc_unlinked[i] = maint_i.inv_all || alloc_killed[i/BankLines];
       for (int unsigned k = 0; k < StreamAllocLanes; k++) begin
         if (realloc_i[k].valid && (realloc_i[k].stream == tag_q[i].stream)) begin
           realloc_hit[i] = 1'b1;
@@ -287,8 +315,9 @@ module dpf_pbuf
     end
   end
 
-  // A reallocation also silences events of its own cycle
-  assign linked_now = linked_q & ~realloc_hit;
+  // A reallocation or a kill also silences events of its own cycle. A killed
+  // context waits for reallocation, which resets its counts.
+  assign linked_now = linked_q & ~realloc_hit & ~kill_hit;
 
   // State before this cycle's allocations, which only ever take lines that
   // are free in it

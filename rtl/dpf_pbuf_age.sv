@@ -61,8 +61,8 @@ module dpf_pbuf_age #(
   // ==========================================================================
 
   // Unmatched valid lines only, matched ones are freed this cycle anyway.
-  // Lines whose stream context was reallocated go before lines of live
-  // streams, each group oldest first.
+  // Lines whose stream was killed or whose context was reallocated go before
+  // lines of live streams, each group oldest first.
   assign candidate = valid_i & ~matched_i;
   assign stale     = candidate & unlinked_i;
 

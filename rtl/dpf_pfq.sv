@@ -28,7 +28,8 @@ module dpf_pfq
   input  pbuf_idx_t       [    Cfg.NumCores-1:0][NumLlcPorts-1:0] pbuf_free_i,
   output pbuf_alloc_t     [    Cfg.NumCores-1:0][NumLlcPorts-1:0] alloc_o,
   input  pbuf_idx_t       [    Cfg.NumCores-1:0][NumLlcPorts-1:0] alloc_line_i,
-  output pbuf_fill_t      [    Cfg.NumCores-1:0][NumLlcPorts-1:0] fill_o,
+  output pfq_fill_t       [    Cfg.NumCores-1:0][NumLlcPorts-1:0] fill_o,
+  output line_data_t      [     NumLlcPorts-1:0]                  fill_data_o,
   input  stream_realloc_t [StreamAllocLanes-1:0]                  realloc_i,
   input  logic            [  Cfg.NumStreams-1:0]                  kill_i,
   output llc_req_t        [     NumLlcPorts-1:0]                  llc_req_o,
@@ -129,10 +130,11 @@ module dpf_pfq
   // Drop checks and issue
   // ==========================================================================
 
-  line_addr_t [Queries-1:0] query_addr;
-  core_id_t   [Queries-1:0] query_core;
-  logic       [Queries-1:0] filter_hit;
-  logic       [Queries-1:0] inflight_hit;
+  line_addr_t    [ Queries-1:0] query_addr;
+  core_id_t      [ Queries-1:0] query_core;
+  logic          [ Queries-1:0] filter_hit;
+  logic          [ Queries-1:0] inflight_hit;
+  pfq_core_cnt_t [NumCores-1:0] filt_cnt;
 
   dpf_pfq_issue #(
     .Cfg         (Cfg),
@@ -162,7 +164,8 @@ module dpf_pfq
     .issue_valid_o  (issue_valid),
     .issue_o        (issue),
     .cand_drop_o    (cand_drop_o),
-    .head_drop_o    (head_drop_o)
+    .head_drop_o    (head_drop_o),
+    .filt_cnt_o     (filt_cnt)
   );
 
   // ==========================================================================
@@ -275,6 +278,8 @@ module dpf_pfq
     end
   end
 
+  // The data register loads in every cycle, because only the fill of the
+  // next cycle reads it, and an enable would cost a mux per bit
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
       fill_q[p] <= '{
@@ -283,9 +288,7 @@ module dpf_pfq
           id: rsp_idx[p],
           poison: llc_rsp_i[p].poison
       };
-      if (rsp_valid[p]) begin
-        fill_data_q[p] <= llc_rsp_i[p].data;
-      end
+      fill_data_q[p] <= llc_rsp_i[p].data;
     end
   end
 
@@ -293,7 +296,8 @@ module dpf_pfq
   // Outputs
   // ==========================================================================
 
-  assign err_cnt_o = '{stray: stray_q};
+  assign err_cnt_o   = '{stray: stray_q};
+  assign fill_data_o = fill_data_q;
 
   always_comb begin
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
@@ -316,10 +320,10 @@ module dpf_pfq
             valid: fill_valid_q[p] && (fill_q[p].core == core_id_t'(c)),
             line: fill_q[p].line,
             inflight: fill_q[p].id,
-            poison: fill_q[p].poison,
-            data: fill_data_q[p]
+            poison: fill_q[p].poison
         };
       end
+      cnt_o[c]        = filt_cnt[c];
       cnt_o[c].issued = 2'(issuing[c][0]) + 2'(issuing[c][1]);
     end
   end

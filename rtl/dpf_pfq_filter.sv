@@ -97,6 +97,30 @@ module dpf_pfq_filter
     end
   end
 
+  // Each entry takes a one-hot AND-OR of its own tag and the two inserts, so
+  // that a tag bit maps to one gate instead of a mux per port
+  logic [Sets-1:0][Ways-1:0][Writes-1:0] wr_entry;
+  logic [Sets-1:0][Ways-1:0]             entry_keep;
+  tag_t [Sets-1:0][Ways-1:0]             tag_d;
+
+  always_comb begin
+    for (int unsigned set = 0; set < Sets; set++) begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        for (int unsigned i = 0; i < Writes; i++) begin
+          wr_entry[set][w][i] = wr_valid_i[i] && !clear_i &&
+                                (wr_hash[i][SetWidth-1:0] == set_t'(set)) &&
+                                (wr_way[i] == way_t'(w));
+        end
+        entry_keep[set][w] = !(|wr_entry[set][w]);
+        tag_d[set][w]      = {TagBits{entry_keep[set][w]}} & tag_q[set][w];
+        for (int unsigned i = 0; i < Writes; i++) begin
+          tag_d[set][w] = tag_d[set][w] |
+                          ({TagBits{wr_entry[set][w][i]}} & wr_hash[i][FoldWidth-1:SetWidth]);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q    <= '0;
@@ -104,21 +128,21 @@ module dpf_pfq_filter
     end else if (clear_i) begin
       valid_q <= '0;
     end else begin
+      for (int unsigned set = 0; set < Sets; set++) begin
+        for (int unsigned w = 0; w < Ways; w++) begin
+          valid_q[set][w] <= valid_q[set][w] || !entry_keep[set][w];
+        end
+      end
       for (int unsigned i = 0; i < Writes; i++) begin
         if (wr_valid_i[i]) begin
-          valid_q[wr_hash[i][SetWidth-1:0]][wr_way[i]] <= 1'b1;
-          next_way_q[wr_hash[i][SetWidth-1:0]]         <= wr_way[i] + 1'b1;
+          next_way_q[wr_hash[i][SetWidth-1:0]] <= wr_way[i] + 1'b1;
         end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned i = 0; i < Writes; i++) begin
-      if (wr_valid_i[i] && !clear_i) begin
-        tag_q[wr_hash[i][SetWidth-1:0]][wr_way[i]] <= wr_hash[i][FoldWidth-1:SetWidth];
-      end
-    end
+    tag_q <= tag_d;
   end
 
 `ifndef SYNTHESIS
@@ -135,6 +159,11 @@ module dpf_pfq_filter
         $past(wr_hash[i][FoldWidth-1:SetWidth]))
       else $error("dpf_pfq_filter: inserted entry not held");
   end
+
+  a_distinct_entries: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_valid_i[0] && wr_valid_i[1] |->
+      (wr_hash[0][SetWidth-1:0] != wr_hash[1][SetWidth-1:0]) || (wr_way[0] != wr_way[1]))
+    else $error("dpf_pfq_filter: two inserts into one entry");
 
   a_clear: assert property (@(posedge clk_i) disable iff (!rst_ni)
     clear_i |=> valid_q == '0)

@@ -150,15 +150,42 @@ module dpf_pfq_inflight
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Each entry takes a one-hot AND-OR of its own fields and the two ports'
+  // writes, so that a bit maps to one gate instead of a mux per port
+  typedef struct packed {
+    core_id_t   core;
+    match_key_t key;
+  } alloc_fields_t;
+
+  alloc_fields_t [NumLlcPorts-1:0]                  alloc_fields;
+  logic          [    Entries-1:0][NumLlcPorts-1:0] alloc_entry;
+  logic          [    Entries-1:0][NumLlcPorts-1:0] line_entry;
+  alloc_fields_t [    Entries-1:0]                  alloc_d;
+  pbuf_idx_t     [    Entries-1:0]                  line_d;
+
+  always_comb begin
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-      if (alloc_valid_i[p]) begin
-        core_q[free_idx_o[p]] <= alloc_core_i[p];
-        key_q[free_idx_o[p]]  <= match_key(alloc_addr_i[p]);
+      alloc_fields[p] = '{core: alloc_core_i[p], key: match_key(alloc_addr_i[p])};
+    end
+    for (int unsigned e = 0; e < Entries; e++) begin
+      for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+        alloc_entry[e][p] = alloc_valid_i[p] && (free_idx_o[p] == inflight_idx_t'(e));
+        line_entry[e][p]  = line_valid_i[p] && (line_idx_i[p] == inflight_idx_t'(e));
       end
-      if (line_valid_i[p]) begin
-        line_q[line_idx_i[p]] <= line_i[p];
+      alloc_d[e] = {$bits(alloc_fields_t) {!(|alloc_entry[e])}} & {core_q[e], key_q[e]};
+      line_d[e]  = {PbufIdxWidth{!(|line_entry[e])}} & line_q[e];
+      for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+        alloc_d[e] = alloc_d[e] | ({$bits(alloc_fields_t) {alloc_entry[e][p]}} & alloc_fields[p]);
+        line_d[e]  = line_d[e] | ({PbufIdxWidth{line_entry[e][p]}} & line_i[p]);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      core_q[e] <= alloc_d[e].core;
+      key_q[e]  <= alloc_d[e].key;
+      line_q[e] <= line_d[e];
     end
   end
 
@@ -175,6 +202,9 @@ module dpf_pfq_inflight
     alloc_valid_i[1] |-> high_valid[1] && !valid_q[free_idx_o[1]] &&
                          (!alloc_valid_i[0] || free_idx_o[0] != free_idx_o[1]))
     else $error("dpf_pfq_inflight: second allocation without a distinct free entry");
+  a_line_apart: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    line_valid_i[0] && line_valid_i[1] |-> line_idx_i[0] != line_idx_i[1])
+    else $error("dpf_pfq_inflight: two buffer lines written to one entry");
   a_count_track: assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(free_count_q) == Entries - $countones(valid_q))
     else $error("dpf_pfq_inflight: free count differs from the valid entries");

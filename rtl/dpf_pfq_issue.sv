@@ -33,7 +33,8 @@ module dpf_pfq_issue
   output logic            [     NumLlcPorts-1:0]                 issue_valid_o,
   output pfq_issue_t      [     NumLlcPorts-1:0]                 issue_o,
   output pf_event_t       [    Cfg.NumCores-1:0]                 cand_drop_o,
-  output pf_event_t       [       TrigLanes-1:0]                 head_drop_o
+  output pf_event_t       [       TrigLanes-1:0]                 head_drop_o,
+  output pfq_core_cnt_t   [    Cfg.NumCores-1:0]                 filt_cnt_o
 );
 
   // ==========================================================================
@@ -53,14 +54,15 @@ module dpf_pfq_issue
   // State
   // ==========================================================================
 
-  core_vec_t                    miss_valid_q;
-  line_addr_t [   NumCores-1:0] miss_addr_q;
-  logic       [NumLlcPorts-1:0] issue_valid_q;
-  pfq_issue_t [NumLlcPorts-1:0] issue_q;
-  core_vec_t                    cand_drop_valid_q;
-  drop_t      [   NumCores-1:0] cand_drop_q;
-  logic       [  TrigLanes-1:0] head_drop_valid_q;
-  drop_t      [  TrigLanes-1:0] head_drop_q;
+  core_vec_t                       miss_valid_q;
+  line_addr_t    [   NumCores-1:0] miss_addr_q;
+  logic          [NumLlcPorts-1:0] issue_valid_q;
+  pfq_issue_t    [NumLlcPorts-1:0] issue_q;
+  core_vec_t                       cand_drop_valid_q;
+  drop_t         [   NumCores-1:0] cand_drop_q;
+  logic          [  TrigLanes-1:0] head_drop_valid_q;
+  drop_t         [  TrigLanes-1:0] head_drop_q;
+  pfq_core_cnt_t [   NumCores-1:0] filt_cnt_q;
 
   // ==========================================================================
   // Recent lookups
@@ -128,6 +130,7 @@ module dpf_pfq_issue
   logic [TrigLanes-1:0] head_probe;
   logic [TrigLanes-1:0] head_drop;
   logic [TrigLanes-1:0] head_select;
+  logic                 head_twin;
 
   always_comb begin
     for (int unsigned l = 0; l < TrigLanes; l++) begin
@@ -142,9 +145,10 @@ module dpf_pfq_issue
     head_drop[0]   = head_issue[0] &&
                      (filter_hit_i[0] || inflight_hit_i[0] || head_probe[0] || query_demand[0]);
     head_select[0] = head_issue[0] && !head_drop[0];
+    head_twin = head_select[0] && (head_i[0].addr == head_i[1].addr);
     head_drop[1]   = head_issue[1] &&
                      (filter_hit_i[1] || inflight_hit_i[1] || head_probe[1] || query_demand[1] ||
-                      (head_select[0] && (head_i[0].addr == head_i[1].addr)));
+                      head_twin);
     head_select[1] = head_issue[1] && !head_drop[1];
   end
 
@@ -165,6 +169,7 @@ module dpf_pfq_issue
   logic [NumLlcPorts-1:0] slot_hold;
   logic [NumLlcPorts-1:0] slot_probe;
   logic [NumLlcPorts-1:0] slot_eq_head;
+  logic [NumLlcPorts-1:0] slot_twin;
   logic [NumLlcPorts-1:0] slot_check;
   logic [NumLlcPorts-1:0] slot_drop;
   logic [NumLlcPorts-1:0] slot_select;
@@ -197,10 +202,11 @@ module dpf_pfq_issue
                      (filter_hit_i[0] || inflight_hit_i[0] || slot_probe[0] || query_demand[0] ||
                       slot_eq_head[0]);
     slot_select[0] = slot_check[0] && !slot_drop[0];
+    slot_twin[0] = slot_eq_head[0];
+    slot_twin[1] = slot_eq_head[1] || (slot_select[0] && (slot_i[0].addr == slot_i[1].addr));
     slot_drop[1]   = slot_check[1] &&
                      (filter_hit_i[1] || inflight_hit_i[1] || slot_probe[1] || query_demand[1] ||
-                      slot_eq_head[1] ||
-                      (slot_select[0] && (slot_i[0].addr == slot_i[1].addr)));
+                      slot_twin[1]);
     slot_select[1] = slot_check[1] && !slot_drop[1];
   end
 
@@ -251,6 +257,68 @@ module dpf_pfq_issue
   assign issue_d_o       = issue_d;
 
   // ==========================================================================
+  // Drop reasons
+  // ==========================================================================
+
+  // A drop is counted once, under the first reason in the order in flight,
+  // held, recent, demand. A line equal to the other selection of the cycle
+  // counts as in flight.
+  typedef enum logic [1:0] {
+    ReasonInflight = 2'd0,
+    ReasonHeld     = 2'd1,
+    ReasonRecent   = 2'd2,
+    ReasonDemand   = 2'd3
+  } reason_e;
+
+  localparam int unsigned Checks = TrigLanes + NumLlcPorts;
+
+  function automatic reason_e drop_reason(logic inflight, logic held, logic recent);
+    if (inflight) begin
+      return ReasonInflight;
+    end else if (held) begin
+      return ReasonHeld;
+    end else if (recent) begin
+      return ReasonRecent;
+    end
+    return ReasonDemand;
+  endfunction
+
+  logic          [  Checks-1:0] check_drop;
+  core_id_t      [  Checks-1:0] check_core;
+  reason_e       [  Checks-1:0] check_reason;
+  pfq_core_cnt_t [NumCores-1:0] filt_cnt_d;
+
+  always_comb begin
+    for (int unsigned l = 0; l < TrigLanes; l++) begin
+      check_drop[l] = head_drop[l];
+      check_core[l] = head_i[l].core;
+      check_reason[l] =
+          drop_reason(inflight_hit_i[l] || ((l == 1) && head_twin), head_probe[l], filter_hit_i[l]);
+    end
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      check_drop[TrigLanes+p] = slot_drop[p];
+      check_core[TrigLanes+p] = slot_core_i[p];
+      check_reason[TrigLanes+p] =
+          drop_reason(inflight_hit_i[p] || slot_twin[p], slot_probe[p], filter_hit_i[p]);
+    end
+
+    // A port checks its head or its slot, so a core counts two drops at most
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      filt_cnt_d[c] = '0;
+      for (int unsigned k = 0; k < Checks; k++) begin
+        if (check_drop[k] && (check_core[k] == core_id_t'(c))) begin
+          unique case (check_reason[k])
+            ReasonInflight: filt_cnt_d[c].filt_inflight = filt_cnt_d[c].filt_inflight + 2'd1;
+            ReasonHeld:     filt_cnt_d[c].filt_held = filt_cnt_d[c].filt_held + 2'd1;
+            ReasonRecent:   filt_cnt_d[c].filt_recent = filt_cnt_d[c].filt_recent + 2'd1;
+            default:        filt_cnt_d[c].filt_demand = filt_cnt_d[c].filt_demand + 2'd1;
+          endcase
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Registers
   // ==========================================================================
 
@@ -276,6 +344,7 @@ module dpf_pfq_issue
       issue_valid_q     <= '0;
       cand_drop_valid_q <= '0;
       head_drop_valid_q <= '0;
+      filt_cnt_q        <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCores; c++) begin
         miss_valid_q[c] <= lookup_i[c].valid && !lookup_i[c].hit;
@@ -283,6 +352,7 @@ module dpf_pfq_issue
       issue_valid_q     <= issue_valid_d;
       cand_drop_valid_q <= cand_drop_valid_d;
       head_drop_valid_q <= head_drop;
+      filt_cnt_q        <= filt_cnt_d;
     end
   end
 
@@ -303,6 +373,7 @@ module dpf_pfq_issue
 
   assign issue_valid_o = issue_valid_q;
   assign issue_o       = issue_q;
+  assign filt_cnt_o    = filt_cnt_q;
 
   always_comb begin
     for (int unsigned l = 0; l < TrigLanes; l++) begin
@@ -352,6 +423,10 @@ module dpf_pfq_issue
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(head_select[p] && slot_select[p]))
     else $error("dpf_pfq_issue: head and slot requested on one port");
   end
+
+  a_two_checks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(check_drop) <= NumLlcPorts)
+  else $error("dpf_pfq_issue: more drops than ports in one cycle");
 
   a_distinct_lines :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

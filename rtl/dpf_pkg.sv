@@ -713,6 +713,15 @@ package dpf_pkg;
     line_data_t    data;
   } pbuf_fill_t;
 
+  // Fill of the arbiter without its data, which every core takes from one
+  // bus per LLC port
+  typedef struct packed {
+    logic          valid;
+    pbuf_idx_t     line;
+    inflight_idx_t inflight;
+    logic          poison;
+  } pfq_fill_t;
+
   // ==========================================================================
   // Registers, maintenance and counters
   // ==========================================================================
@@ -777,6 +786,10 @@ package dpf_pkg;
 
   typedef struct packed {
     logic [1:0] issued;
+    logic [1:0] filt_inflight;
+    logic [1:0] filt_held;
+    logic [1:0] filt_recent;
+    logic [1:0] filt_demand;
   } pfq_core_cnt_t;
 
   typedef struct packed {

@@ -157,6 +157,8 @@ module dpf_top
   pbuf_alloc_t     [        NumCores-1:0][   NumLlcPorts-1:0] pbuf_alloc;
   pbuf_idx_t       [        NumCores-1:0][   NumLlcPorts-1:0] pbuf_alloc_line;
   pbuf_fill_t      [        NumCores-1:0][   NumLlcPorts-1:0] pbuf_fill;
+  pfq_fill_t       [        NumCores-1:0][   NumLlcPorts-1:0] pfq_fill;
+  line_data_t      [     NumLlcPorts-1:0]                     fill_data;
   logic            [        NumCores-1:0]                     snoop_ack;
 
   // ==========================================================================
@@ -216,6 +218,7 @@ module dpf_top
       .free_o      (pbuf_free[c]),
       .event_o     (pbuf_event[c]),
       .realloc_i   (realloc),
+      .kill_i      (stream_kill),
       .maint_i     (maint),
       .cnt_o       (pbuf_cnt[c])
     );
@@ -408,7 +411,8 @@ module dpf_top
     .pbuf_free_i (pbuf_free),
     .alloc_o     (pbuf_alloc),
     .alloc_line_i(pbuf_alloc_line),
-    .fill_o      (pbuf_fill),
+    .fill_o      (pfq_fill),
+    .fill_data_o (fill_data),
     .realloc_i   (realloc),
     .kill_i      (stream_kill),
     .llc_req_o   (llc_req_o),
@@ -416,6 +420,21 @@ module dpf_top
     .cnt_o       (pfq_core_cnt),
     .err_cnt_o   (pfq_err_cnt)
   );
+
+  // Fills with the data of their port
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+        pbuf_fill[c][p] = '{
+            valid: pfq_fill[c][p].valid,
+            line: pfq_fill[c][p].line,
+            inflight: pfq_fill[c][p].inflight,
+            poison: pfq_fill[c][p].poison,
+            data: fill_data[p]
+        };
+      end
+    end
+  end
 
   // ==========================================================================
   // Throttle and registers

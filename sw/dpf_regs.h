@@ -227,7 +227,11 @@ enum dpf_core_cnt {
   DPF_CNT_POISONED    = 12,
   DPF_CNT_STARTED     = 13,
   DPF_CNT_KILLED      = 14,
-  DPF_CORE_CNT_COUNT  = 15
+  DPF_CNT_FILT_INFLIGHT = 15,
+  DPF_CNT_FILT_HELD     = 16,
+  DPF_CNT_FILT_RECENT   = 17,
+  DPF_CNT_FILT_DEMAND   = 18,
+  DPF_CORE_CNT_COUNT  = 19
 };
 
 #endif /* DPF_REGS_H */

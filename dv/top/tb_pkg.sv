@@ -375,8 +375,12 @@ package tb_pkg;
   localparam logic [15:0] CntPoisoned = 16'h70;
   localparam logic [15:0] CntStarted = 16'h74;
   localparam logic [15:0] CntKilled = 16'h78;
+  localparam logic [15:0] CntFiltInflight = 16'h7C;
+  localparam logic [15:0] CntFiltHeld = 16'h80;
+  localparam logic [15:0] CntFiltRecent = 16'h84;
+  localparam logic [15:0] CntFiltDemand = 16'h88;
 
-  localparam int unsigned CoreCounters = 15;
+  localparam int unsigned CoreCounters = 19;
 
   function automatic logic [15:0] core_reg(int core, logic [15:0] offset);
     return CoreBase + CoreStride * 16'(core) + offset;

@@ -1772,6 +1772,8 @@ module tb_top
     logic [31:0] global_end[4];
     logic [15:0] drop_regs[4] = '{RegUpdDropped, RegFillsDropped, RegVictimsDrop, RegUpdSampled};
     string drop_names[3] = '{"UPD_DROPPED", "FILLS_DROPPED", "VICTIMS_DROPPED"};
+    logic [15:0] filt_regs[4] = '{CntFiltInflight, CntFiltHeld, CntFiltRecent, CntFiltDemand};
+    logic [31:0] filt[4];
     // Half the cores replay chains at one line per 4 cycles each, two lines per cycle in all, and
     // record them again. The other half retire noise at the same pace, so four records per cycle.
     int unsigned replayers = NumCores / 2;
@@ -1861,6 +1863,15 @@ module tb_top
             global_end[0],
             global_end[1],
             global_end[2]
+            ));
+    foreach (filt_regs[i])
+      filt[i] = sum_counter(cnt_end, filt_regs[i]) - sum_counter(cnt_start, filt_regs[i]);
+    tb_info($sformatf(
+            "saturation: filter decisions, FILT_INFLIGHT %0d, FILT_HELD %0d, FILT_RECENT %0d, FILT_DEMAND %0d",
+            filt[0],
+            filt[1],
+            filt[2],
+            filt[3]
             ));
     if (sum_counter(cnt_end, CntRecDropped) != 0) tb_error("records dropped at four per cycle");
     for (int i = 0; i < 3; i++) begin

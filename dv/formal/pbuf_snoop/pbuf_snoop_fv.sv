@@ -5,8 +5,9 @@
 module pbuf_snoop_fv
   import dpf_pkg::*;
 #(
-  parameter int unsigned AddrBits = 3,
-  parameter int unsigned DataBits = 8
+  parameter  int unsigned AddrBits       = 3,
+  parameter  int unsigned DataBits       = 8,
+  localparam int unsigned HarnessStreams = 4
 ) (
   input logic                                            clk_i,
   input logic                                            rst_ni,
@@ -26,6 +27,7 @@ module pbuf_snoop_fv
   input logic       [     NumLlcPorts-1:0][DataBits-1:0] fill_data_i,
   input logic       [StreamAllocLanes-1:0]               realloc_valid_i,
   input stream_id_t [StreamAllocLanes-1:0]               realloc_stream_i,
+  input logic       [  HarnessStreams-1:0]               kill_i,
   input logic                                            inv_all_i
 );
 
@@ -37,7 +39,7 @@ module pbuf_snoop_fv
   function automatic dpf_cfg_t harness_cfg();
     dpf_cfg_t cfg = SmallCfg;
     cfg.NumCores    = 1;
-    cfg.NumStreams  = 4;
+    cfg.NumStreams  = HarnessStreams;
     cfg.PbufLines   = 4;
     cfg.InflightMax = 4;
     return cfg;
@@ -232,6 +234,7 @@ module pbuf_snoop_fv
     .free_o      (free_count),
     .event_o     (events),
     .realloc_i   (realloc),
+    .kill_i      (kill_i),
     .maint_i     (maint),
     .cnt_o       (counts)
   );

@@ -7,6 +7,7 @@ module pbuf_snoop_tb;
 
   localparam int unsigned AddrBits = 3;
   localparam int unsigned DataBits = 8;
+  localparam int unsigned HarnessStreams = 4;
   localparam int unsigned Watchdog = 1_000_000;
 
   // ==========================================================================
@@ -31,6 +32,7 @@ module pbuf_snoop_tb;
   logic        [     NumLlcPorts-1:0][DataBits-1:0] fill_data;
   logic        [StreamAllocLanes-1:0]               realloc_valid;
   stream_id_t  [StreamAllocLanes-1:0]               realloc_stream;
+  logic        [  HarnessStreams-1:0]               kill;
   logic                                             inv_all;
 
   int unsigned                                      cycles;
@@ -70,6 +72,9 @@ module pbuf_snoop_tb;
       realloc_valid[k]  = chance(5);
       realloc_stream[k] = stream_id_t'($urandom % 4);
     end
+    for (int unsigned s = 0; s < HarnessStreams; s++) begin
+      kill[s] = chance(3);
+    end
     inv_all = chance(1);
   endtask
 
@@ -95,6 +100,7 @@ module pbuf_snoop_tb;
     .fill_data_i     (fill_data),
     .realloc_valid_i (realloc_valid),
     .realloc_stream_i(realloc_stream),
+    .kill_i          (kill),
     .inv_all_i       (inv_all)
   );
 

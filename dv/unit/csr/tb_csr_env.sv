@@ -410,6 +410,10 @@ module tb_csr_env
       m.m_core_cnt[c][12] += 32'(pbuf_cnt[c].poisoned);
       m.m_core_cnt[c][13] += 32'(str_cnt[c].started);
       m.m_core_cnt[c][14] += 32'(str_cnt[c].killed);
+      m.m_core_cnt[c][15] += 32'(pfq_core_cnt[c].filt_inflight);
+      m.m_core_cnt[c][16] += 32'(pfq_core_cnt[c].filt_held);
+      m.m_core_cnt[c][17] += 32'(pfq_core_cnt[c].filt_recent);
+      m.m_core_cnt[c][18] += 32'(pfq_core_cnt[c].filt_demand);
       m.model_thr_cycle(c, int'(pfq_core_cnt[c].issued), int'(pbuf_cnt[c].used), late_total,
                         int'(pbuf_cnt[c].evicted));
     end
@@ -440,6 +444,10 @@ module tb_csr_env
       idx_core_cnt[c].refused = 2'(bounded(max_step, 3));
       idx_core_cnt[c].hits = 2'(bounded(max_step, 3));
       pfq_core_cnt[c].issued = 2'(bounded(max_step, 2));
+      pfq_core_cnt[c].filt_inflight = 2'(bounded(max_step, 2));
+      pfq_core_cnt[c].filt_held = 2'(bounded(max_step, 2));
+      pfq_core_cnt[c].filt_recent = 2'(bounded(max_step, 2));
+      pfq_core_cnt[c].filt_demand = 2'(bounded(max_step, 2));
       pbuf_cnt[c].used = 2'(bounded(max_step, 3));
       pbuf_cnt[c].late = 2'(bounded(max_step, 3));
       pbuf_cnt[c].evicted = 2'(bounded(max_step, 3));

@@ -16,6 +16,10 @@ module tb_pbuf;
   localparam int unsigned Ids = MaxInflight;
   localparam int unsigned PoolMax = 64;
 
+  // Stream contexts of the core, statically split over the cores
+  localparam int unsigned OwnStreams = Cfg.NumStreams / Cfg.NumCores;
+  localparam int unsigned OwnBase = CoreId * OwnStreams;
+
   typedef enum int {
     StInvalid,
     StPending,
@@ -65,6 +69,7 @@ module tb_pbuf;
   pbuf_idx_t       [     NumLlcPorts-1:0] free_o;
   pf_event_t       [  PbufEventLanes-1:0] event_o;
   stream_realloc_t [StreamAllocLanes-1:0] realloc_i;
+  logic            [  Cfg.NumStreams-1:0] kill_i;
   maint_t                                 maint_i;
   pbuf_cnt_t                              cnt_o;
 
@@ -88,6 +93,7 @@ module tb_pbuf;
     .free_o      (free_o),
     .event_o     (event_o),
     .realloc_i   (realloc_i),
+    .kill_i      (kill_i),
     .maint_i     (maint_i),
     .cnt_o       (cnt_o)
   );
@@ -313,6 +319,11 @@ module tb_pbuf;
       end
     end
 
+    // so does a kill of one of the core's own streams
+    for (int unsigned i = 0; i < Lines; i++) begin
+      if (own_kill(m_stream[i])) m_linked[i] = 1'b0;
+    end
+
     // snoop first
     ev_snoop      = '0;
     ev_snoop.kind = EvSnooped;
@@ -404,6 +415,7 @@ module tb_pbuf;
         for (int unsigned k = 0; k < StreamAllocLanes; k++) begin
           if (realloc_i[k].valid && realloc_i[k].stream == alloc_i[b].stream) m_linked[v] = 1'b0;
         end
+        if (own_kill(alloc_i[b].stream)) m_linked[v] = 1'b0;
         foreach (m_order[b][n]) begin
           if (m_order[b][n] == v) begin
             m_order[b].delete(n);
@@ -514,6 +526,7 @@ module tb_pbuf;
     snoop_i   = '0;
     alloc_i   = '0;
     realloc_i = '0;
+    kill_i    = '0;
     maint_i   = '0;
     for (int unsigned k = 0; k < PbufProbes; k++) probe_addr_i[k] = pool[$urandom%pool_size];
   endtask
@@ -677,6 +690,10 @@ module tb_pbuf;
   endtask
 
   // Brings addr into the buffer as a valid line
+  function automatic bit own_kill(int unsigned stream);
+    return stream >= OwnBase && stream < OwnBase + OwnStreams && kill_i[stream];
+  endfunction
+
   task automatic make_valid(int unsigned bank, line_addr_t addr, int unsigned stream = 0);
     request(bank, addr, 0, now + 2, stream);
     run(4);
@@ -944,6 +961,49 @@ module tb_pbuf;
     run(12);
   endtask
 
+  // Lines of a killed stream are evicted first, oldest first. A kill counts
+  // for victim choices from the next cycle, and a line allocated in its
+  // stream's kill cycle is stale at once.
+  task automatic test_kill_unlinked();
+    for (int unsigned k = 0; k < BankLines; k++) begin
+      make_valid(0, addr_of(140 + k), OwnBase + k % OwnStreams);
+    end
+    kill_i[OwnBase+2] = 1'b1;
+    request(0, addr_of(170), 0, 0, OwnBase);
+    tick();
+    expect_state(addr_of(140), StInvalid);
+    expect_state(addr_of(142), StValid);
+    request(0, addr_of(171), 0, 0, OwnBase);
+    tick();
+    expect_state(addr_of(142), StInvalid);
+    request(0, addr_of(172), 0, 0, OwnBase);
+    tick();
+    expect_state(addr_of(142 + OwnStreams), StInvalid);
+    expect_state(addr_of(141), StValid);
+    // a kill of another core's stream number leaves the lines alone
+    kill_i[(OwnBase+OwnStreams+1)%Cfg.NumStreams] = 1'b1;
+    tick();
+    request(0, addr_of(173), 0, 0, OwnBase);
+    tick();
+    expect_state(addr_of(141), StInvalid);
+    // the kill of the allocation cycle does not steer its own victim choice
+    request(0, addr_of(174), 0, now + 2, OwnBase + 3);
+    kill_i[OwnBase+3] = 1'b1;
+    tick();
+    expect_state(addr_of(143), StInvalid);
+    expect_state(addr_of(147), StValid);
+    run(12);
+    expect_state(addr_of(174), StValid);
+    request(0, addr_of(175), 0, 0, OwnBase);
+    tick();
+    expect_state(addr_of(147), StInvalid);
+    request(0, addr_of(176), 0, 0, OwnBase);
+    tick();
+    expect_state(addr_of(174), StInvalid);
+    expect_state(addr_of(144), StValid);
+    run(12);
+  endtask
+
   task automatic test_realloc();
     make_valid(0, addr_of(85), 9);
     make_valid(1, addr_of(86), 9);
@@ -1008,6 +1068,7 @@ module tb_pbuf;
       realloc_i[lane].valid  = 1'b1;
       realloc_i[lane].stream = stream_id_t'($urandom % 8);
     end
+    if (($urandom % 100) < 2) kill_i[$urandom%(2*OwnStreams)] = 1'b1;
     if (($urandom % 1000) < 3) maint_i.inv_all = 1'b1;
     tick();
   endtask
@@ -1095,6 +1156,7 @@ module tb_pbuf;
       "late":              test_late();
       "replace":           test_replace();
       "replace_unlinked":  test_replace_unlinked();
+      "kill_unlinked":     test_kill_unlinked();
       "r1_lookup":         test_r1(1'b0, offset);
       "r1_snoop":          test_r1(1'b1, offset);
       "own_upgrade":       test_own_upgrade();

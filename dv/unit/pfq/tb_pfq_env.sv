@@ -25,6 +25,14 @@ module tb_pfq_env
   localparam int CreditSpare = 1;
   localparam int MatchFold = 16;
 
+  // Filter counters of a dropped candidate, in the order the specification
+  // gives them, the first reason that holds taking the drop
+  localparam int FiltInflight = 0;
+  localparam int FiltHeld = 1;
+  localparam int FiltRecent = 2;
+  localparam int FiltDemand = 3;
+  localparam int FiltReasons = 4;
+
   // Buffer line states of the model
   localparam int LineInvalid = 0;
   localparam int LinePending = 1;
@@ -57,6 +65,8 @@ module tb_pfq_env
   pbuf_alloc_t     [        NumCores-1:0][NumLlcPorts-1:0] alloc;
   pbuf_idx_t       [        NumCores-1:0][NumLlcPorts-1:0] alloc_line;
   pbuf_fill_t      [        NumCores-1:0][NumLlcPorts-1:0] fill;
+  pfq_fill_t       [        NumCores-1:0][NumLlcPorts-1:0] fill_ctrl;
+  line_data_t      [     NumLlcPorts-1:0]                  fill_data;
   stream_realloc_t [StreamAllocLanes-1:0]                  realloc;
   logic            [  Cfg.NumStreams-1:0]                  stream_kill;
   llc_req_t        [     NumLlcPorts-1:0]                  llc_req;
@@ -85,7 +95,8 @@ module tb_pfq_env
     .pbuf_free_i (pbuf_free),
     .alloc_o     (alloc),
     .alloc_line_i(alloc_line),
-    .fill_o      (fill),
+    .fill_o      (fill_ctrl),
+    .fill_data_o (fill_data),
     .realloc_i   (realloc),
     .kill_i      (stream_kill),
     .llc_req_o   (llc_req),
@@ -93,6 +104,21 @@ module tb_pfq_env
     .cnt_o       (cnt),
     .err_cnt_o   (err_cnt)
   );
+
+  // Each core's fill carries the data bus of its port, as at the top level
+  always_comb begin
+    for (int c = 0; c < NumCores; c++) begin
+      for (int p = 0; p < NumLlcPorts; p++) begin
+        fill[c][p] = '{
+            valid: fill_ctrl[c][p].valid,
+            line: fill_ctrl[c][p].line,
+            inflight: fill_ctrl[c][p].inflight,
+            poison: fill_ctrl[c][p].poison,
+            data: fill_data[p]
+        };
+      end
+    end
+  end
 
   initial begin
     string cfg_name;
@@ -160,6 +186,7 @@ module tb_pfq_env
   int         n_issued_core     [NumCores];
   int         n_cand_drop;
   int         n_head_drop;
+  int         n_filt            [NumCores] [FiltReasons];
 
   // ==========================================================================
   // Buffer model
@@ -289,13 +316,13 @@ module tb_pfq_env
 
   int         m_credit      [       2];
   int         m_rsv_lane    [       2];
-  int         m_rsv_bank    [NumCores] [      2];
+  int         m_rsv_bank    [NumCores] [          2];
   bit         m_if_valid    [ Entries];
   int         m_if_core     [ Entries];
   int         m_if_line     [ Entries];
   line_addr_t m_if_addr     [ Entries];
-  bit         m_flt_valid   [ FltSets] [FltWays];
-  int         m_flt_tag     [ FltSets] [FltWays];
+  bit         m_flt_valid   [ FltSets] [    FltWays];
+  int         m_flt_tag     [ FltSets] [    FltWays];
   int         m_flt_next    [ FltSets];
   bit         m_main_valid  [NumCores];
   pf_cand_t   m_main        [NumCores];
@@ -317,6 +344,7 @@ module tb_pfq_env
   bit         m_iss_head    [       2];
   bit         m_cdrop_valid [NumCores];
   int         m_cdrop_stream[NumCores];
+  int         m_filt        [NumCores] [FiltReasons];
   int         m_cdrop_gen   [NumCores];
   bit         m_hdrop_valid [       2];
   int         m_hdrop_stream[       2];
@@ -438,6 +466,7 @@ module tb_pfq_env
       m_ready[c]       = 0;
       m_miss_valid[c]  = 0;
       m_cdrop_valid[c] = 0;
+      for (int r = 0; r < FiltReasons; r++) m_filt[c][r] = 0;
     end
     for (int e = 0; e < Entries; e++) begin
       m_if_valid[e] = 0;
@@ -488,7 +517,15 @@ module tb_pfq_env
     return -1;
   endfunction
 
+  function automatic int m_filt_reason(bit inflight, bit held, bit recent);
+    if (inflight) return FiltInflight;
+    if (held) return FiltHeld;
+    if (recent) return FiltRecent;
+    return FiltDemand;
+  endfunction
+
   function automatic void m_step();
+    int         filt_next      [NumCores] [FiltReasons];
     bit         head_issue     [       2];
     bit         head_drop      [       2];
     bit         head_select    [       2];
@@ -520,6 +557,9 @@ module tb_pfq_env
 
     free_now = m_free_count();
     held     = m_held();
+    for (int c = 0; c < NumCores; c++) begin
+      for (int r = 0; r < FiltReasons; r++) filt_next[c][r] = 0;
+    end
 
     // Heads
     for (int l = 0; l < 2; l++) begin
@@ -531,6 +571,18 @@ module tb_pfq_env
            pb_probe(core, head[l].addr) || m_demand(core, head[l].addr) ||
            (l == 1 && head_select[0] && head[0].addr == head[1].addr));
       head_select[l] = head_issue[l] && !head_drop[l];
+      if (head_drop[l]) begin
+        filt_next[core][m_filt_reason(
+            m_inflight_hit(
+                head[l].addr
+            )||(l==1&&head_select[0]&&head[0].addr==head[1].addr),
+            pb_probe(
+                core, head[l].addr
+            ),
+            m_flt_hit(
+                core, head[l].addr)
+        )]++;
+      end
       if (debug && head[l].valid) begin
         $display(
             "[%0d] head %0d core %0d issue %0b addr %h: filter %0b inflight %0b probe %0b demand %0b drop %0b",
@@ -558,6 +610,19 @@ module tb_pfq_env
             (head_select[1] && head[1].addr == addr) ||
             (p == 1 && slot_select[0] && m_slot[0].addr == addr);
         slot_select[p] = !slot_drop[p];
+        if (slot_drop[p]) begin
+          filt_next[core][m_filt_reason(
+              m_inflight_hit(
+                  addr
+              )||(head_select[0]&&head[0].addr==addr)||(head_select[1]&&head[1].addr==addr)||
+                  (p==1&&slot_select[0]&&m_slot[0].addr==addr),
+              pb_probe(
+                  core, addr
+              ),
+              m_flt_hit(
+                  core, addr)
+          )]++;
+        end
         if (debug) begin
           $display(
               "[%0d] slot %0d core %0d addr %h: filter %0b inflight %0b probe %0b demand %0b drop %0b",
@@ -690,6 +755,7 @@ module tb_pfq_env
     end
 
     // Drop events, at most one slot per core
+    m_filt = filt_next;
     for (int c = 0; c < NumCores; c++) begin
       m_cdrop_valid[c] = 0;
       leave[c]         = m_main_valid[c] && m_realloc(m_main[c].stream);
@@ -866,6 +932,25 @@ module tb_pfq_env
     end
     if (int'(err_cnt.stray) != m_stray) begin
       fail($sformatf("err_cnt.stray %0d, model %0d", err_cnt.stray, m_stray));
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      if (int'(cnt[c].filt_inflight) != m_filt[c][FiltInflight] ||
+          int'(cnt[c].filt_held) != m_filt[c][FiltHeld] ||
+          int'(cnt[c].filt_recent) != m_filt[c][FiltRecent] ||
+          int'(cnt[c].filt_demand) != m_filt[c][FiltDemand]) begin
+        fail($sformatf(
+             "cnt[%0d] filter counts %0d %0d %0d %0d, model %0d %0d %0d %0d",
+             c,
+             cnt[c].filt_inflight,
+             cnt[c].filt_held,
+             cnt[c].filt_recent,
+             cnt[c].filt_demand,
+             m_filt[c][FiltInflight],
+             m_filt[c][FiltHeld],
+             m_filt[c][FiltRecent],
+             m_filt[c][FiltDemand]
+             ));
+      end
     end
   endfunction
 
@@ -1231,6 +1316,12 @@ module tb_pfq_env
       end
     end
     n_stray += int'(err_cnt.stray);
+    for (int c = 0; c < NumCores; c++) begin
+      n_filt[c][FiltInflight] += int'(cnt[c].filt_inflight);
+      n_filt[c][FiltHeld] += int'(cnt[c].filt_held);
+      n_filt[c][FiltRecent] += int'(cnt[c].filt_recent);
+      n_filt[c][FiltDemand] += int'(cnt[c].filt_demand);
+    end
   endfunction
 
   task automatic cycle_body();
@@ -1389,6 +1480,21 @@ module tb_pfq_env
         n++;
     end
     return n;
+  endfunction
+
+  // Filter counts of one core since the last mark, and the check that only
+  // the named reason moved
+  int filt_mark[NumCores][FiltReasons];
+
+  function automatic void mark_filt();
+    filt_mark = n_filt;
+  endfunction
+
+  function automatic bit filt_moved(int core, int reason, int count);
+    for (int r = 0; r < FiltReasons; r++) begin
+      if (n_filt[core][r] - filt_mark[core][r] != ((r == reason) ? count : 0)) return 0;
+    end
+    return 1;
   endfunction
 
   function automatic int count_dropped(bit is_head, int who, int stream, int from_cyc = 0);
@@ -1674,19 +1780,23 @@ module tb_pfq_env
     run(2);
     expect_true(!pb_probe(c0, 40'hA000), "line used");
     t = cyc;
+    mark_filt();
     offer(c0, 40'hA000, 41);
     settle();
     expect_true(count_dropped(0, c0, 41, t) == 1 && count_issued(c0, 40'hA000, t) == 0,
                 "filter drops a recently issued line");
+    expect_true(filt_moved(c0, FiltRecent, 1), "filter drop counted as recent");
 
     // In-flight: another core's request still outstanding
     llc_hold = '{1, 1};
     offer(c1, 40'hA101, 42);
     run(4);
     t = cyc;
+    mark_filt();
     offer(c2, 40'hA101, 43);
     run(6);
     expect_true(count_dropped(0, c2, 43, t) == 1, "in-flight line of another core dropped");
+    expect_true(filt_moved(c2, FiltInflight, 1), "in-flight drop counted as in flight");
     llc_hold = '{0, 0};
     settle();
 
@@ -1694,10 +1804,20 @@ module tb_pfq_env
     pb_preload(c2, 1, 40'hA202);
     pb_count();
     t = cyc;
+    mark_filt();
     offer(c2, 40'hA202, 44);
     settle();
     expect_true(count_dropped(0, c2, 44, t) == 1 && count_issued(c2, 40'hA202, t) == 0,
                 "line in the owner's buffer dropped");
+    expect_true(filt_moved(c2, FiltHeld, 1), "buffer drop counted as held");
+
+    // Held and recently prefetched: counted once, as held
+    prefill(c0, 40'hAB0B, 58);
+    expect_true(pb_probe(c0, 40'hAB0B), "prefetched line held");
+    mark_filt();
+    offer(c0, 40'hAB0B, 59);
+    settle();
+    expect_true(filt_moved(c0, FiltHeld, 1), "held and recent drop counted once as held");
     t = cyc;
     offer(c1, 40'hA202, 45);
     settle();
@@ -1705,12 +1825,14 @@ module tb_pfq_env
 
     // Head and ordinary on one line in one cycle
     t = cyc;
+    mark_filt();
     trig(0, c0, 1, 40'hA303, 46);
     run(1);
     offer(c1, 40'hA303, 47);
     run(8);
     expect_true(count_issued(c0, 40'hA303, t) == 1 && count_dropped(0, c1, 47, t) == 1,
                 "ordinary equal to the head dropped");
+    expect_true(filt_moved(c1, FiltInflight, 1), "drop equal to the head counted as in flight");
 
     // Two ordinaries on one line in one cycle: the later winner is dropped
     t = cyc;
@@ -1731,12 +1853,14 @@ module tb_pfq_env
 
     // Demand miss in the same cycle as the candidate is judged
     t = cyc;
+    mark_filt();
     offer(c1, 40'hA606, 52);
     run(1);
     look_queue[c1].push_back('{addr: 40'hA606, hit: 1'b0});
     settle();
     expect_true(count_dropped(0, c1, 52, t) == 1 && count_issued(c1, 40'hA606, t) == 0,
                 "demand miss of the same cycle drops");
+    expect_true(filt_moved(c1, FiltDemand, 1), "demand drop counted as demand");
 
     // Demand miss one cycle before
     t = cyc;
@@ -1764,18 +1888,22 @@ module tb_pfq_env
 
     // Head dropped by the filter returns its reservation
     t = cyc;
+    mark_filt();
     trig(0, c0, 1, 40'hA000, 56);
     settle();
     expect_true(count_dropped(1, 0, 56, t) == 1 && m_rsv_lane[0] == 0,
                 "head dropped by the filter");
+    expect_true(filt_moved(c0, FiltRecent, 1), "head filter drop counted as recent");
 
     // Head dropped by a demand miss of its core
     t = cyc;
+    mark_filt();
     trig(1, c2, 1, 40'hAA0A, 57);
     run(2);
     look_queue[c2].push_back('{addr: 40'hAA0A, hit: 1'b0});
     settle();
     expect_true(count_dropped(1, 1, 57, t) == 1, "head dropped by a demand miss");
+    expect_true(filt_moved(c2, FiltDemand, 1), "head demand drop counted as demand");
 
     // Invalidate-all clears the filter
     inv_all_now = 1;
