@@ -277,8 +277,9 @@ data. Its signals are listed below.
      - 1
      - Level interrupt, high while any enabled interrupt status bit is set.
 
-Every transfer takes two access cycles. ``pready`` is low in the first and
-high in the second, and ``prdata`` and ``pslverr`` are valid with it.
+Every transfer takes two access cycles, except a held write of a ring
+register (section 9.2). ``pready`` is low in the first and high in the
+second, and ``prdata`` and ``pslverr`` are valid with it.
 ``paddr[1:0]`` and ``pprot`` are ignored. An access to an unmapped address
 completes with ``pslverr`` high, has no effect and reads zero. Unmapped are
 the registers of cores at or above NumCores, per-core offsets outside 0x00 to
@@ -322,14 +323,15 @@ history pointer is {core (4 bits), seq (48 bits), slot (4 bits)}, 56 bits, and
 names exactly one recorded miss.
 
 A pointer is followed only when two checks pass. The window check, on all 48
-bits, is ``current_seq - ring_lines < seq <= current_seq`` and ``seq >=
-first_valid_seq``. ``first_valid_seq`` of a core is set to its current
-sequence number whenever its ring registers are written or its recording is
-re-enabled after an error, so a ring that is moved or resized never serves a
-line written under the old settings. The tag check compares the line's tag
-with ``seq[31:0]``. A line read from memory is checked against the window
-again when its last beat returns, so a read torn by a ring wrap is stale.
-After a history write error on a ring, every read of that ring is stale until
+bits, is ``current_seq - ring_lines < seq`` and ``seq >= first_valid_seq``.
+``first_valid_seq`` of a core is set to its current sequence number whenever
+its ring registers are written or its recording is re-enabled after an error,
+so a ring that is moved or resized never serves a line written under the old
+settings. The tag check compares the line's tag with ``seq[31:0]``. A line
+read from memory is checked against the window again when its last beat
+returns, so a read torn by a ring wrap is stale. A line with ``seq >
+current_seq`` is not yet written, which is not stale (section 5.4). After a
+history write error on a ring, every read of that ring is stale until
 software re-enables recording of the core.
 
 4.3 Index entry and in-memory table
@@ -523,7 +525,8 @@ lookup that finds one of its lines pending and a late advance of the stream
 each clear that stream's count, and they outweigh an unmatched miss in the
 same cycle. A stream is killed when its mismatch count reaches
 ``kill_threshold`` (0 disables the rule), when a history read is stale or
-fails, when it reaches an empty slot in a complete line, and by maintenance.
+fails (section 5.4), when it reaches an empty slot in a complete line, and by
+maintenance. A partial or not-yet-written answer does not kill the stream.
 When a trigger misses on chip and the core is recording, the block reads the
 in-memory bucket and, if it holds the address, installs the entry and starts a
 stream from it. Such a start has no latency bound.
@@ -576,6 +579,43 @@ lookup of L by core c was handshaked from the request's cycle up to cycle t-1
 snoop of L masked for core c was handshaked from the request's cycle up to
 cycle t. The data of a hit equals the memory value current at cycle t. A miss
 is always allowed.
+
+5.4 History reads
+-----------------
+
+A stream reads the history line of a core by its sequence number. Every read
+carries a token of four fields (stream context, generation, queue slot and
+expected seq), and its answer returns the token unchanged, so a stream takes
+only the answer it waits for. A read of line ``seq`` of core c is answered by
+the first row of the table below that applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Answer
+   * - Core c is not built, its ring failed a history write (section 11.2),
+       or its ring is held by a ring-register write (section 9.2) or a drain
+       (section 11.1)
+     - Stale, without an AXI read
+   * - ``seq > current_seq``
+     - Not yet written, without an AXI read
+   * - ``seq <= current_seq - ring_lines`` or ``seq < first_valid_seq``
+     - Stale, without an AXI read
+   * - ``seq = current_seq``
+     - The open line, partial: its filled slots (0 to 11) followed by empty
+       slots
+   * - The line is complete and its write has not received its B response
+     - The complete line, without an AXI read
+   * - Otherwise
+     - The line read from memory. It is stale when the window check of
+       section 4.2 fails as its last beat returns, and an error when any beat
+       carries SLVERR or DECERR.
+
+A stream that receives a partial or a not-yet-written answer asks again only
+after its next confirmation (section 5.2), so a stream that has caught up
+with recording does not poll. The tag check of section 4.2 is applied by the
+stream to every complete line.
 
 6 Home node contract
 ====================
@@ -661,6 +701,12 @@ meet on one address or resource.
    * - History read and completion or write-back of the same line
      - The read sees the open line, the queued line or memory, and always a
        complete and current copy. The answer is never lost.
+   * - History read of a line beyond the open line
+     - Answered as not yet written, never stale (section 5.4).
+   * - Two history reads of one stream context in flight, with the context
+       killed or reallocated between them
+     - Each answer carries its read's token. An answer whose token the
+       context no longer waits for is ignored.
    * - Two candidates for one line
      - One is issued and the other dropped. Which is free.
    * - Head and ordinary candidates in one cycle
@@ -680,9 +726,15 @@ meet on one address or resource.
      - The later one waits for the write's B response.
    * - Maintenance command while another runs
      - The new command is rejected and ``MAINT_STATUS.rejected`` is set.
-   * - Register write to the ring of an enabled core
-     - Takes effect at once. Reads of lines written before it are stale.
-       Software should drain the core first to avoid losing records.
+   * - Ring-register write and history reads of that ring
+     - The write is held while a read of the ring is in progress, and reads
+       that arrive meanwhile are stale (section 9.2). After it completes,
+       reads of lines written before it are stale. Software should drain the
+       core first to avoid losing records.
+   * - Drain and history reads of the drained ring
+     - Reads are stale from the cycle after the command's write until the
+       drain is released. drained is set only once no read of the ring is in
+       progress (section 11.1).
    * - Stream context reused while its old lines are outstanding
      - The old lines no longer credit or release the new stream.
 
@@ -964,6 +1016,20 @@ The per-core counters are listed below.
      - KILLED
      - Streams killed
 
+A history read of a ring is in progress from the cycle the stream engine
+queues it until its answer returns to the stream, whether it waits in the
+stream engine, in the history combiner or for its AXI response. A write to
+RING_BASE_LO, RING_BASE_HI or RING_SIZE of core c is held with ``pready`` low
+while a history read of core c's ring is in progress. It completes in the
+first access cycle, from the second on, that follows a cycle with no such
+read in progress, and it takes effect then like any other write. From the
+cycle after its first access cycle until the cycle after it completes, every
+history read of the ring is answered stale without an AXI read, so the reads
+in progress drain within the AXI read latency. A held write therefore never
+completes with an AXI read of the ring outstanding, and every read answered
+after it uses the new ring. Reads, and writes of other registers, are never
+held.
+
 10 Throttling
 =============
 
@@ -1040,9 +1106,14 @@ maint_done. The commands are listed below.
    * - Drain of core c
      - Stops recording of the core, writes its open line with empty slots,
        waits for its history writes to complete and kills its streams and
-       the streams reading its ring. CORE_STATUS.drained is then set, and the
-       core stays drained while its ring registers are rewritten, until a
-       write of CORE_CTRL with rec_enable set releases it.
+       the streams reading its ring. From the cycle after the MAINT_CMD
+       write completes until the drain is released, every history read of
+       the ring is answered stale without an AXI read. CORE_STATUS.drained is
+       set once the writes are complete and no history read of the ring is
+       in progress (section 9.2), so no AXI read of the ring is outstanding
+       while the core is drained. The core stays drained while its ring
+       registers are rewritten, until a write of CORE_CTRL with rec_enable
+       set releases it.
 
 11.2 Error cases
 ----------------

@@ -23,6 +23,8 @@ module dpf_csr
   input  logic                             ifl_walk_done_i,
   input  logic                             ifl_walk_failed_i,
   input  logic          [Cfg.NumCores-1:0] drain_done_i,
+  input  logic          [Cfg.NumCores-1:0] hist_busy_i,
+  output logic          [Cfg.NumCores-1:0] ring_hold_o,
   input  mif_err_t                         err_i,
   input  lookahead_t    [Cfg.NumCores-1:0] lookahead_i,
   input  sample_exp_t   [Cfg.NumCores-1:0] sample_exp_i,
@@ -167,6 +169,9 @@ module dpf_csr
   logic        [       NumCores-1:0] drain;
   logic        [       NumCores-1:0] drained;
   logic        [       NumCores-1:0] ring_reset_q;
+  logic        [       NumCores-1:0] hist_busy_q;
+  logic        [       NumCores-1:0] drain_done_q;
+  logic        [       NumCores-1:0] ring_write_hold_q;
 
   logic                              port_ready_q;
 
@@ -183,13 +188,16 @@ module dpf_csr
   logic                              slverr_q;
   logic                              access_first;
   logic                              access_last;
+  logic                              ring_wait;
+  logic                              access_end;
   logic                              wr_access;
   word_t                             wdata;
   strobe_t                           wstrobe;
 
   assign access_first = apb_req_i.psel && apb_req_i.penable && !wait_done_q;
   assign access_last  = apb_req_i.psel && apb_req_i.penable && wait_done_q;
-  assign wr_access    = access_last && apb_req_i.pwrite;
+  assign access_end   = access_last && !ring_wait;
+  assign wr_access    = access_end && apb_req_i.pwrite;
   assign wdata        = apb_req_i.pwdata;
   assign wstrobe      = apb_req_i.pstrb;
 
@@ -243,6 +251,13 @@ module dpf_csr
   end
 
   assign mapped = global_reg_hit || core_reg_hit || global_cnt_hit || core_cnt_hit;
+
+  // Ring registers of the addressed core
+  logic ring_reg_hit;
+
+  assign ring_reg_hit = core_reg_hit && (core_offset == RingBaseLoOff
+                                      || core_offset == RingBaseHiOff
+                                      || core_offset == RingSizeOff);
 
   // Write enables
   logic                wr_global;
@@ -382,7 +397,7 @@ module dpf_csr
         wait_done_q <= 1'b1;
         rdata_q     <= apb_req_i.pwrite ? '0 : rd_value;
         slverr_q    <= !mapped;
-      end else if (access_last) begin
+      end else if (access_end) begin
         wait_done_q <= 1'b0;
       end
     end
@@ -390,9 +405,9 @@ module dpf_csr
 
   always_comb begin
     apb_rsp_o         = '0;
-    apb_rsp_o.pready  = access_last;
-    apb_rsp_o.prdata  = access_last ? rdata_q : '0;
-    apb_rsp_o.pslverr = access_last && slverr_q;
+    apb_rsp_o.pready  = access_end;
+    apb_rsp_o.prdata  = access_end ? rdata_q : '0;
+    apb_rsp_o.pslverr = access_end && slverr_q;
   end
 
   // ==========================================================================
@@ -532,6 +547,45 @@ module dpf_csr
   end
 
   // ==========================================================================
+  // Ring moves and history reads
+  // ==========================================================================
+
+  // A ring-register write waits with PREADY low while a history read of its
+  // ring is queued or outstanding. Drain done is registered with the busy
+  // bits, so both describe the same cycle. From its first access cycle until the
+  // cycle after it lands, and while the core is drained, the combiner answers
+  // reads of the ring stale without reading memory, so the wait ends and no
+  // read mixes the old and new ring.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_busy_q       <= '0;
+      drain_done_q      <= '0;
+      ring_write_hold_q <= '0;
+    end else begin
+      hist_busy_q  <= hist_busy_i;
+      drain_done_q <= drain_done_i;
+      for (int c = 0; c < NumCores; c++) begin
+        if (access_first && apb_req_i.pwrite && ring_reg_hit && 32'(core_sel) == c) begin
+          ring_write_hold_q[c] <= 1'b1;
+        end else if (ring_reset_q[c]) begin
+          ring_write_hold_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    ring_wait = 1'b0;
+    for (int c = 0; c < NumCores; c++) begin
+      if (32'(core_sel) == c) begin
+        ring_wait = apb_req_i.pwrite && ring_reg_hit && hist_busy_q[c];
+      end
+    end
+  end
+
+  assign ring_hold_o = ring_write_hold_q | drain;
+
+  // ==========================================================================
   // Maintenance commands, error log and interrupt
   // ==========================================================================
 
@@ -560,7 +614,8 @@ module dpf_csr
     .idx_walk_done_i   (idx_walk_done_i),
     .ifl_walk_done_i   (ifl_walk_done_i),
     .ifl_walk_failed_i (ifl_walk_failed_i),
-    .drain_done_i      (drain_done_i),
+    .drain_done_i      (drain_done_q),
+    .hist_busy_i       (hist_busy_q),
     .err_i             (err_i),
     .maint_o           (maint_core),
     .busy_o            (maint_busy),
@@ -675,6 +730,11 @@ module dpf_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     access_first |-> apb_req_i.paddr == addr_q)
   else $error("dpf_csr: PADDR changed between setup and access");
+
+  a_ring_write_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_access && ring_reg_hit |-> (ring_write_hold_q & ~hist_busy_q) != '0)
+  else $error("dpf_csr: ring register written with a history read of its ring in progress");
 
   a_lookahead_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

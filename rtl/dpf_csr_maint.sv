@@ -27,6 +27,7 @@ module dpf_csr_maint
   input  logic                       ifl_walk_done_i,
   input  logic                       ifl_walk_failed_i,
   input  logic       [ NumCores-1:0] drain_done_i,
+  input  logic       [ NumCores-1:0] hist_busy_i,
   input  mif_err_t                   err_i,
   output maint_t                     maint_o,
   output logic                       busy_o,
@@ -119,8 +120,8 @@ module dpf_csr_maint
   always_comb begin
     unique case (state_q)
       MaintInvAllRun, MaintFlushRun: finish = idx_seen && ifl_seen;
-      MaintDrainRun:                 finish = drain_done_i[drain_core_q];
-      default:                       finish = 1'b0;
+      MaintDrainRun: finish = drain_done_i[drain_core_q] && !hist_busy_i[drain_core_q];
+      default: finish = 1'b0;
     endcase
   end
 

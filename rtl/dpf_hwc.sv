@@ -32,7 +32,9 @@ module dpf_hwc
   input  logic                          rd_req_ready_i,
   input  logic                          rdata_valid_i,
   input  mif_rdata_t                    rdata_i,
-  output logic       [Cfg.NumCores-1:0] drain_done_o
+  output logic       [Cfg.NumCores-1:0] drain_done_o,
+  input  logic       [Cfg.NumCores-1:0] ring_hold_i,
+  output logic       [Cfg.NumCores-1:0] hist_busy_o
 );
 
   // ==========================================================================
@@ -539,7 +541,9 @@ module dpf_hwc
     .rd_req_o        (rd_req_o),
     .rd_req_ready_i  (rd_req_ready_i),
     .rdata_valid_i   (rdata_valid_i),
-    .rdata_i         (rdata_i)
+    .rdata_i         (rdata_i),
+    .ring_hold_i     (ring_hold_i),
+    .hist_busy_o     (hist_busy_o)
   );
 
 `ifndef SYNTHESIS

@@ -36,7 +36,9 @@ module dpf_hwc_rd
   output mif_req_t                                        rd_req_o,
   input  logic                                            rd_req_ready_i,
   input  logic                                            rdata_valid_i,
-  input  mif_rdata_t                                      rdata_i
+  input  mif_rdata_t                                      rdata_i,
+  input  logic       [Cfg.NumCores-1:0]                   ring_hold_i,
+  output logic       [Cfg.NumCores-1:0]                   hist_busy_o
 );
 
   // ==========================================================================
@@ -45,7 +47,11 @@ module dpf_hwc_rd
 
   localparam int unsigned NumCores = Cfg.NumCores;
   localparam int unsigned CoreSelWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
-  localparam int unsigned ReadTags = 24;
+  // A tag is held three cycles longer than the manager's read ID, so there
+  // are more tags than history read IDs, and the IDs bound the read rate
+  localparam int unsigned HistReadIds = Cfg.AxiReadIds - Cfg.AxiIndexReadIds;
+  localparam int unsigned ReadTagsMax = 2 ** $bits(mif_tag_t);
+  localparam int unsigned ReadTags = (HistReadIds + 4 < ReadTagsMax) ? HistReadIds + 4 : ReadTagsMax;
   localparam int unsigned ReadTagWidth = $clog2(ReadTags);
   localparam int unsigned AnswerDepth = 4;
   localparam int unsigned AnswerPtrWidth = $clog2(AnswerDepth);
@@ -62,6 +68,8 @@ module dpf_hwc_rd
   typedef struct packed {
     stream_id_t   stream;
     gen_t         gen;
+    hist_slot_t   slot;
+    seq_t         seq;
     hist_status_e status;
     logic [3:0]   filled;
     entry_t       entry;
@@ -72,6 +80,8 @@ module dpf_hwc_rd
   typedef struct packed {
     stream_id_t   stream;
     gen_t         gen;
+    hist_slot_t   slot;
+    seq_t         seq;
     hist_status_e status;
     logic         from_mem;
     logic [3:0]   filled;
@@ -84,6 +94,7 @@ module dpf_hwc_rd
     seq_t       seq;
     stream_id_t stream;
     gen_t       gen;
+    hist_slot_t slot;
   } read_meta_t;
 
   // ==========================================================================
@@ -95,6 +106,9 @@ module dpf_hwc_rd
   core_sel_t                       req_core;
   logic                            req_core_ok;
   seq_t                            cur_seq;
+  logic       [        SeqWidth:0] req_distance;
+  logic                            req_blocked;
+  logic                            unwritten;
   logic                            stale;
   logic                            open_hit;
   logic                            close_hit;
@@ -104,6 +118,7 @@ module dpf_hwc_rd
 
   // Answer queue
   answer_t    [   AnswerDepth-1:0] answer_q;
+  core_id_t   [   AnswerDepth-1:0] answer_core_q;
   logic       [   AnswerDepth-1:0] answer_ram_q;
   logic                            answer_new_ram;
   logic                            head_need_ram;
@@ -134,6 +149,7 @@ module dpf_hwc_rd
   read_meta_t                      last_meta_q;
   axi_data_t                       first_beat;
   core_sel_t                       last_core;
+  logic       [        SeqWidth:0] last_distance;
   logic                            last_stale;
   hist_rsp_t                       mem_rsp;
 
@@ -154,13 +170,16 @@ module dpf_hwc_rd
   // ==========================================================================
 
   // Window current - ring_lines < seq <= current on all 48 bits, written as
-  // current - seq < ring_lines so that a young ring needs no special case
-  function automatic logic window_fail(seq_t current, seq_t seq, ring_log2_t log2);
-    logic [SeqWidth:0] diff;
-    seq_t              high;
-    diff = {1'b0, current} - {1'b0, seq};
+  // current - seq < ring_lines so that a young ring needs no special case.
+  // The top bit of the distance is set for a seq beyond the current one.
+  function automatic logic [SeqWidth:0] seq_distance(seq_t current, seq_t seq);
+    return {1'b0, current} - {1'b0, seq};
+  endfunction
+
+  function automatic logic past_window(seq_t distance, ring_log2_t log2);
+    seq_t high;
     high = {SeqWidth{1'b1}} << log2;
-    return diff[SeqWidth] || ((diff[SeqWidth-1:0] & high) != '0);
+    return (distance & high) != '0;
   endfunction
 
   function automatic phys_addr_t ring_addr(page_base_t base, ring_log2_t log2,
@@ -210,9 +229,16 @@ module dpf_hwc_rd
   assign req_core_ok = (32'(req_q.core) < NumCores);
   assign cur_seq = seq_i[req_core];
 
-  assign stale = !req_core_ok || window_fail(
-      cur_seq, req_q.seq, cfg_i.ring_log2[req_core]
-  ) || (req_q.seq < first_valid_i[req_core]) || failed_i[req_core];
+  assign req_distance = seq_distance(cur_seq, req_q.seq);
+
+  // A missing core, a failed ring and a ring-register write held at the
+  // register port answer every read stale. A line beyond the current one is
+  // not written yet, which is not stale.
+  assign req_blocked = !req_core_ok || failed_i[req_core] || ring_hold_i[req_core];
+  assign unwritten = !req_blocked && req_distance[SeqWidth];
+  assign stale = req_blocked || (!req_distance[SeqWidth] && (past_window(
+      req_distance[SeqWidth-1:0], cfg_i.ring_log2[req_core]
+  ) || (req_q.seq < first_valid_i[req_core])));
 
   assign open_hit = (req_q.seq == cur_seq);
 
@@ -223,18 +249,23 @@ module dpf_hwc_rd
   assign lookup_core_o = req_q.core;
   assign lookup_seq_o = req_q.seq;
 
-  assign to_memory = !stale && !open_hit && !close_hit && !lookup_hit_i;
+  assign to_memory = !stale && !unwritten && !open_hit && !close_hit && !lookup_hit_i;
 
   always_comb begin
     answer_new        = '0;
     answer_new.stream = req_q.stream;
     answer_new.gen    = req_q.gen;
+    answer_new.slot   = req_q.slot;
+    answer_new.seq    = req_q.seq;
     answer_new.status = HistOk;
     answer_new.filled = FullLine;
     answer_new.entry  = lookup_entry_i;
     answer_new_ram    = 1'b0;
     if (stale) begin
       answer_new.status = HistStale;
+      answer_new.filled = '0;
+    end else if (unwritten) begin
+      answer_new.status = HistUnwritten;
       answer_new.filled = '0;
     end else if (open_hit) begin
       answer_new.filled   = open_count_i[req_core];
@@ -302,6 +333,8 @@ module dpf_hwc_rd
     if (answer_push) begin
       answer_q[answer_tail_q].stream <= answer_new.stream;
       answer_q[answer_tail_q].gen    <= answer_new.gen;
+      answer_q[answer_tail_q].slot   <= answer_new.slot;
+      answer_q[answer_tail_q].seq    <= answer_new.seq;
       answer_q[answer_tail_q].status <= answer_new.status;
       answer_q[answer_tail_q].filled <= answer_new.filled;
       answer_q[answer_tail_q].entry  <= answer_new.entry;
@@ -309,6 +342,12 @@ module dpf_hwc_rd
     end
     if (ram_wait_q) begin
       answer_q[answer_head_q].line <= read_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (answer_push) begin
+      answer_core_q[answer_tail_q] <= req_q.core;
     end
   end
 
@@ -387,6 +426,7 @@ module dpf_hwc_rd
       tag_meta_q[tag_free].seq    <= req_q.seq;
       tag_meta_q[tag_free].stream <= req_q.stream;
       tag_meta_q[tag_free].gen    <= req_q.gen;
+      tag_meta_q[tag_free].slot   <= req_q.slot;
     end
   end
 
@@ -428,8 +468,9 @@ module dpf_hwc_rd
   // Window repeated against the current seq, so a ring that wrapped during
   // the read never returns a torn line
   assign last_core = core_sel_t'(last_meta_q.core);
-  assign last_stale = window_fail(
-      seq_i[last_core], last_meta_q.seq, cfg_i.ring_log2[last_core]
+  assign last_distance = seq_distance(seq_i[last_core], last_meta_q.seq);
+  assign last_stale = last_distance[SeqWidth] || past_window(
+      last_distance[SeqWidth-1:0], cfg_i.ring_log2[last_core]
   ) || (last_meta_q.seq < first_valid_i[last_core]) || failed_i[last_core];
 
   always_comb begin
@@ -437,6 +478,8 @@ module dpf_hwc_rd
     mem_rsp.valid    = last_valid_q;
     mem_rsp.stream   = last_meta_q.stream;
     mem_rsp.gen      = last_meta_q.gen;
+    mem_rsp.slot     = last_meta_q.slot;
+    mem_rsp.seq      = last_meta_q.seq;
     mem_rsp.from_mem = 1'b1;
     mem_rsp.filled   = FullLine;
     mem_rsp.line     = {last_data_q, first_beat};
@@ -465,6 +508,8 @@ module dpf_hwc_rd
     if (mem_rsp.valid) begin
       rsp_q.stream   <= mem_rsp.stream;
       rsp_q.gen      <= mem_rsp.gen;
+      rsp_q.slot     <= mem_rsp.slot;
+      rsp_q.seq      <= mem_rsp.seq;
       rsp_q.status   <= mem_rsp.status;
       rsp_q.from_mem <= mem_rsp.from_mem;
       rsp_q.filled   <= mem_rsp.filled;
@@ -472,6 +517,8 @@ module dpf_hwc_rd
     end else if (answer_pop) begin
       rsp_q.stream   <= answer_head.stream;
       rsp_q.gen      <= answer_head.gen;
+      rsp_q.slot     <= answer_head.slot;
+      rsp_q.seq      <= answer_head.seq;
       rsp_q.status   <= answer_head.status;
       rsp_q.from_mem <= 1'b0;
       rsp_q.filled   <= answer_head.filled;
@@ -484,10 +531,36 @@ module dpf_hwc_rd
     hist_rsp_o.valid    = rsp_valid_q;
     hist_rsp_o.stream   = rsp_q.stream;
     hist_rsp_o.gen      = rsp_q.gen;
+    hist_rsp_o.slot     = rsp_q.slot;
+    hist_rsp_o.seq      = rsp_q.seq;
     hist_rsp_o.status   = rsp_q.status;
     hist_rsp_o.from_mem = rsp_q.from_mem;
     hist_rsp_o.filled   = rsp_q.filled;
     hist_rsp_o.line     = rsp_q.line;
+  end
+
+  // ==========================================================================
+  // Reads in progress per ring
+  // ==========================================================================
+
+  // From acceptance until the answer leaves, wherever the read waits
+  always_comb begin
+    core_id_t answer_core;
+    hist_busy_o = '0;
+    if (req_q.valid && req_core_ok) begin
+      hist_busy_o[req_core] = 1'b1;
+    end
+    for (int unsigned i = 0; i < AnswerDepth; i++) begin
+      answer_core = answer_core_q[answer_head_q+AnswerPtrWidth'(i)];
+      if ((AnswerCntWidth'(i) < answer_count_q) && (32'(answer_core) < NumCores)) begin
+        hist_busy_o[core_sel_t'(answer_core)] = 1'b1;
+      end
+    end
+    for (int unsigned t = 0; t < ReadTags; t++) begin
+      if (tag_busy_q[t]) begin
+        hist_busy_o[core_sel_t'(tag_meta_q[t].core)] = 1'b1;
+      end
+    end
   end
 
 `ifndef SYNTHESIS
@@ -511,6 +584,12 @@ module dpf_hwc_rd
   a_close_open: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(open_hit && close_hit))
     else $error("dpf_hwc_rd: line both open and closed");
+  a_held_ring_local: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lookup_done && to_memory |-> !ring_hold_i[req_core])
+    else $error("dpf_hwc_rd: memory read of a ring whose registers are being written");
+  a_unwritten_ahead: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    unwritten |-> req_q.seq > cur_seq && !stale)
+    else $error("dpf_hwc_rd: not-yet-written answer for a written line");
   a_rd_single: assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_done && to_memory |-> !rd_valid_q || rd_req_ready_i)
     else $error("dpf_hwc_rd: read request overwritten");

@@ -79,6 +79,10 @@ module dpf_hwc_wq
   logic       [    QueueLines-1:0]                     free_entries;
   logic       [    QueueLines-1:0]                     write_mask;
   entry_t                                              write_entry;
+  logic                                                write_entry_valid;
+  logic       [    QueueLines-1:0]                     next_free;
+  entry_t                                              next_entry;
+  logic                                                next_any;
   logic       [    QueueLines-1:0]                     release_mask;
   logic       [    QueueLines-1:0]                     join_mask;
   logic       [    QueueLines-1:0]                     lookup_match;
@@ -168,16 +172,35 @@ module dpf_hwc_wq
   // An entry read by a pending history answer is held until that read is done
   assign free_entries = ~busy_q & ~pinned_i;
 
+  // The entry for the next line is chosen a cycle ahead, so the search over
+  // the queue does not drive the entry write enables. A free entry stays
+  // free until it is written, because only a queued line can be pinned.
   always_comb begin
-    write_entry = '0;
+    next_free = free_entries;
+    if (write_entry_valid) begin
+      next_free[write_entry] = 1'b0;
+    end
+    next_entry = '0;
+    next_any   = 1'b0;
     for (int i = QueueLines - 1; i >= 0; i--) begin
-      if (free_entries[i]) begin
-        write_entry = entry_t'(i);
+      if (next_free[i]) begin
+        next_entry = entry_t'(i);
+        next_any   = 1'b1;
       end
     end
   end
 
-  assign write_ready_o = (free_entries != '0) && order_ready;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_entry       <= '0;
+      write_entry_valid <= 1'b0;
+    end else if (write_valid_i || !write_entry_valid) begin
+      write_entry       <= next_entry;
+      write_entry_valid <= next_any;
+    end
+  end
+
+  assign write_ready_o = write_entry_valid && order_ready;
 
   always_comb begin
     write_mask              = '0;
@@ -600,8 +623,12 @@ module dpf_hwc_wq
   else $error("dpf_hwc_wq: arrival order overflow");
   a_write_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    write_valid_i |-> !busy_q[write_entry] && !visible_q[write_entry])
+    write_valid_i |-> !busy_q[write_entry] && !visible_q[write_entry] && !pinned_i[write_entry])
   else $error("dpf_hwc_wq: write to an entry in use");
+  a_next_entry_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_entry_valid |-> free_entries[write_entry])
+  else $error("dpf_hwc_wq: entry chosen ahead is no longer free");
   a_release_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wrsp_valid_i |-> 32'(wrsp_i.tag) < BurstSlots && burst_busy_q[release_burst])

@@ -77,6 +77,8 @@ module dpf_top
   logic                                                       ifl_walk_done;
   logic                                                       ifl_walk_failed;
   logic            [        NumCores-1:0]                     drain_done;
+  logic            [        NumCores-1:0]                     hist_busy;
+  logic            [        NumCores-1:0]                     ring_hold;
   mif_err_t                                                   mif_err;
   lookahead_t      [        NumCores-1:0]                     lookahead;
   sample_exp_t     [        NumCores-1:0]                     sample_exp;
@@ -253,7 +255,9 @@ module dpf_top
     .rd_req_ready_i  (hist_rd_req_ready),
     .rdata_valid_i   (hist_rdata_valid),
     .rdata_i         (hist_rdata),
-    .drain_done_o    (drain_done)
+    .drain_done_o    (drain_done),
+    .ring_hold_i     (ring_hold),
+    .hist_busy_o     (hist_busy)
   );
 
   dpf_mif #(
@@ -453,6 +457,8 @@ module dpf_top
     .ifl_walk_done_i  (ifl_walk_done),
     .ifl_walk_failed_i(ifl_walk_failed),
     .drain_done_i     (drain_done),
+    .hist_busy_i      (hist_busy),
+    .ring_hold_o      (ring_hold),
     .err_i            (mif_err),
     .lookahead_i      (lookahead),
     .sample_exp_i     (sample_exp),

@@ -18,6 +18,8 @@ module hwc_forward_fv
   input logic                      req_core_i,
   input seq_t                      req_seq_i,
   input stream_id_t                req_stream_i,
+  input hist_slot_t                req_slot_i,
+  input logic                      hold_i,
   input logic                      wr_req_ready_i,
   input logic                      wdata_ready_i,
   input logic                      wrsp_valid_i,
@@ -33,12 +35,14 @@ module hwc_forward_fv
   // Configuration
   // ==========================================================================
 
-  // One core, a write queue of eight lines and the smallest ring of 64 lines
+  // One core, a write queue of eight lines, the smallest ring of 64 lines and
+  // four history read IDs, so that the combiner keeps eight read tags
   function automatic dpf_cfg_t harness_cfg();
     dpf_cfg_t cfg = SmallCfg;
     cfg.NumCores        = 1;
     cfg.NumStreams      = 4;
     cfg.WriteQueueLines = 8;
+    cfg.AxiReadIds      = cfg.AxiIndexReadIds + 4;
     return cfg;
   endfunction
 
@@ -69,6 +73,7 @@ module hwc_forward_fv
   logic                      rd_req_valid;
   mif_req_t                  rd_req;
   logic                      drain_done;
+  logic                      hist_busy;
   mif_wrsp_t                 wrsp;
   mif_rdata_t                rdata;
   logic                      wrsp_valid;
@@ -91,6 +96,7 @@ module hwc_forward_fv
     hist_req.core    = core_id_t'(req_core_i);
     hist_req.seq     = req_seq_i;
     hist_req.stream  = req_stream_i;
+    hist_req.slot    = req_slot_i;
   end
 
   // Responses only for tags in flight, reads in two beats
@@ -160,7 +166,9 @@ module hwc_forward_fv
     .rd_req_ready_i  (rd_req_ready_i),
     .rdata_valid_i   (rdata_valid),
     .rdata_i         (rdata),
-    .drain_done_o    (drain_done)
+    .drain_done_o    (drain_done),
+    .ring_hold_i     (hold_i),
+    .hist_busy_o     (hist_busy)
   );
 
   // ==========================================================================
@@ -231,14 +239,17 @@ module hwc_forward_fv
   // the tracked stream is known by its stream. The window is judged against
   // the model when the request is sent and when it is answered, because the
   // line count only grows.
-  logic req_fire;
-  logic track_req;
-  logic track_open_q;
-  seq_t req_seq_q;
-  logic req_core_q;
-  logic req_old_q;
-  logic req_after_rec_q;
-  logic track_rsp;
+  logic       req_fire;
+  logic       track_req;
+  logic       track_open_q;
+  seq_t       req_seq_q;
+  logic       req_core_q;
+  logic       req_old_q;
+  logic       req_after_rec_q;
+  hist_slot_t req_slot_q;
+  logic       req_held_all_q;
+  logic       req_held_any_q;
+  logic       track_rsp;
 
   assign req_valid = req_valid_i && !(req_stream_i == track_stream_i && track_open_q);
   assign req_fire  = req_valid && hist_req_ready;
@@ -257,9 +268,22 @@ module hwc_forward_fv
     end
   end
 
+  // Ring hold over the life of the tracked request, from its acceptance to
+  // the cycle before its answer
+  always_ff @(posedge clk_i) begin
+    if (track_req) begin
+      req_held_all_q <= hold_i;
+      req_held_any_q <= hold_i;
+    end else if (track_open_q) begin
+      req_held_all_q <= req_held_all_q && hold_i;
+      req_held_any_q <= req_held_any_q || hold_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (track_req) begin
       req_seq_q       <= req_seq_i;
+      req_slot_q      <= req_slot_i;
       req_core_q      <= req_core_i;
       req_old_q       <= (model_seq_q >= seq_t'(64)) && (req_seq_i <= model_seq_q - seq_t'(64));
       req_after_rec_q <= track_taken_q;
@@ -275,6 +299,13 @@ module hwc_forward_fv
   logic rsp_recorded;
   logic rsp_filled;
   logic rsp_stale;
+  logic rsp_unwritten;
+  logic rsp_token;
+  logic busy_open;
+  logic held_no_read;
+  logic read_wait_q;
+  logic hold_q;
+  logic read_new;
   logic read_after_write;
 
   assign is_track_line = !req_core_q && req_seq_q == track_seq;
@@ -285,8 +316,26 @@ module hwc_forward_fv
                              hist_rsp.line.slot[track_slot_i] == track_addr_q);
   assign rsp_filled       = !(track_rsp && is_track_line && local_ok && req_after_rec_q) ||
                             hist_rsp.filled > track_slot_i;
-  assign rsp_stale        = !(track_rsp && (req_core_q || req_seq_q > model_seq_q || req_old_q)) ||
+  assign rsp_stale        = !(track_rsp && (req_core_q || req_old_q || req_held_all_q)) ||
                             hist_rsp.status == HistStale;
+  assign rsp_unwritten    = !(track_rsp && !req_core_q && req_seq_q > model_seq_q &&
+                              !req_held_any_q) || hist_rsp.status == HistUnwritten;
+  assign rsp_token = !track_rsp || (hist_rsp.slot == req_slot_q && hist_rsp.seq == req_seq_q);
+  assign busy_open = !(track_open_q && !track_rsp && !req_core_q) || hist_busy;
+
+  // A memory read is requested in the cycle after its lookup
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_wait_q <= 1'b0;
+      hold_q      <= 1'b0;
+    end else begin
+      read_wait_q <= rd_req_valid && !rd_req_ready_i;
+      hold_q      <= hold_i;
+    end
+  end
+
+  assign read_new = rd_req_valid && !read_wait_q;
+  assign held_no_read = !(read_new && hold_q);
   assign read_after_write = !(rd_req_valid && rd_req.addr == track_line_addr && track_taken_q) ||
                             track_written_q;
 
@@ -317,6 +366,10 @@ module hwc_forward_fv
       a_forward_recorded : assert (rsp_recorded);
       a_forward_filled : assert (rsp_filled);
       a_outside_stale : assert (rsp_stale);
+      a_ahead_unwritten : assert (rsp_unwritten);
+      a_token_echo : assert (rsp_token);
+      a_busy_open : assert (busy_open);
+      a_held_no_read : assert (held_no_read);
       a_read_after_write : assert (read_after_write);
     end
   end
@@ -334,9 +387,28 @@ module hwc_forward_fv
 
   a_outside_stale :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    track_rsp && (req_core_q || req_seq_q > model_seq_q || req_old_q) |->
-    hist_rsp.status == HistStale)
-  else $error("hwc_forward_fv: read outside the window not answered stale");
+    track_rsp && (req_core_q || req_old_q || req_held_all_q) |-> hist_rsp.status == HistStale)
+  else $error("hwc_forward_fv: read below the window or of a held ring not answered stale");
+
+  a_ahead_unwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    track_rsp && !req_core_q && req_seq_q > model_seq_q && !req_held_any_q |->
+    hist_rsp.status == HistUnwritten)
+  else $error("hwc_forward_fv: read beyond the current line not answered as not yet written");
+
+  a_token_echo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    track_rsp |-> hist_rsp.slot == req_slot_q && hist_rsp.seq == req_seq_q)
+  else $error("hwc_forward_fv: answer does not carry the request's token");
+
+  a_busy_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    track_open_q && !track_rsp && !req_core_q |-> hist_busy)
+  else $error("hwc_forward_fv: ring not busy with a read in progress");
+
+  a_held_no_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_new |-> !hold_q)
+  else $error("hwc_forward_fv: memory read of a held ring");
 
   a_read_after_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -24,6 +24,8 @@ module hwc_forward_tb;
   logic                       req_core;
   seq_t                       req_seq;
   stream_id_t                 req_stream;
+  hist_slot_t                 req_slot;
+  logic                       hold;
   logic                       wr_req_ready;
   logic                       wdata_ready;
   logic                       wrsp_valid;
@@ -36,6 +38,7 @@ module hwc_forward_tb;
   int unsigned                run_cycles;
   int unsigned                forwarded;
   int unsigned                stale;
+  int unsigned                unwritten;
 
   always #5 clk_i = !clk_i;
 
@@ -67,6 +70,8 @@ module hwc_forward_tb;
       default: req_seq = seq_t'(track_seq);
     endcase
     req_stream   = chance(30) ? track_stream : stream_id_t'($urandom);
+    req_slot     = hist_slot_t'($urandom);
+    hold         = (hold && chance(80)) || chance(3);
     wr_req_ready = chance(70);
     wdata_ready  = chance(70);
     wrsp_valid   = chance(30);
@@ -90,6 +95,8 @@ module hwc_forward_tb;
     .req_core_i    (req_core),
     .req_seq_i     (req_seq),
     .req_stream_i  (req_stream),
+    .req_slot_i    (req_slot),
+    .hold_i        (hold),
     .wr_req_ready_i(wr_req_ready),
     .wdata_ready_i (wdata_ready),
     .wrsp_valid_i  (wrsp_valid),
@@ -113,6 +120,9 @@ module hwc_forward_tb;
     if (rst_ni && u_fv.track_rsp && u_fv.hist_rsp.status == HistStale) begin
       stale++;
     end
+    if (rst_ni && u_fv.track_rsp && u_fv.hist_rsp.status == HistUnwritten) begin
+      unwritten++;
+    end
   end
 
   // Each episode starts from reset with a new tracked record and stream
@@ -122,6 +132,8 @@ module hwc_forward_tb;
     end
     forwarded = 0;
     stale     = 0;
+    unwritten = 0;
+    hold      = 1'b0;
     cycles    = 0;
     while (cycles < run_cycles) begin
       rst_ni       = 1'b0;
@@ -137,12 +149,13 @@ module hwc_forward_tb;
         cycles++;
       end
     end
-    if (forwarded == 0 || stale == 0) begin
-      $fatal(1, "hwc_forward_tb: stimulus reached %0d forwarded and %0d stale answers", forwarded,
-             stale);
+    if (forwarded == 0 || stale == 0 || unwritten == 0) begin
+      $fatal(1,
+             "hwc_forward_tb: stimulus reached %0d forwarded, %0d stale and %0d unwritten answers",
+             forwarded, stale, unwritten);
     end
-    $display("hwc_forward_tb: PASS %0d cycles, %0d forwarded, %0d stale answers", cycles,
-             forwarded, stale);
+    $display("hwc_forward_tb: PASS %0d cycles, %0d forwarded, %0d stale, %0d unwritten answers",
+             cycles, forwarded, stale, unwritten);
     $finish;
   end
 

@@ -67,6 +67,8 @@ module tb_csr_env
   logic                         ifl_walk_done;
   logic                         ifl_walk_failed;
   logic          [NumCores-1:0] drain_done;
+  logic          [NumCores-1:0] hist_busy;
+  logic          [NumCores-1:0] ring_hold;
   mif_err_t                     err;
   lookahead_t    [NumCores-1:0] lookahead;
   sample_exp_t   [NumCores-1:0] sample_exp;
@@ -97,6 +99,8 @@ module tb_csr_env
     .ifl_walk_done_i  (ifl_walk_done),
     .ifl_walk_failed_i(ifl_walk_failed),
     .drain_done_i     (drain_done),
+    .hist_busy_i      (hist_busy),
+    .ring_hold_o      (ring_hold),
     .err_i            (err),
     .lookahead_i      (lookahead),
     .sample_exp_i     (sample_exp),
@@ -208,6 +212,7 @@ module tb_csr_env
     ifl_walk_done   = 1'b0;
     ifl_walk_failed = 1'b0;
     drain_done      = '0;
+    hist_busy       = '0;
     err             = '0;
     rec_cnt         = '0;
     str_cnt         = '0;
@@ -878,6 +883,132 @@ module tb_csr_env
   endtask
 
   // --------------------------------------------------------------------------
+  // Ring writes and drain against history reads in progress
+  // --------------------------------------------------------------------------
+
+  // A ring-register write completes in the first access cycle after a cycle
+  // with no history read of its ring in progress. The ring is held from the
+  // cycle after the first access cycle until the cycle after the write
+  // lands, and while the core is drained.
+  task automatic held_ring_write(int k, int offset, logic [31:0] data, int busy_cycles);
+    int          waits;
+    logic [15:0] addr;
+    bit          busy_before;
+    addr = core_addr(k, offset);
+    if (busy_cycles > 0) hist_busy[k] = 1'b1;
+    apb_req.psel    = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite  = 1'b1;
+    apb_req.paddr   = addr;
+    apb_req.pwdata  = data;
+    apb_req.pstrb   = 4'hf;
+    apb_req.pprot   = 3'($urandom);
+    step();
+    apb_req.penable = 1'b1;
+    #7;
+    if (apb_rsp.pready) m.fail("PREADY in the first access cycle");
+    if (ring_hold[k] !== m.m_drained[k]) m.fail("ring held before the first access cycle ended");
+    busy_before = hist_busy[k];
+    step();
+    waits = 1;
+    forever begin
+      #7;
+      if (ring_hold[k] !== 1'b1) m.fail($sformatf("ring %0d not held during its write", k));
+      for (int c = 0; c < NumCores + unroll_guard; c++) begin
+        if ((c != k) && (ring_hold[c] !== m.m_drained[c])) begin
+          m.fail($sformatf("ring %0d held by a write to ring %0d", c, k));
+        end
+      end
+      if (apb_rsp.pready !== !busy_before) begin
+        m.fail($sformatf(
+               "PREADY %b after a cycle with reads in progress %b, wait %0d",
+               apb_rsp.pready,
+               busy_before,
+               waits
+               ));
+      end
+      if (apb_rsp.pready) break;
+      check_outputs();
+      busy_before = hist_busy[k];
+      step();
+      waits++;
+      if (waits >= busy_cycles) hist_busy[k] = 1'b0;
+      if (waits > busy_cycles + 4) begin
+        m.fail("held write never completed");
+        break;
+      end
+    end
+    if (apb_rsp.pslverr) m.fail("PSLVERR on a ring write");
+    step();
+    apb_req.psel    = 1'b0;
+    apb_req.penable = 1'b0;
+    m.model_write(addr, data, 4'hf);
+    #1;
+    if (ring_hold[k] !== 1'b1) m.fail("ring hold ended in the cycle the write landed");
+    step();
+    #1;
+    if (ring_hold[k] !== m.m_drained[k]) m.fail("ring hold did not end after the write");
+    check_outputs();
+  endtask
+
+  task automatic test_ring_hold();
+    int k;
+    int offset;
+    int busy_cycles;
+    bring_up(1'b1);
+    for (int n = 0; n < 20 + unroll_guard; n++) begin
+      k           = $urandom % NumCores;
+      offset      = (n % 3 == 0) ? OffRingBaseLo : (n % 3 == 1) ? OffRingBaseHi : OffRingSize;
+      busy_cycles = (n < 3) ? n : $urandom_range(0, 20);
+      // Reads of other rings never hold the write
+      for (int c = 0; c < NumCores + unroll_guard; c++) hist_busy[c] = (c != k) && ($urandom % 2);
+      held_ring_write(k, offset, $urandom, busy_cycles);
+      hist_busy    = '0;
+
+      // Reads and other registers of the core are not held
+      hist_busy[k] = 1'b1;
+      csr_check(core_addr(k, offset));
+      csr_write(core_addr(k, OffCoreCtrl), 32'h0000_0111);
+      check_outputs();
+      hist_busy[k] = 1'b0;
+    end
+
+    // Drain completes only once no read of the ring is in progress
+    for (int n = 0; n < 3 + unroll_guard; n++) begin
+      k = $urandom % NumCores;
+      csr_write(AddrMaintCmd, OpDrain | (k << 8));
+      #1;
+      if (ring_hold[k] !== 1'b1) m.fail("ring not held while its core drains");
+      hist_busy[k]  = 1'b1;
+      drain_done[k] = 1'b1;
+      step(8);
+      csr_check(AddrMaintStatus);
+      csr_check(core_addr(k, OffCoreStatus));
+      hist_busy[k] = 1'b0;
+      step();
+      m.model_finish();
+      step(2);
+      check_outputs();
+      csr_check(AddrMaintStatus);
+      csr_check(core_addr(k, OffCoreStatus));
+
+      // A drained core's ring stays held, and a ring write still waits
+      held_ring_write(k, OffRingBaseLo, $urandom, 0);
+      held_ring_write(k, OffRingSize, $urandom_range(6, 24), 5);
+      if (ring_hold[k] !== 1'b1) m.fail("drained ring not held");
+      csr_write(core_addr(k, OffCoreCtrl), 32'h0000_0111);
+      step();
+      #1;
+      if (ring_hold[k] !== 1'b0) m.fail("ring still held after the drain was released");
+      drain_done[k] = 1'b0;
+      check_outputs();
+      csr_write(AddrMaintStatus, 32'h2);
+      csr_write(AddrIrqStatus, 32'h2);
+    end
+    check_all_registers();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Error log, overflow, recording disable and interrupt
   // --------------------------------------------------------------------------
 
@@ -1314,6 +1445,7 @@ module tb_csr_env
       "reject":       test_reject();
       "flush":        test_flush();
       "drain":        test_drain();
+      "ring_hold":    test_ring_hold();
       "errors":       test_errors();
       "counters":     test_counters();
       "ring_reset":   test_ring_reset();

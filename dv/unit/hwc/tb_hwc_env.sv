@@ -18,7 +18,8 @@ module tb_hwc_env
 
   localparam int unsigned NumCores = Cfg.NumCores;
   localparam int unsigned FifoDepth = Cfg.RecFifoDepth;
-  localparam int unsigned ReadTags = 24;
+  // The combiner keeps four read tags more than the manager's history read IDs
+  localparam int unsigned ReadTags = Cfg.AxiReadIds - Cfg.AxiIndexReadIds + 4;
   localparam int unsigned WriteTags = 14;
   localparam longint unsigned SeqMask = (64'd1 << SeqWidth) - 1;
 
@@ -50,6 +51,8 @@ module tb_hwc_env
   logic                       rdata_valid;
   mif_rdata_t                 rdata;
   logic        [NumCores-1:0] drain_done;
+  logic        [NumCores-1:0] ring_hold;
+  logic        [NumCores-1:0] hist_busy;
 
   string                      test_name;
   int unsigned                seed;
@@ -89,7 +92,9 @@ module tb_hwc_env
     .rd_req_ready_i  (rd_req_ready),
     .rdata_valid_i   (rdata_valid),
     .rdata_i         (rdata),
-    .drain_done_o    (drain_done)
+    .drain_done_o    (drain_done),
+    .ring_hold_i     (ring_hold),
+    .hist_busy_o     (hist_busy)
   );
 
   initial begin
@@ -109,6 +114,7 @@ module tb_hwc_env
   int unsigned b_lat_max;
   int unsigned r_lat_min;
   int unsigned r_lat_max;
+  int unsigned r_ids;  // read slave IDs, 0 for no limit
   bit b_hold;  // withhold every B response
   bit r_hold;  // withhold every read beat
   bit b_err_next;  // next B response carries an error
@@ -403,9 +409,11 @@ module tb_hwc_env
     bit          torn;
   } rread_t;
 
-  rread_t      r_out     [       $];
-  bit          rtag_busy [ReadTags];
+  rread_t      r_out             [       $];
+  bit          rtag_busy         [ReadTags];
   int unsigned rd_reqs;
+  int unsigned busy_cycles;
+  int unsigned queue_full_cycles;
   int unsigned r_max_out;
 
   // Torn read hook: the first beat is taken from memory as it is when the
@@ -439,6 +447,9 @@ module tb_hwc_env
   typedef struct {
     int unsigned core;
     u64          seq;
+    hist_slot_t  slot;
+    bit          hold_accept;
+    bit          hold_seen;
     u64          cur_accept;
     int unsigned count_accept;
     u64          fv_accept;
@@ -468,6 +479,7 @@ module tb_hwc_env
   int unsigned h_open;
   int unsigned h_queue;
   int unsigned h_error;
+  int unsigned h_unwritten;
   bit          expect_read_errors;
   int          h_stream_pick;
 
@@ -475,36 +487,54 @@ module tb_hwc_env
     hreq_t r;
     r.core   = c;
     r.seq    = seq & SeqMask;
+    r.slot   = hist_slot_t'($urandom);
     r.serial = h_serial++;
     h_todo.push_back(r);
     return r.serial;
   endfunction
 
+  // The answer is judged against the model at acceptance and at the answer,
+  // because the lookup happens in between and the line count only grows. A
+  // failed ring or a held ring answers stale. A seq beyond the current line
+  // is not yet written, and only the lower window bound makes a seq stale.
   function automatic void check_response(hreq_t r, hist_rsp_t p);
     u64         cur_r;
     u64         lines;
+    bit         blocked_possible;
+    bit         blocked_required;
     bit         stale_possible;
     bit         stale_required;
+    bit         unwritten_possible;
+    bit         unwritten_required;
     u64         key;
     hist_line_t line;
     hrsp_t      log;
     cur_r = m_seq[r.core];
     lines = ring_lines(r.core);
     key = key_of(r.core, r.seq);
-    stale_possible = (r.seq > r.cur_accept)
+    blocked_possible = m_failed[r.core] || r.failed_accept || r.hold_seen;
+    blocked_required = (r.failed_accept && m_failed[r.core])
+                    || (r.hold_accept && ring_hold[r.core]);
+    stale_possible = blocked_possible
                   || ((r.seq <= cur_r) && (cur_r - r.seq >= lines))
-                  || (r.seq < m_first_valid[r.core]) || m_failed[r.core] || r.failed_accept;
-    stale_required = (r.seq > cur_r)
+                  || (r.seq < m_first_valid[r.core]);
+    stale_required = blocked_required
                   || ((r.seq <= r.cur_accept) && (r.cur_accept - r.seq >= lines))
-                  || ((r.seq < r.fv_accept) && (r.seq < m_first_valid[r.core]))
-                  || (r.failed_accept && m_failed[r.core]);
-    line = hist_line_t'(p.line);
-    log.done = 1'b1;
-    log.status = p.status;
-    log.from_mem = p.from_mem;
-    log.filled = p.filled;
-    log.line = line;
-    log.cycle = now;
+                  || ((r.seq < r.fv_accept) && (r.seq < m_first_valid[r.core]));
+    unwritten_possible = (r.seq > r.cur_accept) && !blocked_required;
+    unwritten_required = (r.seq > cur_r) && !blocked_possible;
+    if ((p.slot != r.slot) || (u64'(p.seq) != r.seq)) begin
+      fail($sformatf(
+           "answer token slot %0d seq %0h, request slot %0d seq %0h", p.slot, p.seq, r.slot, r.seq
+           ));
+    end
+    line            = hist_line_t'(p.line);
+    log.done        = 1'b1;
+    log.status      = p.status;
+    log.from_mem    = p.from_mem;
+    log.filled      = p.filled;
+    log.line        = line;
+    log.cycle       = now;
     h_log[r.serial] = log;
     case (p.status)
       HistStale: begin
@@ -514,6 +544,22 @@ module tb_hwc_env
                "core %0d seq %0h answered stale inside the window (cur %0h)", r.core, r.seq, cur_r
                ));
         end
+        if (unwritten_required) begin
+          fail($sformatf("core %0d seq %0h beyond current %0h answered stale", r.core, r.seq, cur_r
+               ));
+        end
+      end
+      HistUnwritten: begin
+        h_unwritten++;
+        if (!unwritten_possible) begin
+          fail($sformatf(
+               "core %0d seq %0h answered not yet written (cur %0h at acceptance)",
+               r.core,
+               r.seq,
+               r.cur_accept
+               ));
+        end
+        if (p.from_mem) fail("not-yet-written answer from memory");
       end
       HistError: begin
         h_error++;
@@ -521,7 +567,9 @@ module tb_hwc_env
         if (!p.from_mem) fail("error answer not from memory");
       end
       HistOk: begin
-        if (stale_required) begin
+        if (unwritten_required) begin
+          fail($sformatf("core %0d seq %0h beyond current %0h answered ok", r.core, r.seq, cur_r));
+        end else if (stale_required) begin
           fail($sformatf(
                "core %0d seq %0h answered ok outside the window (cur %0h accept %0h)",
                r.core,
@@ -632,10 +680,29 @@ module tb_hwc_env
         end
         if (placed > UpdLanes) fail($sformatf("%0d records taken in one cycle", placed));
 
+        // Reads in progress per ring, from acceptance until the answer
+        begin
+          logic [NumCores-1:0] busy_expected;
+          busy_expected = '0;
+          for (int s = 0; s < MaxStreams; s++) begin
+            if (h_busy[s] && !(hist_rsp.valid && (int'(hist_rsp.stream) == s))) begin
+              busy_expected[h_out[s].core] = 1'b1;
+              if (ring_hold[h_out[s].core]) h_out[s].hold_seen = 1'b1;
+            end
+          end
+          if (hist_busy !== busy_expected) begin
+            fail($sformatf("hist_busy %b, expected %b", hist_busy, busy_expected));
+          end
+          if (hist_busy != 0) busy_cycles++;
+        end
+        if (!u_dut.write_ready) queue_full_cycles++;
+
         // History requests
         if (hist_req.valid && hist_req_ready) begin
           hreq_t r;
           r                      = h_todo.pop_front();
+          r.hold_accept          = ring_hold[r.core];
+          r.hold_seen            = ring_hold[r.core];
           r.cur_accept           = m_seq[r.core];
           r.count_accept         = m_count[r.core];
           r.fv_accept            = m_first_valid[r.core];
@@ -731,6 +798,7 @@ module tb_hwc_env
             hist_req.seq    = seq_t'(h_todo[0].seq);
             hist_req.stream = stream_id_t'(s);
             hist_req.gen    = h_gen[s];
+            hist_req.slot   = h_todo[0].slot;
           end
         end
       end
@@ -753,8 +821,10 @@ module tb_hwc_env
       end
 
       // Read slave, one beat per cycle, tags interleaved
-      rd_req_ready <= ($urandom_range(0, 99) < ar_ready_pct);
-      rdata_valid  <= 1'b0;
+      rd_req_ready <= ($urandom_range(
+          0, 99
+      ) < ar_ready_pct) && ((r_ids == 0) || (r_out.size() < r_ids));
+      rdata_valid <= 1'b0;
       if (!r_hold && (r_out.size() != 0)) begin
         int due[$];
         due.delete();
@@ -893,6 +963,7 @@ module tb_hwc_env
     b_lat_max          = 20;
     r_lat_min          = 5;
     r_lat_max          = 30;
+    r_ids              = 0;
     b_hold             = 1'b0;
     r_hold             = 1'b0;
     b_err_next         = 1'b0;
@@ -955,7 +1026,10 @@ module tb_hwc_env
     OpRandom,        // a cycles of random traffic
     OpSaturate,      // a cycles at four records per cycle, mean B latency b
     OpDrainStarved,  // drain of core 0 under saturation at mean B latency a
-    OpDrainAll
+    OpDrainAll,
+    OpHold,          // ring_hold of core a set to b
+    OpExpectBusy,    // hist_busy of core a equals b
+    OpBudget         // read rate at read latency a with b slave IDs (0 none)
   } op_e;
 
   typedef struct {
@@ -1176,6 +1250,53 @@ module tb_hwc_env
     wait_until_reads_done(5000);
   endtask
 
+  // History lines are read at one request per cycle from memory, whose
+  // answer takes a fixed latency. The rate of memory reads over the steady
+  // part must carry one line per 3 cycles.
+  task automatic run_budget(input int unsigned latency, input int unsigned ids);
+    localparam int unsigned Lines = 40;
+    localparam int unsigned Reads = 600;
+    localparam int unsigned WindowFirst = 100;
+    localparam int unsigned WindowLast = 500;
+    u64          first_at;
+    u64          last_at;
+    int unsigned base;
+    int unsigned issued;
+    real         rate;
+    fill_lines(0, Lines);
+    wait_written(20000);
+    r_lat_min = latency;
+    r_lat_max = latency;
+    r_ids     = ids;
+    base      = rd_reqs;
+    issued    = 0;
+    first_at  = 0;
+    last_at   = 0;
+    while (rd_reqs - base < WindowLast) begin
+      while ((issued < Reads) && (h_todo.size() < 4)) begin
+        void'(issue_read(0, issued % Lines));
+        issued++;
+      end
+      step(1);
+      if ((first_at == 0) && (rd_reqs - base >= WindowFirst)) first_at = now;
+      if (rd_reqs - base >= WindowLast) last_at = now;
+      if (now > first_at + 100000 && first_at != 0) break;
+    end
+    wait_until_reads_done(20000);
+    if (last_at <= first_at) begin
+      fail("read budget window not reached");
+    end else begin
+      rate = real'(WindowLast - WindowFirst) / real'(last_at - first_at);
+      $display("read budget: %0d memory reads in %0d cycles, %.3f lines per cycle at latency %0d%s",
+               WindowLast - WindowFirst, last_at - first_at, rate, latency,
+               (ids == 0) ? "" : $sformatf(" with %0d slave IDs", ids));
+      if ((ids == 0) && (3 * (WindowLast - WindowFirst) < last_at - first_at)) begin
+        fail("memory reads below one line per 3 cycles");
+      end
+    end
+    r_ids = 0;
+  endtask
+
   // --------------------------------------------------------------------------
   // Interpreter
   // --------------------------------------------------------------------------
@@ -1293,6 +1414,14 @@ module tb_hwc_env
         OpSaturate:     run_saturation(x.a, int'(x.b));
         OpDrainStarved: run_drain_starved(int'(x.a));
         OpDrainAll:     drain_all(20000);
+        OpHold: begin
+          ring_hold[x.a] = x.b[0];
+          step(1);
+        end
+        OpExpectBusy: begin
+          if (hist_busy[x.a] != x.b[0]) fail($sformatf("%s: hist_busy %b", x.what, hist_busy));
+        end
+        OpBudget:       run_budget(int'(x.a), int'(x.b));
         default:        fail("unknown step");
       endcase
     end
@@ -1357,7 +1486,7 @@ module tb_hwc_env
     add(OpMark);
     read_expect(0, 3, HistStale, 1'b0, -1, "pointer overwritten by the wrap");
     read_expect(0, 6, HistStale, 1'b0, -1, "seq equal to current minus ring lines");
-    read_expect(0, 71, HistStale, 1'b0, -1, "seq above current");
+    read_expect(0, 71, HistUnwritten, 1'b0, -1, "seq above current");
     add(OpNoMemory, .what("stale reads"));
     read_expect(0, 7, HistOk, 1'b1, 12, "oldest line in the window");
     read_expect(0, 69, HistOk, 1'b1, 12, "newest written line");
@@ -1370,7 +1499,7 @@ module tb_hwc_env
     add(OpFill, 2, 0);
     add(OpWaitWritten);
     read_expect(0, 0, HistOk, 1'b1, 12, "young ring, seq 0");
-    read_expect(0, 3, HistStale, 1'b0, -1, "young ring, seq above current");
+    read_expect(0, 3, HistUnwritten, 1'b0, -1, "young ring, seq above current");
     // First valid seq after a ring reset
     add(OpRingReset, 0);
     add(OpMark);
@@ -1534,20 +1663,83 @@ module tb_hwc_env
   endfunction
 
   function automatic void script_read_tags();
-    add(OpFill, 30, 0);
+    add(OpFill, ReadTags + 6, 0);
     add(OpWaitWritten);
     add(OpMark);
     add(OpKnob, KnobRHold, 1);
-    for (int i = 0; i < 30; i++) add(OpIssue, 0, i);
+    for (int i = 0; i < ReadTags + 6; i++) add(OpIssue, 0, i);
     add(OpStep, 200);
     add(OpMemoryReads, ReadTags, .what("reads held at the tag limit"));
     add(OpKnob, KnobRHold, 0);
     add(OpWaitReads);
-    add(OpMemoryReads, 30, .what("every read went to memory"));
+    add(OpMemoryReads, ReadTags + 6, .what("every read went to memory"));
     // A read that fails
     add(OpKnob, KnobReadErrors, 1);
     add(OpKnob, KnobRErr, 1);
     read_expect(0, 5, HistError, 1'b1, -1, "read with an error response");
+    add(OpDrainAll);
+  endfunction
+
+  // A stream head in the open line reads the open line and the lines after
+  // it: the open line is partial, the later ones are not yet written, and
+  // none of them reads memory. Once the line closes the next one is open.
+  function automatic void script_unwritten_ahead();
+    add(OpFill, 3, 0);
+    add(OpPush, 4, 0);
+    add(OpMark);
+    read_expect(0, 3, HistOk, 1'b0, 4, "open line");
+    read_expect(0, 4, HistUnwritten, 1'b0, -1, "line after the open line");
+    read_expect(0, 5, HistUnwritten, 1'b0, -1, "two lines after the open line");
+    read_expect(0, u64'(1) << 40, HistUnwritten, 1'b0, -1, "far beyond the open line");
+    read_expect(1, 1, HistUnwritten, 1'b0, -1, "line after an empty open line");
+    add(OpNoMemory, .what("reads at and beyond the open line"));
+    add(OpPush, 8, 0);
+    read_expect(0, 4, HistOk, 1'b0, 0, "next line once open");
+    add(OpWaitWritten);
+    read_expect(0, 3, HistOk, 1'b1, 12, "line closed after the reads");
+    read_expect(0, 2, HistOk, 1'b1, 12, "line before it");
+    // A failed ring answers stale wherever the seq lies
+    add(OpKnob, KnobBErr, 1);
+    add(OpFill, 1, 2);
+    add(OpWaitWritten);
+    add(OpExpectFailed, 2, .what("write error"));
+    read_expect(2, 3, HistStale, 1'b0, -1, "beyond the open line of a failed ring");
+    add(OpRingReset, 2);
+    read_expect(2, 3, HistUnwritten, 1'b0, -1, "beyond the open line after re-enable");
+    add(OpDrainAll);
+  endfunction
+
+  // Reads in progress per ring, and a held ring answering stale
+  function automatic void script_busy_hold();
+    add(OpFill, 4, 1);
+    add(OpWaitWritten);
+    add(OpExpectBusy, 1, 0, .what("idle"));
+    add(OpKnob, KnobRHold, 1);
+    add(OpIssue, 1, 0);
+    add(OpIssue, 1, 1);
+    add(OpWaitReadOut);
+    add(OpStep, 20);
+    add(OpExpectBusy, 1, 1, .what("memory reads outstanding"));
+    add(OpExpectBusy, 0, 0, .what("other ring"));
+    // Held: later reads of the ring are stale without memory, the reads
+    // already outstanding still complete
+    add(OpHold, 1, 1);
+    add(OpMark);
+    add(OpIssue, 1, 2);
+    add(OpStep, 20);
+    add(OpMemoryReads, 0, .what("read of a held ring"));
+    add(OpKnob, KnobRHold, 0);
+    add(OpWaitReads);
+    add(OpExpectBusy, 1, 0, .what("after the outstanding reads"));
+    read_expect(1, 3, HistStale, 1'b0, -1, "queued line of a held ring");
+    read_expect(1, 4, HistStale, 1'b0, -1, "open line of a held ring");
+    read_expect(1, 9, HistStale, 1'b0, -1, "beyond the open line of a held ring");
+    read_expect(0, 0, HistOk, 1'b0, 0, "other ring while held");
+    add(OpNoMemory, .what("reads of a held ring"));
+    add(OpHold, 1, 0);
+    read_expect(1, 3, HistOk, 1'b1, 12, "after the hold");
+    // Busy through the local answers as well, checked every cycle
+    add(OpRandom, 3000);
     add(OpDrainAll);
   endfunction
 
@@ -1577,6 +1769,13 @@ module tb_hwc_env
       "torn_read":              script_torn_read();
       "drain_inv":              script_drain_inv();
       "read_tags":              script_read_tags();
+      "unwritten_ahead":        script_unwritten_ahead();
+      "busy_hold":              script_busy_hold();
+      "read_budget": begin
+        add(OpBudget, 71, 0);
+        add(OpBudget, 71, 24);
+        add(OpDrainAll);
+      end
       "r9a_reset_failed_write": script_r9a_reset_failed_write();
       "r9b_seq_wrap":           script_r9b_seq_wrap();
       "random_mix": begin
@@ -1621,6 +1820,7 @@ module tb_hwc_env
     rd_req_ready = 1'b0;
     rdata_valid  = 1'b0;
     rdata        = '0;
+    ring_hold    = '0;
     wait (enable_i === 1'b1);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "open_line_read";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1654,8 +1854,11 @@ module tb_hwc_env
     $display("lines closed %0d written %0d, bursts by lines %0d/%0d/%0d/%0d, updates %0d",
              m_closed, m_written, bursts_by_lines[1], bursts_by_lines[2], bursts_by_lines[3],
              bursts_by_lines[4], upd_seen);
-    $display("reads: stale %0d open %0d queue %0d memory %0d error %0d, memory requests %0d",
-             h_stale, h_open, h_queue, h_mem, h_error, rd_reqs);
+    $display(
+        "reads: stale %0d unwritten %0d open %0d queue %0d memory %0d error %0d, memory requests %0d",
+        h_stale, h_unwritten, h_open, h_queue, h_mem, h_error, rd_reqs);
+    $display("cycles with a read in progress %0d, with the write queue full %0d", busy_cycles,
+             queue_full_cycles);
     $display("records made %0d dropped at the FIFO %0d", src_made, src_drops);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     passed = 1'b1;
