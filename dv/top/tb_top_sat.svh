@@ -155,11 +155,11 @@ typedef struct {
 sat_reg_t sat_regs[$];
 
 // Per-core offsets of the counters that later revisions add, read only where the build maps them
-localparam logic [15:0] CntFiltInflight = 16'h7C;
-localparam logic [15:0] CntFiltHeld = 16'h80;
-localparam logic [15:0] CntFiltRecent = 16'h84;
-localparam logic [15:0] CntFiltDemand = 16'h88;
-localparam logic [15:0] CntHistStarved = 16'h8C;
+localparam logic [15:0] SatOffInflight = 16'h7C;
+localparam logic [15:0] SatOffHeld = 16'h80;
+localparam logic [15:0] SatOffRecent = 16'h84;
+localparam logic [15:0] SatOffDemand = 16'h88;
+localparam logic [15:0] SatOffStarved = 16'h8C;
 
 function automatic void sat_add(logic [15:0] addr, string name, int core, sat_kind_e kind);
   sat_reg_t entry;
@@ -182,11 +182,11 @@ endtask
 task automatic sat_list();
   bit present[5];
   logic [15:0] extra_offset[5] = '{
-      CntFiltInflight,
-      CntFiltHeld,
-      CntFiltRecent,
-      CntFiltDemand,
-      CntHistStarved
+      SatOffInflight,
+      SatOffHeld,
+      SatOffRecent,
+      SatOffDemand,
+      SatOffStarved
   };
   string extra_name[5] = '{
       "FILT_INFLIGHT",
