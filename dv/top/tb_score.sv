@@ -76,6 +76,8 @@ module tb_score
   } trigger_t;
 
   lookup_t         pending           [   NumCores] [$];
+  // Poisoned fills of this cycle, which a lookup in the same cycle still finds pending
+  flight_t         poisoned_now      [      key_t];
   miss_origin_t    recent_misses     [   NumCores] [$];
   trigger_t        triggers          [   NumCores] [$];
   longint unsigned since_reset;
@@ -523,6 +525,7 @@ module tb_score
       // ----------------------------------------------------------------------
       // Fills
       // ----------------------------------------------------------------------
+      poisoned_now.delete();
       for (int p = 0; p < NumLlcPorts; p++) begin
         if (llc_rsp_i[p].valid && flights.exists(llc_rsp_i[p].id)) begin
           flight_t fl;
@@ -561,8 +564,10 @@ module tb_score
             line_held[fl.addr]++;
           end else begin
             if (llc_rsp_i[p].poison) begin
-              if (fl.alive) count_end(fl.core, EndPoisoned, fl.note, fl.src);
-              else tb_poison_dead[fl.core]++;
+              if (fl.alive) begin
+                count_end(fl.core, EndPoisoned, fl.note, fl.src);
+                poisoned_now[key] = fl;
+              end else tb_poison_dead[fl.core]++;
             end
             bank_frees[fl.core][fl.port].push_back(cycle);
           end
@@ -606,15 +611,24 @@ module tb_score
           bit      pending_line;
           key = make_key(c, lookup_req_i[c].addr);
           pending_line = key_flights.exists(key) ||
-              (held.exists(key) && held[key].fill_cycle == cycle);
-          lk.cycle = cycle;
-          lk.addr = lookup_req_i[c].addr;
-          lk.may_hit = held.exists(key) && held[key].fill_cycle < cycle;
+              (held.exists(key) && held[key].fill_cycle == cycle) || poisoned_now.exists(key);
+
+          // The lookup makes the line pending-drop before its poisoned fill lands, so it is late
+          if (poisoned_now.exists(key)) begin
+            pf_end[EndPoisoned][poisoned_now[key].note]--;
+            pf_src[EndPoisoned][poisoned_now[key].src]--;
+            tb_poisoned[c]--;
+            count_end(c, EndLate, poisoned_now[key].note, poisoned_now[key].src);
+            poisoned_now.delete(key);
+          end
+          lk.cycle       = cycle;
+          lk.addr        = lookup_req_i[c].addr;
+          lk.may_hit     = held.exists(key) && held[key].fill_cycle < cycle;
           lk.not_pending = !pending_line;
-          lk.note = held.exists(key) ? held[key].note : NoteDemanded;
-          lk.src = held.exists(key) ? held[key].src : 0;
-          lk.data = data_read(lookup_req_i[c].addr);
-          lk.recurring = recurring(lookup_req_i[c].addr);
+          lk.note        = held.exists(key) ? held[key].note : NoteDemanded;
+          lk.src         = held.exists(key) ? held[key].src : 0;
+          lk.data        = data_read(lookup_req_i[c].addr);
+          lk.recurring   = recurring(lookup_req_i[c].addr);
           pending[c].push_back(lk);
           lookups_per_core[c]++;
           stat_lookups++;
