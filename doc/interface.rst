@@ -1375,3 +1375,7 @@ pinned lookahead reaches the 75% target. The throttle holds the lookahead
 between 4 and 8 (mean 7.1, sampled from CORE_STATUS), near that point.
 Overrun beyond the end of a scan is the largest loss at every lookahead
 from 4 up, and late lines are the largest below 4.
+
+The mixed trace of every generator over 16 cores (``make accept``, seed
+704, throttle as shipped) gives 72.4% coverage and 64.2% accuracy on the
+trace of L1 misses, where the L1 removes 1,920 of 19,429 loads.
