@@ -13,11 +13,11 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-# Verilator inlines every testbench task into each test process and expands
-# every wide operation word by word, which made the C++ of a top-level build
-# twice as large. Without both steps a top-level build compiles in two thirds
-# of the CPU time and its tests run about a third faster at -O0.
-VSIM_SIZE   := -fno-inline-funcs-eager -fno-expand
+# Verilator inlines every testbench task into each test process, which made
+# the C++ of a top-level build half as large again. -fno-expand would shrink
+# it further and speed up the runs, but tb_pbuf's replace_unlinked test fails
+# with it and passes without it, so it stays off until that is understood.
+VSIM_SIZE   := -fno-inline-funcs-eager
 
 VLINT_FLAGS := --lint-only -Wall -Isyn syn/lint.vlt
 VSIM_FLAGS  := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
