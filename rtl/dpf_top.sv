@@ -77,6 +77,7 @@ module dpf_top
   logic                                                       ifl_walk_done;
   logic                                                       ifl_walk_failed;
   logic            [        NumCores-1:0]                     drain_done;
+  logic            [        NumCores-1:0]                     hwc_hist_busy;
   logic            [        NumCores-1:0]                     hist_busy;
   logic            [        NumCores-1:0]                     ring_hold;
   mif_err_t                                                   mif_err;
@@ -261,8 +262,11 @@ module dpf_top
     .rdata_i         (hist_rdata),
     .drain_done_o    (drain_done),
     .ring_hold_i     (ring_hold),
-    .hist_busy_o     (hist_busy)
+    .hist_busy_o     (hwc_hist_busy)
   );
+
+  // Ring busy while a history read is queued in the engine or the combiner
+  assign hist_busy = hwc_hist_busy | str_ring_busy;
 
   dpf_mif #(
     .Cfg      (Cfg),

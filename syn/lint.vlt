@@ -20,4 +20,3 @@ lint_off -rule SYNCASYNCNET -file "*dpf_sync_reset.sv"
 lint_off -rule UNUSEDPARAM -file "*dpf_ram_pkg.sv" -match "*FlopMaxBits*"
 
 // The stream engine's queued ring reads are not yet read by the register block
-lint_off -rule UNUSEDSIGNAL -file "*dpf_top.sv" -match "*str_ring_busy*"
