@@ -14,8 +14,11 @@ rtl/dpf_mif_rd.sv
 rtl/dpf_mif_wr.sv
 rtl/dpf_mif.sv
 rtl/dpf_idx_admit.sv
+rtl/dpf_idx_updq_store.sv
 rtl/dpf_idx_updq.sv
+rtl/dpf_idx_place_row.sv
 rtl/dpf_idx_place.sv
+rtl/dpf_idx_array_data.sv
 rtl/dpf_idx_array.sv
 rtl/dpf_idx.sv
 rtl/dpf_ifl_walk.sv

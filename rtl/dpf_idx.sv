@@ -15,6 +15,7 @@ module dpf_idx
   input  logic          [Cfg.NumCores-1:0] pf_active_i,
   input  sample_exp_t   [Cfg.NumCores-1:0] sample_exp_i,
   input  upd_cand_t     [    UpdLanes-1:0] upd_i,
+  input  pbuf_lookup_t  [Cfg.NumCores-1:0] lookup_i,
   input  trig_req_t     [Cfg.NumCores-1:0] trig_i,
   output rsv_req_t      [   TrigLanes-1:0] rsv_req_o,
   input  logic          [   TrigLanes-1:0] rsv_gnt_i,
@@ -110,29 +111,34 @@ module dpf_idx
   // Trigger admission (cycle 2)
   // ==========================================================================
 
-  logic      [TrigLanes-1:0]               lane_read;
   logic      [TrigLanes-1:0]               lane_admit;
   trig_req_t [TrigLanes-1:0]               lane_trig;
   core_id_t  [TrigLanes-1:0]               lane_core;
   logic      [TrigLanes-1:0][SetWidth-1:0] lane_set;
   logic      [ NumCores-1:0][         1:0] refused;
   logic      [NumArrays-1:0]               arr_hold;
+  logic      [NumArrays-1:0]               arr_read;
+  logic      [NumArrays-1:0]               arr_lane;
+  row_t      [NumArrays-1:0]               arr_row;
 
   dpf_idx_admit #(
     .Cfg(Cfg)
   ) u_admit (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
+    .lookup_i    (lookup_i),
     .trig_i      (trig_i),
     .pf_active_i (pf_active_i),
     .array_hold_i(arr_hold),
     .rsv_req_o   (rsv_req_o),
     .rsv_gnt_i   (rsv_gnt_i),
-    .lane_read_o (lane_read),
     .lane_admit_o(lane_admit),
     .lane_trig_o (lane_trig),
     .lane_core_o (lane_core),
     .lane_set_o  (lane_set),
+    .array_read_o(arr_read),
+    .array_lane_o(arr_lane),
+    .array_row_o (arr_row),
     .refused_o   (refused)
   );
 
@@ -344,28 +350,11 @@ module dpf_idx
   logic          [NumArrays-1:0] arr_victim_pop;
 
   for (genvar a = 0; a < NumArrays; a++) begin : g_array
-    logic       trig_valid;
-    logic       trig_lane;
-    row_t       trig_row;
     line_addr_t trig_addr;
     vmid_t      trig_vmid;
 
-    always_comb begin
-      trig_valid = 1'b0;
-      trig_lane  = 1'b0;
-      trig_row   = row_of(lane_set[0]);
-      trig_addr  = lane_trig[0].addr;
-      trig_vmid  = lane_trig[0].vmid;
-      if (lane_read[0] && array_t'(lane_set[0]) == array_t'(a)) begin
-        trig_valid = 1'b1;
-      end else if (lane_read[1] && array_t'(lane_set[1]) == array_t'(a)) begin
-        trig_valid = 1'b1;
-        trig_lane  = 1'b1;
-        trig_row   = row_of(lane_set[1]);
-        trig_addr  = lane_trig[1].addr;
-        trig_vmid  = lane_trig[1].vmid;
-      end
-    end
+    assign trig_addr = arr_lane[a] ? lane_trig[1].addr : lane_trig[0].addr;
+    assign trig_vmid = arr_lane[a] ? lane_trig[1].vmid : lane_trig[0].vmid;
 
     dpf_idx_array #(
       .Cfg(Cfg)
@@ -377,9 +366,9 @@ module dpf_idx
       .flush_use_vmid_i(flush.use_vmid),
       .flush_asid_i    (flush.asid),
       .flush_vmid_i    (flush.vmid),
-      .trig_valid_i    (trig_valid),
-      .trig_lane_i     (trig_lane),
-      .trig_row_i      (trig_row),
+      .trig_valid_i    (arr_read[a]),
+      .trig_lane_i     (arr_lane[a]),
+      .trig_row_i      (arr_row[a]),
       .trig_addr_i     (trig_addr),
       .trig_vmid_i     (trig_vmid),
       .lane_admit_i    (lane_admit_q),
@@ -471,12 +460,17 @@ module dpf_idx
   logic          [ArrayWidth-1:0] victim_idx;
   logic                           victim_any;
 
+  // Installs are taken one at a time, so at most one array starts a stream
+  logic          [ NumArrays-1:0] start_valid;
+  idx_entry_t                     victim_any_entry;
+
   always_comb begin
-    start_any = '0;
+    start_any        = '0;
+    victim_any_entry = '0;
     for (int unsigned a = 0; a < NumArrays; a++) begin
-      if (arr_start[a].valid) begin
-        start_any = arr_start[a];
-      end
+      start_valid[a]   = arr_start[a].valid;
+      start_any        = start_any | (arr_start[a].valid ? arr_start[a] : '0);
+      victim_any_entry = victim_any_entry | (victim_gnt[a] ? arr_victim[a] : '0);
     end
   end
 
@@ -492,7 +486,11 @@ module dpf_idx
     .valid_o  (victim_any)
   );
 
-  assign arr_victim_pop = victim_gnt;
+  // The grant vector selects the victim, so its index is not used
+  logic unused_victim_idx;
+
+  assign unused_victim_idx = ^victim_idx;
+  assign arr_victim_pop    = victim_gnt;
 
   logic       start_valid_q;
   logic       victim_valid_q;
@@ -513,7 +511,7 @@ module dpf_idx
   always_ff @(posedge clk_i) begin
     start_core_q   <= start_any.core;
     start_entry_q  <= start_any.entry;
-    victim_entry_q <= arr_victim[victim_idx];
+    victim_entry_q <= victim_any_entry;
   end
 
   always_comb begin
@@ -594,6 +592,10 @@ module dpf_idx
   a_one_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(install_take_array))
   else $error("dpf_idx: install taken by two arrays");
+
+  a_one_array_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(start_valid))
+  else $error("dpf_idx: two arrays started a stream in one cycle");
 
   a_walk_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done_o |-> !walk_run_q)

@@ -9,21 +9,26 @@ module dpf_idx_admit
   localparam int unsigned NumCores  = Cfg.NumCores,
   localparam int unsigned SetWidth  = index_set_width(Cfg),
   localparam int unsigned CoreSel   = (NumCores > 1) ? $clog2(NumCores) : 1,
-  localparam int unsigned NumArrays = IndexBanks * 2
+  localparam int unsigned NumArrays = IndexBanks * 2,
+  localparam int unsigned Rows      = index_rows(Cfg),
+  localparam int unsigned RowWidth  = (Rows > 1) ? $clog2(Rows) : 1
 ) (
-  input  logic                                    clk_i,
-  input  logic                                    rst_ni,
-  input  trig_req_t [ NumCores-1:0]               trig_i,
-  input  logic      [ NumCores-1:0]               pf_active_i,
-  input  logic      [NumArrays-1:0]               array_hold_i,
-  output rsv_req_t  [TrigLanes-1:0]               rsv_req_o,
-  input  logic      [TrigLanes-1:0]               rsv_gnt_i,
-  output logic      [TrigLanes-1:0]               lane_read_o,
-  output logic      [TrigLanes-1:0]               lane_admit_o,
-  output trig_req_t [TrigLanes-1:0]               lane_trig_o,
-  output core_id_t  [TrigLanes-1:0]               lane_core_o,
-  output logic      [TrigLanes-1:0][SetWidth-1:0] lane_set_o,
-  output logic      [ NumCores-1:0][         1:0] refused_o
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  input  pbuf_lookup_t [ NumCores-1:0]               lookup_i,
+  input  trig_req_t    [ NumCores-1:0]               trig_i,
+  input  logic         [ NumCores-1:0]               pf_active_i,
+  input  logic         [NumArrays-1:0]               array_hold_i,
+  output rsv_req_t     [TrigLanes-1:0]               rsv_req_o,
+  input  logic         [TrigLanes-1:0]               rsv_gnt_i,
+  output logic         [TrigLanes-1:0]               lane_admit_o,
+  output trig_req_t    [TrigLanes-1:0]               lane_trig_o,
+  output core_id_t     [TrigLanes-1:0]               lane_core_o,
+  output logic         [TrigLanes-1:0][SetWidth-1:0] lane_set_o,
+  output logic         [NumArrays-1:0]               array_read_o,
+  output logic         [NumArrays-1:0]               array_lane_o,
+  output logic         [NumArrays-1:0][RowWidth-1:0] array_row_o,
+  output logic         [ NumCores-1:0][         1:0] refused_o
 );
 
   // ==========================================================================
@@ -35,31 +40,75 @@ module dpf_idx_admit
 
   typedef logic [NumCores-1:0] core_vec_t;
   typedef logic [SetWidth-1:0] set_t;
+  typedef logic [RowWidth-1:0] row_t;
+  typedef logic [NumArrays-1:0] array_vec_t;
 
-  logic                      retry_q;
-  trig_req_t                 retry_trig_q;
-  core_id_t                  retry_core_q;
-  set_t                      retry_set_q;
-  core_vec_t                 prio_mask_q;
+  logic                       retry_q;
+  trig_req_t                  retry_trig_q;
+  core_id_t                   retry_core_q;
+  set_t                       retry_set_q;
+  array_vec_t                 retry_array_q;
+  core_vec_t                  prio_mask_q;
 
-  core_vec_t                 new_req;
-  core_vec_t                 new_inactive;
-  core_vec_t                 new_blocked;
-  core_vec_t                 retry_block;
-  logic                      retry_ok;
-  logic                      retry_inactive;
-  core_vec_t                 first_pick;
-  core_vec_t                 second_pick;
-  core_vec_t                 picked;
-  core_vec_t                 last_pick;
-  logic                      conflict;
+  core_vec_t                  new_req;
+  core_vec_t                  new_inactive;
+  core_vec_t                  new_blocked;
+  core_vec_t                  retry_block;
+  logic                       retry_ok;
+  logic                       retry_inactive;
+  core_vec_t                  first_pick;
+  core_vec_t                  second_pick;
+  core_vec_t                  picked;
+  core_vec_t                  last_pick;
+  logic                       conflict;
 
-  logic      [TrigLanes-1:0] lane_valid;
-  trig_req_t [TrigLanes-1:0] lane_trig;
-  core_id_t  [TrigLanes-1:0] lane_core;
-  set_t      [TrigLanes-1:0] lane_set;
-  logic      [TrigLanes-1:0] lane_read;
-  logic      [TrigLanes-1:0] lane_hold;
+  logic       [TrigLanes-1:0] lane_valid;
+  trig_req_t  [TrigLanes-1:0] lane_trig;
+  core_id_t   [TrigLanes-1:0] lane_core;
+  set_t       [TrigLanes-1:0] lane_set;
+  logic       [TrigLanes-1:0] lane_read;
+  logic       [TrigLanes-1:0] lane_hold;
+
+  function automatic set_t set_of(line_addr_t addr);
+    return set_t'(line_hash(addr));
+  endfunction
+
+  function automatic row_t row_of(set_t set);
+    return row_t'(set >> ArrayBits);
+  endfunction
+
+  function automatic array_vec_t array_of(logic [ArrayBits-1:0] array);
+    return array_vec_t'(1) << array;
+  endfunction
+
+  // ==========================================================================
+  // Lookup sets (cycle 1)
+  // ==========================================================================
+
+  // Every lookup's set and array are registered in cycle 1, so the trigger
+  // that follows it in cycle 2 starts its array read from flops.
+  set_t       [NumCores-1:0] core_set_q;
+  array_vec_t [NumCores-1:0] core_array_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_array_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (lookup_i[c].valid) begin
+          core_array_q[c] <= array_of(ArrayBits'(set_of(lookup_i[c].addr)));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      if (lookup_i[c].valid) begin
+        core_set_q[c] <= set_of(lookup_i[c].addr);
+      end
+    end
+  end
 
   // ==========================================================================
   // Requests
@@ -141,15 +190,13 @@ module dpf_idx_admit
   // Lanes, a retry always takes lane 0
   // ==========================================================================
 
-  set_t      [ NumCores-1:0] core_set;
-  core_vec_t                 core_hold;
-  core_vec_t [TrigLanes-1:0] lane_pick;
+  core_vec_t                  core_hold;
+  core_vec_t  [TrigLanes-1:0] lane_pick;
+  array_vec_t [TrigLanes-1:0] lane_array;
 
-  // Set and array hold of every core ahead of the pick
   always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
-      core_set[c]  = set_t'(line_hash(trig_i[c].addr));
-      core_hold[c] = array_hold_i[core_set[c][ArrayBits-1:0]];
+      core_hold[c] = ((core_array_q[c] & array_hold_i) != '0);
     end
   end
 
@@ -161,9 +208,11 @@ module dpf_idx_admit
       lane_valid[l] = (lane_pick[l] != '0);
       lane_trig[l]  = '0;
       lane_set[l]   = '0;
+      lane_array[l] = '0;
       for (int unsigned c = 0; c < NumCores; c++) begin
-        lane_trig[l] = lane_trig[l] | (lane_pick[l][c] ? trig_i[c] : '0);
-        lane_set[l]  = lane_set[l] | (lane_pick[l][c] ? core_set[c] : '0);
+        lane_trig[l]  = lane_trig[l] | (lane_pick[l][c] ? trig_i[c] : '0);
+        lane_set[l]   = lane_set[l] | (lane_pick[l][c] ? core_set_q[c] : '0);
+        lane_array[l] = lane_array[l] | (lane_pick[l][c] ? core_array_q[c] : '0);
       end
       lane_core[l] = core_of(lane_pick[l]);
       lane_hold[l] = ((lane_pick[l] & core_hold) != '0);
@@ -173,15 +222,43 @@ module dpf_idx_admit
       lane_trig[0]  = retry_trig_q;
       lane_core[0]  = retry_core_q;
       lane_set[0]   = retry_set_q;
-      lane_hold[0]  = array_hold_i[retry_set_q[ArrayBits-1:0]];
+      lane_array[0] = retry_array_q;
+      lane_hold[0]  = ((retry_array_q & array_hold_i) != '0);
     end
   end
 
   // Lane 1 is never a retry, so it loses a shared array
-  assign conflict     = lane_valid[0] && lane_valid[1] && !lane_hold[0] &&
-                        (lane_set[0][ArrayBits-1:0] == lane_set[1][ArrayBits-1:0]);
+  assign conflict = lane_valid[0] && lane_valid[1] && !lane_hold[0] &&
+                    ((lane_array[0] & lane_array[1]) != '0);
   assign lane_read[0] = lane_valid[0] && !lane_hold[0];
   assign lane_read[1] = lane_valid[1] && !lane_hold[1] && !conflict;
+
+  // ==========================================================================
+  // Array reads
+  // ==========================================================================
+
+  // Each array's read is formed from the picks and the registered arrays
+  // directly, beside the lane selects, to keep the lane multiplexers off the
+  // path to the RAM enables.
+  always_comb begin
+    for (int unsigned a = 0; a < NumArrays; a++) begin
+      core_vec_t in_array;
+      logic      first_in;
+      logic      second_in;
+      logic      lane0_in;
+      logic      lane1_in;
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        in_array[c] = core_array_q[c][a];
+      end
+      first_in        = ((first_pick & in_array) != '0);
+      second_in       = ((second_any & in_array) != '0);
+      lane0_in        = retry_ok ? retry_array_q[a] : first_in;
+      lane1_in        = retry_ok ? first_in : second_in;
+      array_read_o[a] = !array_hold_i[a] && (lane0_in || lane1_in);
+      array_lane_o[a] = !lane0_in;
+      array_row_o[a]  = lane0_in ? row_of(lane_set[0]) : row_of(lane_set[1]);
+    end
+  end
 
   always_comb begin
     for (int unsigned l = 0; l < TrigLanes; l++) begin
@@ -192,7 +269,6 @@ module dpf_idx_admit
     end
   end
 
-  assign lane_read_o = lane_read;
   assign lane_trig_o = lane_trig;
   assign lane_core_o = lane_core;
   assign lane_set_o  = lane_set;
@@ -234,9 +310,10 @@ module dpf_idx_admit
 
   always_ff @(posedge clk_i) begin
     if (conflict) begin
-      retry_trig_q <= lane_trig[1];
-      retry_core_q <= lane_core[1];
-      retry_set_q  <= lane_set[1];
+      retry_trig_q  <= lane_trig[1];
+      retry_core_q  <= lane_core[1];
+      retry_set_q   <= lane_set[1];
+      retry_array_q <= lane_array[1];
     end
   end
 
@@ -280,6 +357,14 @@ module dpf_idx_admit
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       lane_read[0] && lane_read[1] |-> lane_core[0] != lane_core[1])
     else $error("dpf_idx_admit: two triggers of a single-context core read in one cycle");
+  end
+
+  // The trigger of cycle 2 must come from the lookup of cycle 1
+  for (genvar c = 0; c < NumCores; c++) begin : g_lookup_set
+    a_lookup_set :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trig_i[c].valid |-> core_set_q[c] == set_of(trig_i[c].addr))
+    else $error("dpf_idx_admit: trigger of core %0d without its lookup", c);
   end
 
   a_loser_is_new :

@@ -92,14 +92,6 @@ module dpf_idx_array
   // Helpers
   // ==========================================================================
 
-  function automatic ages_t ages_reset();
-    ages_t ages;
-    for (int unsigned w = 0; w < IndexWays; w++) begin
-      ages[w] = LruAgeWidth'(w);
-    end
-    return ages;
-  endfunction
-
   function automatic idx_entry_t update_entry(line_addr_t addr, asid_t asid, vmid_t vmid,
                                               hist_ptr_t ptr, line_addr_t succ0, line_addr_t succ1);
     idx_entry_t entry;
@@ -122,11 +114,9 @@ module dpf_idx_array
   op_kind_e                      op_kind_q;
   op_t                           op_data_q;
   op_t                           op_q;
-  ages_t      [        Rows-1:0] ages_q;
   logic       [        Rows-1:0] init_q;
   logic       [   PendDepth-1:0] pend_valid_q;
   row_t       [   PendDepth-1:0] pend_row_q;
-  row_data_t  [   PendDepth-1:0] pend_data_q;
   logic                          walk_active_q;
   logic                          walk_inv_q;
   row_t                          walk_row_q;
@@ -154,6 +144,7 @@ module dpf_idx_array
   logic                          ram_we;
   row_t                          ram_addr;
   logic       [   DataWidth-1:0] ram_wdata;
+  row_data_t                     pend_data;
   logic       [   DataWidth-1:0] ram_rdata;
 
   // A placement in the compute stage may still add victims
@@ -213,7 +204,7 @@ module dpf_idx_array
 
   assign ram_req     = use_trig || use_write || use_walk || use_install || use_update;
   assign ram_we      = use_write;
-  assign ram_wdata   = pend_data_q[0];
+  assign ram_wdata   = pend_data;
 
   always_comb begin
     ram_addr = pend_row_q[0];
@@ -300,27 +291,39 @@ module dpf_idx_array
   // Compute stage
   // ==========================================================================
 
-  row_data_t        row_data;
-  ages_t            row_ages;
-  row_data_t        next_data;
-  ages_t            next_ages;
-  logic             write_row;
-  logic             write_ages;
-  logic       [1:0] victim_push;
-  idx_entry_t [1:0] victim_entry;
+  row_data_t                  row_data;
+  ages_t                      row_ages;
+  row_data_t                  next_data;
+  ages_t                      next_ages;
+  logic                       write_row;
+  logic                       write_ages;
+  logic       [          1:0] victim_push;
+  idx_entry_t [          1:0] victim_entry;
 
   // Newest pending write of the row replaces the array data
+  logic       [PendDepth-1:0] pend_hit;
+  logic       [PendDepth-1:0] pend_use;
+  logic       [     Rows-1:0] row_one;
+  logic                       row_init;
+  logic                       ram_use;
+
+  // The row is decoded once, and the ages and init flops are read and
+  // written through the decode, so no row-indexed shifter is built.
   always_comb begin
-    row_data = row_data_t'(ram_rdata);
+    for (int unsigned r = 0; r < Rows; r++) begin
+      row_one[r] = (op_q.row == row_t'(r));
+    end
+  end
+
+  always_comb begin
+    row_init = ((row_one & init_q) != '0);
     for (int unsigned p = 0; p < PendDepth; p++) begin
-      if (pend_valid_q[p] && pend_row_q[p] == op_q.row) begin
-        row_data = pend_data_q[p];
-      end
+      pend_hit[p] = pend_valid_q[p] && (pend_row_q[p] == op_q.row);
     end
-    if (!init_q[op_q.row]) begin
-      row_data = '0;
+    for (int unsigned p = 0; p < PendDepth; p++) begin
+      pend_use[p] = row_init && pend_hit[p] && ((pend_hit >> (p + 1)) == '0);
     end
-    row_ages = ages_q[op_q.row];
+    ram_use = row_init && (pend_hit == '0);
   end
 
   // Valid bits of the update candidates are implied by the queue
@@ -382,19 +385,15 @@ module dpf_idx_array
     op_q.kind = op_kind_q;
   end
 
-  // Ages and row initialization
+  // Row initialization
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned r = 0; r < Rows; r++) begin
-        ages_q[r] <= ages_reset();
-      end
       init_q <= '0;
     end else begin
-      if (write_ages) begin
-        ages_q[op_q.row] <= next_ages;
-      end
-      if (write_row) begin
-        init_q[op_q.row] <= 1'b1;
+      for (int unsigned r = 0; r < Rows; r++) begin
+        if (write_row && row_one[r]) begin
+          init_q[r] <= 1'b1;
+        end
       end
     end
   end
@@ -421,14 +420,42 @@ module dpf_idx_array
 
   always_ff @(posedge clk_i) begin
     if (use_write) begin
-      pend_row_q[0]  <= pend_row_q[1];
-      pend_data_q[0] <= pend_data_q[1];
+      pend_row_q[0] <= pend_row_q[1];
     end
     if (write_row) begin
-      pend_row_q[pend_push_slot]  <= op_q.row;
-      pend_data_q[pend_push_slot] <= next_data;
+      pend_row_q[pend_push_slot] <= op_q.row;
     end
   end
+
+  // Pending rows, ages and the row as read are mapped apart, with their
+  // selects as plain inputs
+  logic [PendDepth-1:0] pend_load;
+
+  always_comb begin
+    for (int unsigned p = 0; p < PendDepth; p++) begin
+      pend_load[p] = write_row && (pend_push_slot == 1'(p));
+    end
+  end
+
+  dpf_idx_array_data #(
+    .Cfg      (Cfg),
+    .PendDepth(PendDepth)
+  ) u_data (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .row_one_i   (row_one),
+    .ages_write_i(write_ages),
+    .next_ages_i (next_ages),
+    .row_ages_o  (row_ages),
+    .next_data_i (next_data),
+    .pend_load_i (pend_load),
+    .pend_shift_i(use_write),
+    .pend_data_o (pend_data),
+    .ram_data_i  (row_data_t'(ram_rdata)),
+    .ram_use_i   (ram_use),
+    .pend_use_i  (pend_use),
+    .row_data_o  (row_data)
+  );
 
   // ==========================================================================
   // Walker

@@ -64,7 +64,7 @@ module dpf_idx_place
     return ways & ~(ways - 1'b1);
   endfunction
 
-  // One-hot AND-OR selects
+  // One-hot age select
   function automatic logic [LruAgeWidth-1:0] age_of(ages_t ages, way_vec_t one);
     logic [LruAgeWidth-1:0] age;
     age = '0;
@@ -72,15 +72,6 @@ module dpf_idx_place
       age = age | (one[w] ? ages[w] : '0);
     end
     return age;
-  endfunction
-
-  function automatic idx_entry_t entry_of(row_data_t row, way_vec_t one);
-    idx_entry_t entry;
-    entry = '0;
-    for (int unsigned w = 0; w < IndexWays; w++) begin
-      entry = entry | (one[w] ? row[w] : '0);
-    end
-    return entry;
   endfunction
 
   // Ages stay a permutation: 0 is most recent, IndexWays-1 is the LRU way
@@ -144,10 +135,9 @@ module dpf_idx_place
   way_vec_t trig_one;
   logic     trig_hit;
 
-  assign trig_one     = lowest(trig_match);
-  assign trig_hit     = (trig_match != '0);
-  assign trig_hit_o   = op_trig_i && trig_hit;
-  assign trig_entry_o = entry_of(row_data_i, trig_one);
+  assign trig_one   = lowest(trig_match);
+  assign trig_hit   = (trig_match != '0);
+  assign trig_hit_o = op_trig_i && trig_hit;
 
   // ==========================================================================
   // Placements
@@ -225,15 +215,48 @@ module dpf_idx_place
   end
 
   // ==========================================================================
-  // Next row, ages and victims
+  // Next row
   // ==========================================================================
 
+  // Every way of the next row is an AND-OR of the way as read and the two
+  // placed entries, so no operation adds a multiplexer level per way.
+  logic     place_install;
+  logic     place_first;
+  logic     place_second;
+  logic     walk_clear;
+  way_vec_t put_first;
+  way_vec_t put_second;
+  way_vec_t keep;
+  way_vec_t clear;
+
+  assign place_install = op_install_i && !install_skip && !first_present;
+  assign place_first   = place_install || (op_update_i && !first_drop);
+  assign place_second  = op_update_i && !second_drop;
+  assign walk_clear    = op_walk_i && walk_inv_i;
+
+  always_comb begin
+    for (int unsigned w = 0; w < IndexWays; w++) begin
+      put_second[w] = place_second && second_one[w];
+      put_first[w] = place_first && first_one[w] && !put_second[w];
+      keep[w] = !put_first[w] && !put_second[w] && !walk_clear;
+      clear[w] = op_walk_i && !walk_inv_i && flush_match(row_data_i[w].asid, row_data_i[w].vmid);
+    end
+  end
+
+  // ==========================================================================
+  // Hit entry and victims
+  // ==========================================================================
+
+  // A trigger places nothing, so the hit entry and the first victim share
+  // one way select.
   logic       unused_present;
   way_vec_t   first_dirty;
   way_vec_t   between_dirty;
-  idx_entry_t first_victim;
-  idx_entry_t second_victim;
+  way_vec_t   read_one;
+  idx_entry_t read_entry;
 
+  assign read_one       = op_trig_i ? trig_one : first_one;
+  assign trig_entry_o   = read_entry;
   assign unused_present = second_present;
 
   always_comb begin
@@ -241,19 +264,37 @@ module dpf_idx_place
       first_dirty[w]   = live[w] && row_data_i[w].dirty;
       between_dirty[w] = first_put[w] ? first_entry.dirty : first_dirty[w];
     end
-    first_victim  = entry_of(row_data_i, first_one);
-    second_victim = second_on_first ? first_entry : entry_of(row_data_i, second_one);
   end
 
+  // The wide selects are mapped apart, with the way selects as plain inputs
+  dpf_idx_place_row u_row (
+    .row_data_i       (row_data_i),
+    .first_i          (first_entry),
+    .second_i         (second_i),
+    .keep_i           (keep),
+    .put_first_i      (put_first),
+    .put_second_i     (put_second),
+    .clear_i          (clear),
+    .read_one_i       (read_one),
+    .second_one_i     (second_one),
+    .second_on_first_i(second_on_first),
+    .next_data_o      (next_data_o),
+    .read_entry_o     (read_entry),
+    .second_victim_o  (victim_entry_o[1])
+  );
+
+  assign victim_entry_o[0] = read_entry;
+
+  // ==========================================================================
+  // Ages, writes and starts
+  // ==========================================================================
+
   always_comb begin
-    next_data_o       = row_data_i;
-    next_ages_o       = row_ages_i;
-    write_row_o       = 1'b0;
-    write_ages_o      = 1'b0;
-    victim_push_o     = '0;
-    victim_entry_o[0] = first_victim;
-    victim_entry_o[1] = second_victim;
-    start_o           = '0;
+    next_ages_o   = row_ages_i;
+    write_row_o   = 1'b0;
+    write_ages_o  = 1'b0;
+    victim_push_o = '0;
+    start_o       = '0;
 
     if (op_trig_i) begin
       if (trig_hit && lane_admit_i[trig_lane_i]) begin
@@ -262,12 +303,7 @@ module dpf_idx_place
       end
     end else if (op_install_i) begin
       write_row_o = 1'b1;
-      if (!install_skip && !first_present) begin
-        for (int unsigned w = 0; w < IndexWays; w++) begin
-          if (first_one[w]) begin
-            next_data_o[w] = install_entry_i;
-          end
-        end
+      if (place_install) begin
         next_ages_o      = first_ages;
         write_ages_o     = 1'b1;
         victim_push_o[0] = ((first_one & first_dirty) != '0);
@@ -279,36 +315,18 @@ module dpf_idx_place
       write_row_o  = 1'b1;
       write_ages_o = 1'b1;
       if (!first_drop) begin
-        for (int unsigned w = 0; w < IndexWays; w++) begin
-          if (first_one[w]) begin
-            next_data_o[w] = first_i;
-          end
-        end
         next_ages_o      = first_ages;
         victim_push_o[0] = !first_present && ((first_one & first_dirty) != '0);
       end
       if (!second_drop) begin
-        for (int unsigned w = 0; w < IndexWays; w++) begin
-          if (second_one[w]) begin
-            next_data_o[w] = second_i;
-          end
-        end
         next_ages_o      = second_ages;
         victim_push_o[1] = !second_present && ((second_one & between_dirty) != '0);
       end
     end else if (op_walk_i) begin
       write_row_o = 1'b1;
       if (walk_inv_i) begin
-        next_data_o  = '0;
         next_ages_o  = ages_cleared();
         write_ages_o = 1'b1;
-      end else begin
-        for (int unsigned w = 0; w < IndexWays; w++) begin
-          if (flush_match(row_data_i[w].asid, row_data_i[w].vmid)) begin
-            next_data_o[w].valid = 1'b0;
-            next_data_o[w].dirty = 1'b0;
-          end
-        end
       end
     end
   end

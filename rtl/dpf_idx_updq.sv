@@ -34,7 +34,6 @@ module dpf_idx_updq
 
   slot_vec_t                valid_q;
   slot_vec_t [   Depth-1:0] older_q;
-  upd_cand_t [   Depth-1:0] cand_q;
   logic      [   Depth-1:0] parity_q;
   row_t      [   Depth-1:0] row_q;
 
@@ -92,13 +91,9 @@ module dpf_idx_updq
         first_sel[p][i] = eligible[i] && ((older_q[i] & eligible) == '0);
       end
 
-      first_row      = '0;
-      pop_first_o[p] = '0;
+      first_row = '0;
       for (int unsigned i = 0; i < Depth; i++) begin
-        if (first_sel[p][i]) begin
-          first_row      = row_q[i];
-          pop_first_o[p] = cand_q[i];
-        end
+        first_row = first_row | (first_sel[p][i] ? row_q[i] : '0);
       end
 
       for (int unsigned i = 0; i < Depth; i++) begin
@@ -106,13 +101,6 @@ module dpf_idx_updq
       end
       for (int unsigned i = 0; i < Depth; i++) begin
         second_sel[p][i] = same_set[i] && ((older_q[i] & same_set) == '0);
-      end
-
-      pop_second_o[p] = '0;
-      for (int unsigned i = 0; i < Depth; i++) begin
-        if (second_sel[p][i]) begin
-          pop_second_o[p] = cand_q[i];
-        end
       end
 
       pop_valid_o[p] = (eligible != '0);
@@ -182,18 +170,43 @@ module dpf_idx_updq
     end
   end
 
-  // Payload
-  always_ff @(posedge clk_i) begin
-    for (int unsigned l = 0; l < UpdLanes; l++) begin
-      for (int unsigned i = 0; i < Depth; i++) begin
-        if (lane_slot[l][i]) begin
-          cand_q[i]   <= push_cand_i[l];
-          parity_q[i] <= push_parity_i[l];
-          row_q[i]    <= push_row_i[l];
-        end
+  // Set of each slot, each slot taking at most one lane
+  logic [Depth-1:0] parity_d;
+  row_t [Depth-1:0] row_d;
+
+  always_comb begin
+    parity_d = '0;
+    row_d    = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      for (int unsigned l = 0; l < UpdLanes; l++) begin
+        parity_d[i] = parity_d[i] | (lane_slot[l][i] && push_parity_i[l]);
+        row_d[i]    = row_d[i] | (lane_slot[l][i] ? push_row_i[l] : '0);
       end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (push_slots[i]) begin
+        parity_q[i] <= parity_d[i];
+        row_q[i]    <= row_d[i];
+      end
+    end
+  end
+
+  // Payload, kept apart so that its wide selects are mapped with the slot and
+  // pop selects as plain inputs
+  dpf_idx_updq_store #(
+    .Cfg(Cfg)
+  ) u_store (
+    .clk_i       (clk_i),
+    .push_slot_i (lane_slot),
+    .push_cand_i (push_cand_i),
+    .first_sel_i (first_sel),
+    .second_sel_i(second_sel),
+    .first_o     (pop_first_o),
+    .second_o    (pop_second_o)
+  );
 
 `ifndef SYNTHESIS
   // ==========================================================================

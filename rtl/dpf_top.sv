@@ -310,6 +310,7 @@ module dpf_top
     .pf_active_i    (pf_active),
     .sample_exp_i   (sample_exp),
     .upd_i          (upd_cand),
+    .lookup_i       (pbuf_lookup),
     .trig_i         (trig_req),
     .rsv_req_o      (rsv_req),
     .rsv_gnt_i      (rsv_gnt),

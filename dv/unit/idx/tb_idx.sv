@@ -47,6 +47,7 @@ module tb_idx;
   logic          [ NumCores-1:0] pf_active;
   sample_exp_t   [ NumCores-1:0] sample_exp;
   upd_cand_t     [ UpdLanes-1:0] upd;
+  pbuf_lookup_t  [ NumCores-1:0] lookup;
   trig_req_t     [ NumCores-1:0] trig;
   rsv_req_t      [TrigLanes-1:0] rsv_req;
   logic          [TrigLanes-1:0] rsv_gnt;
@@ -71,6 +72,7 @@ module tb_idx;
     .pf_active_i    (pf_active),
     .sample_exp_i   (sample_exp),
     .upd_i          (upd),
+    .lookup_i       (lookup),
     .trig_i         (trig),
     .rsv_req_o      (rsv_req),
     .rsv_gnt_i      (rsv_gnt),
@@ -201,7 +203,7 @@ module tb_idx;
       end
     end
 
-    // New triggers
+    // New triggers, timed from their lookup in the cycle before
     for (int c = 0; c < NumCores; c++) begin
       if (trig[c].valid) begin
         trig_rec_t rec;
@@ -209,7 +211,7 @@ module tb_idx;
         rec.addr    = trig[c].addr;
         rec.asid    = trig[c].asid;
         rec.vmid    = trig[c].vmid;
-        rec.t       = cyc;
+        rec.t       = cyc - 1;
         rec.check   = check_lookups;
         rec.exp_hit = model.lookup(rec.addr, rec.vmid, rec.exp_entry);
         rec.done    = 0;
@@ -252,7 +254,7 @@ module tb_idx;
         foreach (open_trig[c][k]) begin
           trig_rec_t r;
           r = trig_log[open_trig[c][k]];
-          if (r.t < cyc - 3 || r.t > cyc - 2 || pick >= 0) continue;
+          if (r.t < cyc - 4 || r.t > cyc - 3 || pick >= 0) continue;
           if (trig_rsp[l].hit) begin
             if (r.addr == trig_rsp[l].entry.addr && r.vmid == trig_rsp[l].entry.vmid) pick = k;
           end else if (fill_req[l].valid) begin
@@ -311,7 +313,7 @@ module tb_idx;
 
     // Triggers without a response are refused
     for (int c = 0; c < NumCores; c++) begin
-      while (open_trig[c].size() > 0 && trig_log[open_trig[c][0]].t < cyc - 3) begin
+      while (open_trig[c].size() > 0 && trig_log[open_trig[c][0]].t < cyc - 4) begin
         trig_log[open_trig[c][0]].refused = 1;
         timed_out[c]++;
         void'(open_trig[c].pop_front());
@@ -368,7 +370,13 @@ module tb_idx;
     repeat (n) begin
       @(posedge clk);
       #1;
-      for (int c = 0; c < NumCores; c++) trig[c] = '0;
+      for (int c = 0; c < NumCores; c++) begin
+        trig[c].valid = lookup[c].valid;
+        trig[c].addr  = lookup[c].addr;
+        trig[c].asid  = lookup[c].asid;
+        trig[c].vmid  = lookup[c].vmid;
+        lookup[c]     = '0;
+      end
       for (int k = 0; k < UpdLanes; k++) upd[k] = '0;
       maint.inv_all     = 1'b0;
       maint.flush_start = 1'b0;
@@ -441,11 +449,13 @@ module tb_idx;
     present_updates(cands, to_model);
   endtask
 
+  // The lookup is presented now and its trigger follows in the next cycle,
+  // as the stream engine registers its window match
   task automatic present_trig(int core, line_addr_t addr, asid_t asid, vmid_t vmid);
-    trig[core].valid = 1'b1;
-    trig[core].addr  = addr;
-    trig[core].asid  = asid;
-    trig[core].vmid  = vmid;
+    lookup[core].valid = 1'b1;
+    lookup[core].addr  = addr;
+    lookup[core].asid  = asid;
+    lookup[core].vmid  = vmid;
   endtask
 
   // Install handshake; the model decides at presentation
@@ -528,6 +538,7 @@ module tb_idx;
     pf_active     = '1;
     sample_exp    = '0;
     upd           = '0;
+    lookup        = '0;
     trig          = '0;
     install       = '0;
     gnt_block     = '0;

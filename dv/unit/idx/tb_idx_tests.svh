@@ -303,8 +303,8 @@ task automatic test_conflict();
   ib = trig_index(5, b, t);
   if (!trig_log[ia].done || !trig_log[ib].done) begin
     fail("conflicting triggers were not both admitted");
-  end else if (!((trig_log[ia].t_rsp == t + 2 && trig_log[ib].t_rsp == t + 3) ||
-                 (trig_log[ia].t_rsp == t + 3 && trig_log[ib].t_rsp == t + 2))) begin
+  end else if (!((trig_log[ia].t_rsp == t + 3 && trig_log[ib].t_rsp == t + 4) ||
+                 (trig_log[ia].t_rsp == t + 4 && trig_log[ib].t_rsp == t + 3))) begin
     fail($sformatf(
          "conflict responses at +%0d and +%0d", trig_log[ia].t_rsp - t, trig_log[ib].t_rsp - t));
   end
@@ -317,7 +317,7 @@ task automatic test_conflict();
   present_trig(6, c, 16'h0, 16'd1);
   tick(8);
   ic = trig_index(6, c, t + 1);
-  if (ic < 0 || !trig_log[ic].done || trig_log[ic].t_rsp != t + 4) begin
+  if (ic < 0 || !trig_log[ic].done || trig_log[ic].t_rsp != t + 5) begin
     fail("trigger behind a retry was not delayed exactly one cycle");
   end
 
@@ -329,7 +329,7 @@ task automatic test_conflict();
   present_trig(6, d, 16'h0, 16'd1);
   tick(8);
   id = trig_index(6, d, t + 1);
-  if (id < 0 || !trig_log[id].done || trig_log[id].t_rsp != t + 3) begin
+  if (id < 0 || !trig_log[id].done || trig_log[id].t_rsp != t + 4) begin
     fail("trigger beside a retry was not admitted at once");
   end
 
@@ -338,7 +338,7 @@ task automatic test_conflict();
   t             = cyc;
   present_trig(4, a, 16'h0, 16'd1);
   present_trig(5, b, 16'h0, 16'd1);
-  tick();
+  tick(2);
   core_block[4] = 1'b1;
   core_block[5] = 1'b1;
   tick();
@@ -355,7 +355,7 @@ task automatic test_conflict();
   t             = cyc;
   present_trig(4, a, 16'h0, 16'd1);
   present_trig(5, b, 16'h0, 16'd1);
-  tick();
+  tick(2);
   pf_active[4] = 1'b0;
   pf_active[5] = 1'b0;
   tick();
@@ -407,6 +407,7 @@ task automatic test_admission();
     present_trig(2, addr[2], 16'h0, 16'd0);
     tick();
   end
+  tick();
   pf_active = '1;
   tick(8);
   if (sum_refused() - refused_start != 5) fail("inactive core triggers were not refused");
@@ -416,7 +417,7 @@ task automatic test_admission();
   gnt_block     = '1;
   present_trig(0, addr[0], 16'h0, 16'd0);
   present_trig(1, addr[1], 16'h0, 16'd0);
-  tick();
+  tick(2);
   gnt_block = '0;
   tick(8);
   if (sum_refused() - refused_start != 2) fail("ungranted triggers were not refused");
@@ -443,10 +444,18 @@ task automatic test_forward();
   for (int d = 0; d <= 6; d++) begin
     x    = make_addr($urandom % Sets);
     cand = make_cand(0, x, 16'd1, 16'd1);
-    present_update(cand, 0);
-    if (d > 0) tick(d);
-    t = cyc;
-    present_trig(1, x, 16'h0, 16'd1);
+    // The trigger reaches the index a cycle after its lookup
+    if (d == 0) begin
+      t = cyc;
+      present_trig(1, x, 16'h0, 16'd1);
+      tick();
+      present_update(cand, 0);
+    end else begin
+      present_update(cand, 0);
+      if (d > 1) tick(d - 1);
+      t = cyc;
+      present_trig(1, x, 16'h0, 16'd1);
+    end
     tick(10);
     model.update(cand);
     idx = trig_index(1, x, t);
@@ -484,7 +493,7 @@ task automatic test_forward();
   present_update(make_cand(0, x, 16'd1, 16'd1));
   tick();
   present_update(make_cand(1, y, 16'd1, 16'd1));
-  tick(2);
+  tick();
   for (int i = 0; i < 3; i++) begin
     present_trig(4 + i, other[i], 16'h0, 16'd1);
     tick();
