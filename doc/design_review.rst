@@ -552,3 +552,123 @@ others give the proposed fix and are listed as known weaknesses.
        the filter until its response arrives, and no trigger should be
        admitted while invalidate-all runs.
      - None yet.
+
+6 Review of the revisions after the first synthesis and acceptance runs
+=======================================================================
+
+The revisions of the history supply, the saturation trace and the timing
+method were reviewed against the requirements and the plan before their RTL
+was written. The findings V1 to V5 are listed below with the same columns,
+followed by faults found while the revisions were built (T1 to T4).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V1
+     - A stream starts from a pointer into core 0's open line s and, with
+       room for a second line, also asks for s+1. The combiner answers s
+       partial and s+1 stale, so the stream is killed. Every stream that
+       catches up with recording dies, and likewise one line later from s-1.
+     - Major
+     - A read beyond the current sequence number is answered as not yet
+       written, which never kills. A stream that received a partial or
+       not-yet-written line asks again only after its next confirmation.
+       Only the lower window bound, the tag check and errors make a read
+       stale (sections 5.2.1 and 5.4 of the interface specification).
+     - unit/str/v1_open_line, unit/hwc/unwritten_ahead, the combiner proof's
+       not-yet-written property (``make formal``), top/1/v1_open_line.
+   * - V2
+     - Stream 5 has two history reads out. The first returns stale and kills
+       it, the context is reallocated to a stream of another VMID, and the
+       second read returns into the new stream. A drain reports done with a
+       read queued, software moves the ring, and the read returns DECERR.
+     - Major
+     - Every read carries a token (context, generation, line slot, expected
+       seq) that the answer echoes, and a stream accepts only the answer it
+       waits for. A kill or reallocation drops the stream's queued requests.
+       Drain completion and ring-register writes wait until no history read
+       of the ring is queued in the stream engine or the combiner or
+       outstanding at the manager, and reads of a held or drained ring are
+       answered stale without an AXI read.
+     - unit/str/v2_token, unit/hwc/busy_hold, unit/csr/ring_hold, the
+       combiner proof's token and busy properties, top/1/v2_realloc,
+       v2_realloc_stale, v2_realloc_held and v2_drain_move.
+   * - V3
+     - A front refilled from a shared line RAM through one read port: a late
+       advance that empties the front leaves the next miss unmatched, and a
+       refill that reads the row written in the same cycle returns the old
+       contents.
+     - Major
+     - No shared line RAM. Each stream keeps three lines in a 36-entry flop
+       queue whose front is read directly, so the addresses after a late
+       advance over the whole front are matchable in the next cycle.
+     - unit/str/v3_late_front.
+   * - V4
+     - Trailing streams at saturation need one history line per 3 cycles,
+       twice the planned budget, and in a trigger burst the first line of a
+       new stream queues behind read-ahead.
+     - Major
+     - The specification states the AXI read latency (80 cycles) the stream
+       queue is sized for and restates the read budget. First lines go ahead
+       of read-ahead in both request stages. The combiner keeps four read
+       tags more than the manager's history read IDs.
+     - unit/str/v4_first_line, unit/hwc/read_budget. The manager carries the
+       budget only up to about 68 cycles (known issues).
+   * - V5
+     - Sixteen cores replaying at one miss per 4 cycles get about one issue
+       per 8 cycles each, so nearly every line is late, the throttle moves
+       unless pinned, and four counters narrow "no drops other than
+       sampling decisions".
+     - Major
+     - The saturation run is a throughput run with the throttle pinned
+       (lookahead 16, sampling 1/4). Every drop counter is read at both ends
+       of the window and must be unchanged, and the filter decisions are
+       counted (FILT_INFLIGHT, FILT_HELD, FILT_RECENT, FILT_DEMAND) and
+       reported beside them. The mixed run stays as an overload test that
+       checks that every drop is counted.
+     - top/0/saturation (``make accept``), top/0/saturation_short and
+       top/0/saturation_overload, unit/pfq filter counter checks. The issue
+       rate is a known issue.
+   * - T1
+     - Timing was judged unit by unit, so paths that cross units were never
+       timed end to end, and the trigger path across the stream engine, the
+       admission and the RAM enables needed about 2.6 ns.
+     - Major
+     - ``make synth`` links every buffered unit netlist under the synthesized
+       top level and times the block as one. The index admission registers
+       each core's set and one-hot array from the cycle-1 lookup, so cycle 2
+       forms each array's read from flops. The history-request choice takes
+       two registered stages.
+     - ``make synth``, unit/idx/conflict, unit/idx/admission, the
+       ``a_lookup_set`` assertion, top/0/r5_latency.
+   * - T2
+     - A killed stream's buffer lines counted as lines of a live stream
+       until its context was reused, so replacement evicted useful lines
+       first.
+     - Minor
+     - Each buffer takes the kills of its own core's contexts and treats the
+       killed stream's lines as unlinked from the next cycle.
+     - unit/pbuf/kill_unlinked, ``make formal`` (buffer proof with kills
+       unconstrained).
+   * - T3
+     - After a late advance, events of detached lines lower the count of
+       later lines, so a stream can hold more unresolved lines than its
+       lookahead.
+     - Minor
+     - The engine keeps an exact held count and offers nothing at twice the
+       lookahead, so the excess is bounded, not removed (known issues).
+     - unit/str/detach_bound and the ``a_held_bound`` assertion.
+   * - T4
+     - Build 3 (one context per core). A bucket-fill start that meets an
+       index hit of the same core in one cycle gets no context and is lost
+       without a count.
+     - Minor
+     - Not fixed. The proposed outcome is to drop the start and count it in
+       REFUSED, with a unit test at one context per core (known issues).
+     - None yet.

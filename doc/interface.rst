@@ -536,8 +536,8 @@ When a trigger misses on chip and the core is recording, the block reads the
 in-memory bucket and, if it holds the address, installs the entry and starts a
 stream from it. Such a start has no latency bound.
 
-5.2.1 History reads
-~~~~~~~~~~~~~~~~~~~
+5.2.1 History supply
+~~~~~~~~~~~~~~~~~~~~
 
 A stream keeps up to three history lines in an address queue of 36 entries,
 one share of twelve entries per line. A new stream's first share begins at
@@ -643,14 +643,13 @@ snoop of L masked for core c was handshaked from the request's cycle up to
 cycle t. The data of a hit equals the memory value current at cycle t. A miss
 is always allowed.
 
-5.4 History reads
------------------
+5.4 History read answers
+------------------------
 
-A stream reads the history line of a core by its sequence number. Every read
-carries a token of four fields (stream context, generation, queue slot and
-expected seq), and its answer returns the token unchanged, so a stream takes
-only the answer it waits for. A read of line ``seq`` of core c is answered by
-the first row of the table below that applies.
+A stream reads the history line of a core by its sequence number, and the
+answer returns the read's token unchanged (section 5.2.1). A read of line
+``seq`` of core c is answered by the first row of the table below that
+applies.
 
 .. list-table::
    :header-rows: 1
@@ -675,10 +674,8 @@ the first row of the table below that applies.
        section 4.2 fails as its last beat returns, and an error when any beat
        carries SLVERR or DECERR.
 
-A stream that receives a partial or a not-yet-written answer asks again only
-after its next confirmation (section 5.2), so a stream that has caught up
-with recording does not poll. The tag check of section 4.2 is applied by the
-stream to every complete line.
+The stream applies the tag check of section 4.2 to every complete line, and
+it handles each answer as section 5.2.1 states.
 
 6 Home node contract
 ====================

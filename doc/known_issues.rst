@@ -26,60 +26,58 @@ line gives the test, what it shows and the reason.
        zero. The queues overflow in short bursts although the array slots
        fit on average.
    * - top/0/accept_scan (make accept)
-     - Accuracy. The 16-core range-scan trace in hinted mode at 1/4
-       sampling (seed 702, ``make accept``) covered 77.4% of 10,001
-       recurring misses against 70% and reached 67.9% accuracy against 75%
-       (7,743 of 11,400 prefetches used, the same from the USED and ISSUED
-       counters). Of the 3,657 unused prefetches, 1,387 were left unused at
-       the end and 392 evicted beyond the end of a recorded scan, 660 were
-       lines already in flight or held for another core, and 1,009 were
-       found late. Three attempts at the stream policy gave 67.1%, 65.2% and
-       67.9%. Most of the loss is at scan ends, where a recorded scan stops
-       at a point the stream cannot predict. Reaching 75% probably needs a
-       scan-boundary mark in the history or a choice among several
-       pointers.
-   * - top/0/saturation (make accept)
-     - Target four records and two prefetch issues per cycle with no drop
-       other than sampling decisions. The run at default size (seed 701,
-       ``make accept``) presented 4.00 records per cycle over a 2,000-cycle
-       window with REC_DROPPED and UPD_DROPPED zero, but issued 0.76
-       prefetches per cycle (1,662 cycles with fewer than two), and
-       FILLS_DROPPED read 256 and VICTIMS_DROPPED 442. No replayed line hit
-       the buffer. Every one of the 2,611 index-resident triggers found its
-       first successor already in flight, so the streams never ran ahead of
-       a core that misses every 4 cycles against 40 to 60 cycles of LLC
-       latency, and 2,076 of the 2,107 prefetches were still behind the
-       core at the end. Under the run-ahead policy of section 5.2 a stream
-       runs ahead only as the demand confirms it, and lines found late do
-       not let it overtake a core this fast.
-
-   * - top/0/saturation_short
-     - The same checks over a 600-cycle window (seed 703, ``make test``).
-       It presented 4.00 records per cycle with no record or update
-       dropped, but issued 0.73 prefetches per cycle, no replayed line hit
-       the buffer, and FILLS_DROPPED read 10. The cause is the one given for
-       top/0/saturation. A fill dropped for want of a miss entry is a drop
-       counted by FILLS_DROPPED (section 9.1), not a sampling decision,
-       which section 5.1 confines to the index updates, so the test keeps
-       FILLS_DROPPED at zero.
+     - Accuracy. The 16-core range-scan trace, passed through each core's L1
+       model (section 13.1 of the interface specification), in hinted mode
+       at 1/4 sampling (seed 702) covered 76.7% of recurring misses against
+       70% and reached 67.3% accuracy against 75%. No pinned lookahead
+       reaches the target (``make curve``), the best being 68.0% at
+       lookahead 6 with 75.1% coverage, and the throttle as shipped holds
+       the lookahead between 4 and 8. Most of the loss is streams that run
+       past the end of a recorded scan (14.7% of issued lines at lookahead
+       6), then late lines (9.6%). Of the unused lines, 1,207 of 2,490 were
+       nine or more lines into a stream started or advanced by a later leaf.
+       Three policy attempts before the trace change gave 67.1%, 65.2% and
+       67.9%. Reaching 75% probably needs a scan-boundary mark in the
+       history or a choice among several pointers.
+   * - top/0/accept_scan_unfiltered (make accept)
+     - The same trace with every load at the ports, kept to show the change
+       of trace. 77.4% coverage and 67.9% accuracy (seed 702).
+   * - top/0/saturation (make accept) and top/0/saturation_short
+     - Target two prefetch issues and four records per cycle with no drop
+       other than sampling decisions. The recurring trace (every core
+       replays chains recorded by other cores, a lookup and a retire every 4
+       cycles per core, throttle pinned at lookahead 16 and 1/4 sampling)
+       presents 4.00 records per cycle with every drop counter unchanged over
+       the window, but issues about 0.09 prefetches per cycle, with no cycle
+       of two issues (seed 701, 4,000-cycle window, on the revision before
+       the stream engine's history supply). Nearly every lookup becomes a
+       trigger, and FILT_DEMAND shows that the first successors are dropped
+       by the demand rule, because the core looks the successor up 4 cycles
+       after the trigger, before the first prefetch can be valid in cycle 5.
+       A stream that starts level with its core therefore never gets ahead
+       of it. The figure of this revision is in the README.
+   * - HIST_STARVED
+     - The stream engine counts, per core, the cycles in which a stream below
+       its lookahead has nothing to offer while its history read is
+       outstanding, but the count is not yet mapped to a register, so the
+       saturation tests report it as absent.
    * - make synth
-     - The clock target of 2.5 ns at the slow corner is missed in the stream
-       engine, and the index cache has no figure. ``make synth`` maps every
-       unit of the default build with its hierarchy kept and times it alone
-       against the block's SDC, without wire parasitics or buffering of long
-       nets. In its run of this revision the stream engine (``dpf_str``)
-       misses by 1,551 ps at 41,225 endpoints, on paths from the engine's
-       own state through the 64-way round-robin choice of the history
-       request (a serial chain of NAND3 stages) into unbuffered gates that
-       drive all 64 contexts, one of which takes 1.7 ns. A run with ripple
-       carry chains gave 949 ps at 35,894 endpoints on the same paths. The
-       index cache (``dpf_idx``) did not complete. Its mapping in this run
-       was stopped after 15 minutes, and an earlier run with ripple carry
-       chains stopped after 35 minutes when the disk filled. Two attempts were made on the stream engine
-       (one-hot allocation, then a queue front read through four banks),
-       which cut its netlist but did not close these paths. The choice needs
-       a pipeline stage or a prefix tree, and the context fan-out a buffer
-       tree or a registered copy per group of contexts.
+     - The whole default build, linked as one block and timed at the slow
+       corner without placement or wire parasitics, misses 2.5 ns by
+       370.4 ps at 5,189 endpoints (run on the revision before this one's
+       RTL changes). The 20 worst paths run from one high-fanout flop of the
+       stream engine through an eight-level buffer tree (570 ps), a serial
+       chain of 16 AND gates in the 64-way history-request choice (800 ps)
+       and the arbiter's selection (950 ps). The two-stage request choice of
+       this revision removes that chain but has not been timed. The index
+       cache does not map within the 30-minute limit. After this revision's
+       restructure every sub-unit maps alone in under 7 minutes (array with
+       placement 58,840 cells and +338 ps, update queue 51,998 cells and
+       +900 ps), but the hierarchy is kept per instance, so its eight arrays
+       and four update queues are mapped separately (about 680,000 cells)
+       and the whole unit was stopped in ABC at 30 minutes. The block is
+       therefore timed without it, and the target fails. Two attempts have
+       been made at the stream engine and one at the index cache.
 
 2 Features not built
 ====================
@@ -117,13 +115,17 @@ The following parts of the specification are not built yet.
    * - Layout
      - ``make pnr`` does not exist yet.
    * - Mutants
-     - The table holds 30 live rows and 8 rows whose lines are gone. Row 19
+     - The table holds 30 live rows and 10 rows whose lines are gone. Row 19
        left the table when the combiner's close buffer was removed, and row
        38 was drawn in its place (``draw.sh``, seed name
        combiner-rework-replacement) and is killed by unit/csr/counters.
        Rows 28 and 31 survive and are waived with their reasons, so CI runs
-       the rows of every unit. Nearly all of the run time is the testbench
-       builds, one per row, now compiled through ccache. The test of row 3
+       the rows of every unit. Rows 21 and 34 left the table when the index
+       admission took over the trigger lanes, and rows 39 and 40 were drawn
+       in their place (seed name idx-admission-replacement). Row 39 is
+       killed by unit/thr/random and row 40 by unit/str/random_one. Nearly
+       all of the run time is the testbench builds, one per row, compiled
+       through ccache. The test of row 3
        (unit/idx/victim_room) holds the victim requests of the index arrays
        from the testbench, because the victim output has no ready signal.
 
@@ -140,22 +142,15 @@ fixed.
    * - Area
      - Weakness
    * - Timing
-     - ``make synth`` times each unit alone with 500 ps input and output
-       budgets, so a path that crosses units is judged only in parts, and
-       the top level's own logic (reset synchronizer, configuration
-       fan-out) is not synthesized. Adding the out-of-context parts, the
-       trigger path from the stream engine through the index admission to
-       the enable pins of the 27 RAM macros of one array needs about 2.6 ns
-       against 2.45 ns, 0.9 ns of it in one unbuffered gate that ABC sizes
-       without the macro pin loads. The hierarchy is kept, so ABC does not
-       optimize across module boundaries, and the area script does not
-       resize gates, so long nets (such as the 64-context fan-out in the
-       stream engine) are left to placement. The suspects named before the
-       first timing report pass in ``make synth``: the arbiter's selection
-       chain (312 ps of slack in ``dpf_pfq``) and the buffer's victim choice
-       (855 ps in ``dpf_pbuf``, 1,376 ps when added to the arbiter side).
-       The history reader's 48-bit window check beside the 112-entry queue
-       lookup is inside the failing combiner and has not been separated.
+     - ``make synth`` buffers each unit netlist alone with the OpenROAD
+       resizer, so a net between units ends in one input buffer per unit
+       instance and is not repaired across the boundary. 82 slew violations
+       remain in the linked block, reset recovery and removal are not
+       checked, ABC's area script does not resize gates, and no repair of
+       setup paths is run. Every prefetch buffer is linked to the netlist of
+       core 0, which differs from the others only in one snoop-mask bit. The
+       enable of each index array drives its 27 RAM macros from one gate
+       until layout buffers it (882 ps in the per-unit run).
    * - Stream policy
      - Findings P6 to P10 and P12 to P21 of the reviews of the run-ahead
        policy and the arbiter's second stage are not fixed (see the design
@@ -168,12 +163,13 @@ fixed.
        give the arbiter's stages by cycle, so a lookup of a line between its
        take and its request is both a trigger and a mismatch.
    * - Detached lines
-     - A late advance sets the unresolved count to zero, but the events of
-       the detached lines still arrive and lower the count of the lines
-       issued after the advance while it is above zero. A stream can
-       therefore hold more unresolved lines than its lookahead, by at most
-       the number of detached lines ended since its last late advance. No
-       test measures the excess.
+     - A late advance sets the unresolved count to zero while the events of
+       the detached lines still arrive. The stream engine now keeps an exact
+       count of the lines each stream holds (issues less events) and offers
+       nothing while it holds twice its lookahead or more, which an
+       assertion checks, so the excess is bounded by the lookahead rather
+       than removed. Charging the events of detached lines first stalled a
+       stream whose detached lines sat in the L1 (unit/str/p1_l1_lines).
    * - Latency samples of unknown index state
      - Until the latency monitor changed, top/0/random, top/0/reset_mid,
        top/2/random, top/3/random and top/3/reset_mid failed on triggers
@@ -218,10 +214,38 @@ fixed.
        took 29 minutes and 167 CPU minutes, so at least 83 minutes on two
        cores, against the half hour that CI aims at. The top-level builds
        and the build-2 and build-0 test runs are the largest items.
-   * - Buffer replacement
-     - The buffer evicts lines of reallocated streams first, but it does not
-       know that a stream was killed until its context is allocated again,
-       so lines of a killed stream still count as lines of a live stream.
+   * - Stream engine area
+     - Each stream keeps three history lines (36 addresses) in flops, sized
+       for an AXI read latency of 80 cycles, which about doubles a context
+       in a generic Yosys mapping (2,398 to 4,996 cells, 765 to 1,600
+       flops). The engine therefore grows where the history supply was meant
+       to leave it unchanged, and a per-core array behind a RAM wrapper was
+       not tried. The response path decodes 64 contexts and compares 48-bit
+       sequence numbers in one cycle and has not been timed.
+   * - Combiner area
+     - ``dpf_hwc`` maps to about 240,000 cells. Its largest parts are the
+       open lines and the per-core closed-line registers with their read
+       multiplexers, the write queue's entry keys in flops with two
+       112-entry compare arrays, and the read path. Writing closed lines
+       straight into the queue RAM saved 26,000 cells but lost 698 ps of
+       slack and dropped records at 16 cores and 120-cycle B latency.
+   * - Arbiter and buffer area
+     - Each core's buffer data takes 22 fakeregfile_32x46 macros for 16 Kbit,
+       because the platform has no two-port macro under 32 rows and two
+       full-line fills per cycle need at least 23 columns of 46 bits. The
+       twelfth column of each bank is kept in flops. The arbiter's candidate
+       stage still looks up kills with a 64-to-1 multiplexer per candidate.
+   * - History reads through the metadata manager
+     - 24 history read IDs carry one line per 3 cycles only up to an AXI read
+       latency of about 68 cycles, against the 80 cycles the stream engine is
+       sized for. This was derived from the manager's RTL, not measured
+       through it. The combiner now holds four read tags more than the
+       manager's IDs, measured at 0.366 lines per cycle alone.
+   * - Ring-register writes
+     - A ring-register write is held with PREADY low until no history read
+       of the ring is in progress, which can keep APB busy for the AXI read
+       latency plus the stream engine's queue. The held write and the drain
+       are checked in the unit tests and by top/1/v2_drain_move.
    * - Latency figure
      - The top-level latency checker runs in every top-level test. It knows
        an index entry for certain only at 1/1 sampling, with the update
