@@ -2,8 +2,6 @@
 // fakeregfile_64x64.sv : Simulation model of the ASAP7 register file
 // ============================================================================
 
-// Read data changes only on a read. A read of the row written in the same
-// cycle returns unknown data.
 module fakeregfile_64x64 (
   input  logic        rclk,
   input  logic        ren_in,
@@ -16,22 +14,20 @@ module fakeregfile_64x64 (
   input  logic [63:0] wmask_in
 );
 
-  logic [63:0] mem[64];
-
-  initial begin
-    dpf_ram_model_pkg::instances[dpf_ram_model_pkg::Regfile64x64]++;
-  end
-
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= (wen_in && (waddr_in == raddr_in)) ? 'x : mem[raddr_in];
-    end
-  end
+  tb_regfile_model #(
+    .Rows (32'd64),
+    .Width(32'd64),
+    .Kind (dpf_ram_model_pkg::Regfile64x64)
+  ) u_model (
+    .rclk     (rclk),
+    .ren_in   (ren_in),
+    .raddr_in (raddr_in),
+    .rdata_out(rdata_out),
+    .wclk     (wclk),
+    .wen_in   (wen_in),
+    .waddr_in (waddr_in),
+    .wdata_in (wdata_in),
+    .wmask_in (wmask_in)
+  );
 
 endmodule
