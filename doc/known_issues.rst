@@ -208,12 +208,21 @@ fixed.
        builds the index with one context per core. The other builds have
        four contexts per core.
    * - CI run time
-     - CI runs test, lint, elab, coverage, formal and mutants in one make
-       with two jobs. A run of ``.ci/run`` on a clean clone of this revision
-       with an empty HOME, with six jobs in place of two (the only change),
-       took 29 minutes and 167 CPU minutes, so at least 83 minutes on two
-       cores, against the half hour that CI aims at. The top-level builds
-       and the build-2 and build-0 test runs are the largest items.
+     - CI runs test, lint, elab, coverage, formal and mutants in one make with
+       one job per core (``CI_JOBS`` overrides it). A clean-clone run of this
+       revision with an empty HOME and eight jobs took 30 minutes and 153 CPU
+       minutes, while another CI run shared the machine, so about 77 minutes
+       on two cores. A run of the revision before this one's new tests, with
+       three jobs and less load, took 113.5 CPU minutes, so 57 to 60 minutes
+       on two cores. The two-hour limit holds, but the hour that CI must fit
+       is met only narrowly or not at all, and the half hour it aims at is
+       missed. The largest items are the mutant builds (about 25 CPU
+       minutes), the top-level tests at builds 0 and 2, the four top-level
+       builds (6 to 8 minutes each at -O0, since -O1 did not finish one
+       generated file in 10 minutes) and the combiner's bounded proof. No
+       test was shortened, because every top-level test stops soon after its
+       case and about half of each build-0 and build-2 test is the
+       invalidate-all that clears the table.
    * - Stream engine area
      - Each stream keeps three history lines (36 addresses) in flops, sized
        for an AXI read latency of 80 cycles, which about doubles a context
@@ -246,6 +255,12 @@ fixed.
        of the ring is in progress, which can keep APB busy for the AXI read
        latency plus the stream engine's queue. The held write and the drain
        are checked in the unit tests and by top/1/v2_drain_move.
+   * - Verilator expansion
+     - With Verilator's ``-fno-expand`` the buffer unit test
+       unit/pbuf/replace_unlinked fails (a line expected valid is pending at
+       cycle 48), and without it the test passes. The cause, a Verilator
+       fault or an ordering race in the RTL or testbench, has not been
+       found, so the option is off, although it halves the generated C++.
    * - Latency figure
      - The top-level latency checker runs in every top-level test. It knows
        an index entry for certain only at 1/1 sampling, with the update
