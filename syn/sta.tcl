@@ -48,17 +48,7 @@ proc unit_of {name} {
   return $unit
 }
 
-proc instance_of {pin_name} {
-  set cut [string last "/" $pin_name]
-  if {$cut < 0} {
-    return ""
-  }
-  return [string range $pin_name 0 [expr {$cut - 1}]]
-}
-
-proc picoseconds {seconds} {
-  return [format "%.1f" [expr {$seconds * 1e12}]]
-}
+source [file join [file dirname [info script]] sta_common.tcl]
 
 # ----------------------------------------------------------------------------
 # Cells, area and macros
