@@ -613,6 +613,11 @@ module dpf_str_ctx
   a_ahead_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(ahead_q) <= LookaheadMax)
     else $error("dpf_str_ctx: run-ahead count %0d above the maximum lookahead", ahead_q);
+  // Every event that lowers the run-ahead count also lowers the unresolved
+  // count, so the unresolved limit never decides an offer
+  a_unresolved_within_ahead: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_q |-> issued_q <= ahead_q)
+    else $error("dpf_str_ctx: unresolved count %0d above run-ahead count %0d", issued_q, ahead_q);
   // verilog_format: on
 `endif
 

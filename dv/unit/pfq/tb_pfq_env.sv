@@ -2162,6 +2162,141 @@ module tb_pfq_env
                 "candidate killed in its slot leaves silently");
   endtask
 
+  // A request stays in the in-flight table across an invalidate-all until
+  // its response arrives, so the line is not requested again meanwhile
+  task automatic test_p21_inv_all_inflight();
+    int c0;
+    int c1;
+    int t;
+    c0          = 0;
+    c1          = 1 % NumCores;
+    llc_lat_min = 60;
+    llc_lat_max = 60;
+    t           = cyc;
+    offer(c0, 40'hF000, 3);
+    run(5);
+    expect_true(issue_cycle(c0, 40'hF000, t) == t + 3, "first request three cycles after the offer");
+    inv_all_now = 1;
+    run(2);
+    mark_filt();
+    t = cyc;
+    offer(c1, 40'hF000, 7);
+    offer(c0, 40'hF000, 4);
+    run(20);
+    expect_true(count_issued(c1, 40'hF000, t) == 0 && count_issued(c0, 40'hF000, t) == 0,
+                "line requested again while its request is at the LLC");
+    expect_true(filt_moved(c1, FiltInflight, 1) && filt_moved(c0, FiltInflight, 1),
+                "candidates behind an invalidate-all not dropped as in flight");
+    settle();
+    t = cyc;
+    offer(c1, 40'hF000, 7);
+    settle();
+    expect_true(count_issued(c1, 40'hF000, t) == 1, "line not requested after the response");
+  endtask
+
+  // A head and an ordinary candidate for one line judged in one cycle: the
+  // head is requested and the ordinary one is dropped as in flight. An
+  // ordinary candidate without a buffer line waits and is not dropped.
+  task automatic test_p17_head_first();
+    int c0;
+    int c1;
+    int t;
+    c0 = 0;
+    c1 = 1 % NumCores;
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int same_core = 0; same_core < 2; same_core++) begin
+        int         oc;
+        line_addr_t addr;
+        oc   = same_core ? c0 : c1;
+        addr = 40'hF100 + line_addr_t'(2 * lane + same_core);
+        settle();
+        mark_filt();
+        t = cyc;
+        trig(lane, c0, 1, addr, 20 + lane);
+        offer(oc, addr, 24);
+        settle();
+        expect_true(issue_cycle(c0, addr, t) == t + 3, $sformatf(
+                    "head on lane %0d not requested in g+3", lane));
+        expect_true(count_issued(c0, addr, t) + ((oc == c0) ? 0 : count_issued(oc, addr, t)) == 1,
+                    $sformatf("line requested twice, head lane %0d", lane));
+        expect_true(count_dropped(0, oc, 24, t) == 1 && count_dropped(1, lane, 20 + lane, t) == 0,
+                    $sformatf("ordinary candidate not the one dropped, head lane %0d", lane));
+        expect_true(filt_moved(oc, FiltInflight, 1), $sformatf(
+                    "ordinary loser not counted as in flight, head lane %0d", lane));
+      end
+    end
+
+    // No buffer line in either bank: the candidate waits without a drop
+    settle();
+    pb_block(c1, 0, 0);
+    pb_block(c1, 1, 0);
+    pb_count();
+    t = cyc;
+    offer(c1, 40'hF200, 25);
+    run(30);
+    expect_true(count_issued(c1, 40'hF200, t) == 0 && count_dropped(0, c1, 25, t) == 0,
+                "candidate without a buffer line issued or dropped");
+    pb_unblock(c1, 0);
+    pb_unblock(c1, 1);
+    pb_count();
+    settle();
+    expect_true(count_issued(c1, 40'hF200, t) == 1, "waiting candidate not issued");
+  endtask
+
+  // A candidate of a stream killed or reallocated in cycle n is requested in
+  // cycle n or earlier, or not at all and without an event
+  task automatic test_p14_withdraw();
+    int c1;
+    c1 = 1 % NumCores;
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int k = 0; k <= 5; k++) begin
+        int         t;
+        int         r;
+        int         stream;
+        line_addr_t addr;
+        stream = 30 + k;
+        addr   = 40'hF300 + line_addr_t'(16 * kind + k);
+        settle();
+        t = cyc;
+        offer(c1, addr, stream);
+        run(k);
+        if (kind == 0) realloc_now = stream;
+        else kill_now = stream;
+        settle();
+        r = issue_cycle(c1, addr, t);
+        expect_true((r < 0 && count_dropped(0, c1, stream, t) == 0) || (r >= 0 && r <= t + k),
+                    $sformatf("%s in cycle o+%0d: request in %0d, o = %0d",
+                              kind ? "kill" : "reallocation", k, r, t));
+        if (k <= 2) expect_true(r < 0, $sformatf("requested after a withdrawal in o+%0d", k));
+      end
+    end
+  endtask
+
+  // A lookup of the line handshaked while the taken candidate waits for a
+  // buffer line stops its request
+  task automatic test_p13_wait_lookup();
+    int c1;
+    int t;
+    c1 = 1 % NumCores;
+    settle();
+    pb_block(c1, 0, 0);
+    pb_block(c1, 1, 0);
+    pb_count();
+    mark_filt();
+    t = cyc;
+    offer(c1, 40'hF400, 40);
+    run(6);
+    look_queue[c1].push_back('{addr: 40'hF400, hit: 1'b0});
+    run(8);
+    pb_unblock(c1, 0);
+    pb_unblock(c1, 1);
+    pb_count();
+    settle();
+    expect_true(count_issued(c1, 40'hF400, t) == 0, "line requested after its core missed on it");
+    expect_true(count_dropped(0, c1, 40, t) == 1 && filt_moved(c1, FiltDemand, 1),
+                "candidate not dropped under the demand rule");
+  endtask
+
   // Review finding R10: the filter is keyed by core and line
   task automatic test_r10();
     int t;
@@ -2417,6 +2552,10 @@ module tb_pfq_env
         "demand_offsets": test_demand_offsets();
         "realloc":        test_realloc();
         "kill":           test_kill();
+        "p13_wait_lookup": test_p13_wait_lookup();
+        "p14_withdraw":   test_p14_withdraw();
+        "p17_head_first": test_p17_head_first();
+        "p21_inv_all_inflight": test_p21_inv_all_inflight();
         "inflight_full":  test_inflight_full();
         "credit_return":  test_credit_return();
         "stray":          test_stray();

@@ -882,6 +882,10 @@ module tb_str;
       "v3_late_front":        test_v3_late_front();
       "v4_first_line":        test_v4_first_line();
       "detach_bound":         test_detach_bound();
+      "p8_alloc_cycle":       test_p8_alloc_cycle();
+      "p10_snooped_ahead":    test_p10_snooped_ahead();
+      "p18_late_once":        test_p18_late_once();
+      "p19_killed_no_match":  test_p19_killed_no_match();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});

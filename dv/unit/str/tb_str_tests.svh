@@ -1476,3 +1476,207 @@ task automatic test_detach_bound();
   tick(200);
   wait_quiet();
 endtask
+
+// ==========================================================================
+// Policy rules of the allocation cycle, late counting, kills and snoops
+// ==========================================================================
+
+// Late counter and triggers of one core over the next n cycles
+task automatic watch_lookup(int c, int n, output int late, output int trigs);
+  late  = 0;
+  trigs = 0;
+  repeat (n) begin
+    tick();
+    late += int'(cnt[c].late);
+    trigs += int'(trig[c].valid);
+  end
+endtask
+
+// A miss that is third in the queues of two streams advances both and adds
+// one to the core's late count
+task automatic test_p18_late_once();
+  line_addr_t qa   [$];
+  line_addr_t qb   [$];
+  idx_entry_t e;
+  int         sa;
+  int         sb;
+  int         late;
+  int         trigs;
+
+  cand_ready_pct = 0;
+  run_addrs(230, 36, qa);
+  run_addrs(231, 36, qb);
+  qb[3] = qa[3];
+  record_run(0, 2300, qa, 0, e);
+  start_stream(2, e, sa);
+  record_run(1, 2310, qb, 0, e);
+  start_stream(2, e, sb);
+  tick(30);
+  check(dut.front[sa][2] == qa[3] && dut.front[sb][2] == qa[3],
+        "the shared address is not third in both queues");
+
+  do_lookup(2, qa[3]);
+  watch_lookup(2, 4, late, trigs);
+  check(late == 1, $sformatf("one lookup added %0d to the late count", late));
+  check(trigs == 0, "a queued address triggered");
+  check(dut.front[sa][0] == qa[4], "first stream not advanced past the shared address");
+  check(dut.front[sb][0] == qb[4], "second stream not advanced past the shared address");
+
+  cand_ready_pct = 100;
+  auto_events    = 1;
+  tick(300);
+  wait_quiet();
+endtask
+
+// A stream killed by a flush still matches a lookup seen in its kill cycle.
+// From the next cycle on its addresses match nothing and are triggers.
+task automatic test_p19_killed_no_match();
+  line_addr_t q    [$];
+  idx_entry_t e;
+  int         s;
+  int         late;
+  int         trigs;
+
+  cand_ready_pct = 0;
+  run_addrs(240, 36, q);
+  record_run(0, 2400, q, 0, e);
+  e.asid = 16'h0240;
+  start_stream(1, e, s);
+  tick(30);
+  check(dut.front[s][0] == q[1], "queue front is not the first successor");
+
+  mt.flush          = 1'b1;
+  mt.flush_use_asid = 1'b1;
+  mt.flush_asid     = 16'h0240;
+  flush_start_req   = 1;
+  do_lookup(1, q[2]);
+  watch_lookup(1, 3, late, trigs);
+  check(!dut.active[s], "flush left the stream active");
+  check(dut.qcount[s] == '0, "killed stream kept queued addresses");
+  check(late == 1 && trigs == 0, $sformatf(
+        "lookup in the kill cycle: late %0d, triggers %0d, expected 1 and 0", late, trigs));
+
+  for (int i = 3; i <= 5; i++) begin
+    do_lookup(1, q[i]);
+    watch_lookup(1, 3, late, trigs);
+    check(late == 0 && trigs == 1, $sformatf(
+          "queued address %0d of the killed stream: late %0d, triggers %0d, expected 0 and 1",
+          i,
+          late,
+          trigs
+          ));
+  end
+  mt             = '0;
+  cand_ready_pct = 100;
+  auto_events    = 1;
+  tick(100);
+  wait_quiet();
+endtask
+
+// In the allocation cycle the new stream takes the allocation row alone.
+// A lookup matches the old occupant's queue, and the old occupant's events
+// and take are not counted for the new stream.
+task automatic test_p8_alloc_cycle();
+  line_addr_t q    [$];
+  idx_entry_t e;
+  int         s    [4];
+  int         t;
+  int         late;
+  int         trigs;
+  int         prior;
+  gen_t       old_gen;
+  line_addr_t old_front;
+
+  // A head counts once, as the allocation row says
+  cand_ready_pct = 0;
+  run_addrs(250, 36, q);
+  record_run(0, 2500, q, 0, e);
+  trigger_stream(1, e, t);
+  check(head_count == 1, "trigger did not issue the first successor");
+  check(int'(dut.ahead[t]) == 1 && int'(dut.issued[t]) == 1, $sformatf(
+        "after a head, run-ahead %0d and unresolved %0d, expected 1 and 1",
+        dut.ahead[t],
+        dut.issued[t]
+        ));
+
+  // Every context of core 0 busy, two lines issued by each
+  cand_ready_pct = 100;
+  for (int i = 0; i < 4; i++) begin
+    run_addrs(251 + i, 36, q);
+    record_run(1 + i % 3, 2510 + 10 * i, q, 0, e);
+    start_stream(0, e, s[i]);
+  end
+  tick(40);
+  cand_ready_pct = 0;
+  tick(4);
+  for (int i = 0; i < 4; i++) begin
+    check(int'(dut.issued[s[i]]) == 2, $sformatf(
+          "stream %0d holds %0d lines before the reallocation, expected 2", s[i], dut.issued[s[i]]));
+  end
+
+  // Start, lookup of the oldest stream's third queued address and a hit of
+  // one of its lines in one cycle
+  old_gen   = dut.gen[s[0]];
+  old_front = dut.front[s[0]][2];
+  run_addrs(255, 36, q);
+  record_run(0, 2550, q, 0, e);
+  prior = alloc_log.size();
+  do_start(0, e);
+  do_lookup(0, old_front);
+  send_event(0, 0, EvUsed, s[0], old_gen);
+  tick();
+  check(alloc_log.size() == prior + 1 && alloc_log[prior].stream == s[0],
+        "start did not take the oldest context");
+  check(int'(dut.ahead[s[0]]) == 0 && int'(dut.issued[s[0]]) == 0 && int'(dut.depth[s[0]]) == 2,
+        $sformatf("new stream run-ahead %0d, unresolved %0d, depth %0d, expected 0, 0, 2",
+                  dut.ahead[s[0]], dut.issued[s[0]], dut.depth[s[0]]));
+  check(int'(dut.qcount[s[0]]) == 2 && dut.front[s[0]][0] == q[1],
+        "new stream queue is not its two stored successors");
+  late  = int'(cnt[0].late);
+  trigs = int'(trig[0].valid);
+  check(late == 1 && trigs == 0, $sformatf(
+        "lookup on the old queue in the allocation cycle: late %0d, trigger %0d, expected 1 and 0",
+        late,
+        trigs
+        ));
+
+  cand_ready_pct = 100;
+  auto_events    = 1;
+  tick(300);
+  wait_quiet();
+endtask
+
+// Lines snooped ahead of the demand: each later miss on them matches
+// nothing, so the misses count as mismatches and kill the stream
+task automatic test_p10_snooped_ahead();
+  line_addr_t q    [$];
+  idx_entry_t e;
+  int         s;
+  int         late;
+  int         trigs;
+
+  cfg.kill_threshold = 4'd2;
+  run_addrs(260, 36, q);
+  record_run(0, 2600, q, 0, e);
+  start_stream(3, e, s);
+  tick(30);
+  check(cand_log[s].size() == 2 && cand_log[s][0] == q[1] && cand_log[s][1] == q[2],
+        "a new stream did not issue exactly its two stored successors");
+  send_event(3, 1, EvSnooped, s, dut.gen[s]);
+  tick();
+  send_event(3, 1, EvSnooped, s, dut.gen[s]);
+  tick(4);
+  check(dut.front[s][0] == q[3], "queue front is not the line after the successors");
+
+  do_lookup(3, q[1]);
+  watch_lookup(3, 3, late, trigs);
+  check(dut.active[s] && trigs == 1 && late == 0, "first snooped line's miss is no mismatch");
+  do_lookup(3, q[2]);
+  watch_lookup(3, 3, late, trigs);
+  check(!dut.active[s] && trigs == 1 && late == 0,
+        "second snooped line's miss did not kill the stream at threshold 2");
+
+  auto_events = 1;
+  tick(100);
+  wait_quiet();
+endtask

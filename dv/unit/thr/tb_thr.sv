@@ -256,6 +256,57 @@ module tb_thr;
     end
   endtask
 
+  // One cycle of issues and events, the same on every core
+  task automatic drive_cycle(int issues, int used);
+    for (int c = 0; c < NumCores; c++) begin
+      issued[c].issued = 2'(issues);
+      pbuf_cnt[c].used = 2'(used);
+    end
+    @(posedge clk);
+    #1;
+    issued   = '0;
+    pbuf_cnt = '0;
+  endtask
+
+  task automatic check_model(string what);
+    repeat (8) @(posedge clk);
+    #1;
+    for (int c = 0; c < NumCores; c++) begin
+      if (int'(lookahead[c]) != m_lookahead[c] || int'(sample_exp[c]) != m_sample_exp[c]) begin
+        $display("ERROR %s: core %0d lookahead %0d sample_exp %0d, model %0d %0d", what, c,
+                 lookahead[c], sample_exp[c], m_lookahead[c], m_sample_exp[c]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Events of the cycle in which the 64th issue is counted belong to the
+  // closing window, and those of the next cycle to the next window. With
+  // used_lo at 32, either mistake moves the lookahead.
+  task automatic test_p20_closing_cycle();
+    for (int i = 0; i < 31; i++) drive_cycle(2, (i < 15) ? 2 : 0);
+    drive_cycle(2, 2);
+    for (int c = 0; c < NumCores; c++) model_window(c, make_window(32, 0, 0, 0));
+    check_model("window closed with two hits in its closing cycle");
+
+    drive_cycle(0, 2);
+    for (int i = 0; i < 15; i++) drive_cycle(2, 2);
+    for (int i = 0; i < 17; i++) drive_cycle(2, 0);
+    for (int c = 0; c < NumCores; c++) model_window(c, make_window(32, 0, 0, 0));
+    check_model("window with two hits in the cycle after the previous one closed");
+
+    // A closing step of two from 63 carries one issue into the next window
+    drive_cycle(1, 0);
+    for (int i = 0; i < 31; i++) drive_cycle(2, 0);
+    drive_cycle(2, 2);
+    for (int c = 0; c < NumCores; c++) model_window(c, make_window(2, 0, 0, 0));
+    check_model("window closed by a step from 63");
+    for (int i = 0; i < 31; i++) drive_cycle(2, (i < 15) ? 2 : 0);
+    drive_cycle(1, 2);
+    for (int c = 0; c < NumCores; c++) model_window(c, make_window(32, 0, 0, 0));
+    check_model("window after a carried issue");
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -302,6 +353,7 @@ module tb_thr;
       "unused_lower":  test_unused_lower();
       "random":        test_random();
       "late_hi_clamp": test_late_hi_clamp();
+      "p20_closing_cycle": test_p20_closing_cycle();
       default: begin
         $display("ERROR unknown test %s", test);
         errors++;
