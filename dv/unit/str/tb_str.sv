@@ -883,9 +883,11 @@ module tb_str;
       "v4_first_line":        test_v4_first_line();
       "detach_bound":         test_detach_bound();
       "p8_alloc_cycle":       test_p8_alloc_cycle();
+      "p9_taken_lookup":      test_p9_taken_lookup();
       "p10_snooped_ahead":    test_p10_snooped_ahead();
       "p18_late_once":        test_p18_late_once();
       "p19_killed_no_match":  test_p19_killed_no_match();
+      "p16_drop_after_advance": test_p16_drop_after_advance();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});

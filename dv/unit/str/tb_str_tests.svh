@@ -1680,3 +1680,93 @@ task automatic test_p10_snooped_ahead();
   tick(100);
   wait_quiet();
 endtask
+
+// A lookup seen in the cycle after the arbiter took its address finds the
+// address gone from the queue, so it is a mismatch and a trigger. The drop
+// that follows returns the line as dropped.
+task automatic test_p9_taken_lookup();
+  line_addr_t q    [$];
+  idx_entry_t e;
+  int         s;
+  int         late;
+  int         trigs;
+  int         mism;
+
+  cand_ready_pct = 0;
+  run_addrs(270, 36, q);
+  record_run(0, 2700, q, 0, e);
+  start_stream(1, e, s);
+  tick(30);
+  check(cand[1].valid && cand[1].addr == q[1] && int'(cand[1].stream) == s,
+        "first stored successor not offered");
+
+  cand_ready_pct = 100;
+  tick();
+  cand_ready_pct = 0;
+  mism           = model.m_mism[s];
+  do_lookup(1, q[1]);
+  watch_lookup(1, 3, late, trigs);
+  check(cand_log[s].size() == 1 && cand_log[s][0] == q[1], "address not taken by the arbiter");
+  check(dut.front[s][0] == q[2], "taken address still queued");
+  check(late == 0 && trigs == 1, $sformatf(
+        "lookup of a taken address: late %0d, triggers %0d, expected 0 and 1", late, trigs));
+  check(model.m_mism[s] == mism + 1, "lookup of a taken address did not raise the mismatch count");
+  check(int'(dut.ahead[s]) == 1, "run-ahead count of the taken address");
+  send_event(1, LaneCandDrop, EvDropped, s, dut.gen[s]);
+  tick(3);
+  check(int'(dut.ahead[s]) == 0 && int'(dut.issued[s]) == 0, "drop did not end the taken line");
+
+  cand_ready_pct = 100;
+  auto_events    = 1;
+  tick(300);
+  wait_quiet();
+endtask
+
+// Lines taken before a late advance and dropped after it each lower the
+// run-ahead count, so the stream issues one line beyond its depth for each
+function automatic int taken_since(int s, longint from);
+  int n;
+  n = 0;
+  foreach (issued_log[i]) if (issued_log[i].stream == s && issued_log[i].cycle >= from) n++;
+  return n;
+endfunction
+
+task automatic test_p16_drop_after_advance();
+  line_addr_t q       [$];
+  idx_entry_t e;
+  int         s;
+  int         lines;
+  longint     advanced;
+
+  lookahead[2]       = 5'd16;
+  cfg.kill_threshold = 4'd0;
+  run_addrs(280, 36, q);
+  record_run(2, 2800, q, 0, e);
+  start_stream(2, e, s);
+  tick(30);
+  check(cand_log[s].size() == 2, "new stream did not take its two stored successors");
+
+  // Late advance over the first two queued addresses, depth 3
+  do_lookup(2, q[4]);
+  tick();
+  advanced = cyc;
+  tick(30);
+  lines = taken_since(s, advanced);
+  check(int'(dut.depth[s]) == 3, $sformatf("depth %0d after the late advance, expected 3",
+                                           dut.depth[s]));
+  check(lines == 3, $sformatf("%0d lines after the late advance, expected the depth 3", lines));
+
+  // Both stored successors dropped after the advance
+  send_event(2, LaneCandDrop, EvDropped, s, dut.gen[s]);
+  tick();
+  send_event(2, LaneCandDrop, EvDropped, s, dut.gen[s]);
+  tick(30);
+  lines = taken_since(s, advanced);
+  check(lines == 5, $sformatf(
+        "%0d lines after the late advance and two drops, expected depth 3 plus 2", lines));
+
+  auto_events = 1;
+  for (int i = 0; i < 5; i++) send_event(2, 2, EvEvicted, s, dut.gen[s]);
+  tick(300);
+  wait_quiet();
+endtask
