@@ -443,9 +443,8 @@ On an index hit a stream context of the core is allocated, and the first
 successor is requested from the LLC. The LLC request for it is valid no later
 than cycle 6, counting the lookup handshake as cycle 0, unless the successor is
 filtered: already in flight for any core, held by the core's buffer,
-recently prefetched for the core, or looked up by the core just before. No
-LLC request of core c for line L is valid in cycle r when a lookup of L by
-core c was handshaked in cycle r-2 or r-1. The second
+recently prefetched for the core, or looked up by the core just before
+(section 5.2.2). The second
 successor is queued, and the stream reads the history line holding the
 pointer and continues with the records after the two successors.
 
@@ -457,17 +456,18 @@ addresses, or received it from a history read). A successor of the trigger
 line requested after that request is an ordinary issue of that stream, and
 the bound does not apply to it.
 
-A stream offers its queued addresses in order, one per cycle at most, and it
-keeps three counts. The unresolved count is the number of its prefetches not
-yet ended by an event. A prefetch is resolved when its line is hit, found
-late, evicted unused, snooped, poisoned or dropped, or when a late advance
-(below) detaches it. The run-ahead count is the number of its prefetches not
-yet confirmed by the demand, and the depth is how far the demand lets it run
-ahead. A stream may offer an address only while its unresolved count is
-below ``lookahead`` (1 to 16) and its run-ahead count is below both
-``lookahead`` and its depth. The second stored successor
-of the index entry that started the stream is exempt from these limits and is
-offered whatever the counts, though it is counted in them when taken. A new
+A stream offers its queued addresses in order, one per cycle at most. It
+keeps a run-ahead count and a depth, which change only as the table below
+lists, and a held count, which is the number of its issued lines that have
+not yet ended in an event. The run-ahead count stands for the lines the
+demand has not yet confirmed and the depth for how far the demand lets the
+stream run ahead. Events of lines detached by a late advance (below) change
+them too, so neither is a number of lines. A stream may offer an address
+only while its run-ahead count is below both ``lookahead`` (1 to 16) and its
+depth, and its held count is below twice ``lookahead``. The second stored
+successor of the index entry that started the stream is exempt from these
+limits and is offered whatever the counts, though it is counted in them when
+taken. A new
 stream therefore issues its two stored successors at once, at every
 lookahead, and then waits until the demand confirms it. The run-ahead count
 and the depth change as listed below.
@@ -497,34 +497,45 @@ and the depth change as listed below.
      - Set to zero
      - Plus one
 
-The unresolved count rises by one for each address taken by the arbiter and
-falls by one for each event that ends a line. A late advance detaches every
-line the stream has issued, because all of them lie behind the demand, and
-sets the unresolved count to zero. An event does not show whether its line
-was issued before or after the advance, so a later event of a detached line
-lowers the count like any other. Neither the unresolved nor the run-ahead
-count falls below zero, and the depth never rises above 16. Every line ends
-in exactly one event, so the number of lines a stream holds, detached ones
-included, is known exactly. A stream offers no address while it holds twice
-its lookahead or more, except the exempt second successor, so it never holds
-more than 32 lines. Events of one
-cycle are summed, except that a late advance leaves both counts at zero
-whatever else happens in its cycle.
-A count changed in cycle t governs the address chosen in cycle t+1, which is
-offered from cycle t+2. The address taken in cycle t is counted before the
-choice of cycle t.
+A late advance detaches every line the stream has issued, because all of
+them lie behind the demand. An event does not show whether its line was
+issued before or after the advance, so a later event of a detached line
+changes the run-ahead count and the depth like any other. The run-ahead
+count never falls below zero, and the depth never rises above 16. The held
+count rises by one for each address taken and falls by one for each event
+of a line, detached or not. Every line ends in exactly one event, so the
+held count is exact, and a stream never holds more than 32 lines. Events of
+one cycle are summed, except that a late advance leaves the run-ahead count
+at zero whatever else happens in its cycle. A count changed in cycle t
+governs the address chosen in cycle t+1, which is offered from cycle t+2.
+The address taken in cycle t is counted before the choice of cycle t.
+
+In the cycle a context is allocated, the allocation row alone sets the new
+stream's counts, depth and queue. The first successor requested for an index
+hit is counted there and not as an address taken by the arbiter. Events,
+takes and drops of that cycle concern the context's previous occupant and
+leave the new stream unchanged. A lookup matched in that cycle is matched
+against the previous occupant's queue (below), so it can be a late advance,
+which then counts as late and is no trigger.
 
 Lines that go unused give nothing back, so a stream that has left the
-demand's path issues at most its depth in further lines. A detached line
-that the demand finds afterwards is the exception. It takes one from the
-run-ahead count and adds one to the depth, so it lets the stream issue up to
-two more lines.
+demand's path issues at most its depth in further lines, with two
+exceptions. A detached line that the demand finds afterwards takes one from
+the run-ahead count and adds one to the depth, so it lets the stream issue
+up to two more lines. A line taken before a late advance and dropped after
+it takes one from the run-ahead count, so it lets the stream issue one more
+line.
 
-A demand miss that matches one of the first four queued addresses of a
-stream removes that address and those before it from the stream and counts
-as late. This late advance means that every line the stream has issued lies
-behind the demand. A demand miss that matches nothing raises the mismatch
-count of the core's active streams. A hit on a line of a stream, a demand
+A lookup is matched against the queues of its core's streams in the cycle
+after its handshake. A demand miss that matches one of the first four queued
+addresses of a stream removes that address and those before it from the
+stream and counts as late. This late advance means that every line the
+stream has issued lies behind the demand. A miss that matches the queues of
+several streams advances each of them. The lookup adds one to LATE and to
+the late count of the core's throttle window (section 10) however many
+streams it advances, and one more when it also finds its line pending in
+the buffer. A demand miss that matches nothing raises the mismatch count of
+the core's active streams. A hit on a line of a stream, a demand
 lookup that finds one of its lines pending and a late advance of the stream
 each clear that stream's count, and they outweigh an unmatched miss in the
 same cycle. A stream is killed when its mismatch count reaches
@@ -532,6 +543,28 @@ same cycle. A stream is killed when its mismatch count reaches
 answered as stale or failed or carries the wrong tag (section 5.2.1), when it
 reaches an empty slot in a complete line, and by maintenance. A partial or
 not-yet-written answer does not kill the stream (section 5.4).
+A killed stream's queue is emptied in its kill cycle, and from the next
+cycle the stream takes part in no match, so a miss on one of its addresses
+is matched against the other streams only and can be a trigger. A lookup
+matched in the kill cycle itself still advances it late. Maintenance kills
+streams in cycle w+1 when the MAINT_CMD write completes in cycle w, so a
+lookup handshaked in cycle w or earlier can still match them.
+
+A miss can match nothing although its line was issued by a stream on the
+demand's path, in three cases, and each is then an unmatched miss that
+raises the mismatch count and can be a trigger:
+
+- The line was snooped, evicted or poisoned. These events name no address,
+  so the stream cannot tell the miss from any other.
+- The arbiter took the address in cycle o (section 5.2.2) and the lookup was
+  handshaked in cycle o or later. The address has left the queue, and the
+  candidate is then dropped by the demand rule and returned as dropped.
+- Lookups arrived out of program order, which only the retire port
+  guarantees. A lookup ahead of the walk is a late advance that detaches
+  the lines of the lookups it overtook, and a lookup of an address it
+  removed matches nothing. The detached lines those lookups find are
+  counted by the exceptions above.
+
 When a trigger misses on chip and the core is recording, the block reads the
 in-memory bucket and, if it holds the address, installs the entry and starts a
 stream from it. Such a start has no latency bound.
@@ -594,6 +627,43 @@ A line answered before an older one waits until the older one has joined.
 The first line of a new stream is requested ahead of every read-ahead line:
 each core offers one request per cycle, a first line before read-ahead, and
 the cores are served round robin, first lines before read-ahead.
+
+5.2.2 Candidates in the arbiter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An ordinary candidate taken in cycle o (its handshake) moves into its
+core's input register. From cycle o+1 it can be selected for a port, round
+robin over cores. Beyond what reserved first successors, candidates in the
+slots and requests of the same cycle already hold, the port must then have two credits, the owner's
+bank of that port two lines that are not pending, and the in-flight table
+five free entries (six for the second candidate of a cycle), so that one
+line, one credit and four entries stay for first successors. Until then the
+candidate waits, and it is never dropped for want of them. A selected candidate moves into the port's slot, where its drop checks
+are made in cycle r-1, and its LLC request is valid in cycle r, so r = o+3
+when nothing waits. A candidate waits in its slot, and is checked again in
+the next cycle, while a first successor is checked on the same port or a
+first successor of the same core on either port. A first successor has no
+slot and is checked in the cycle before its request.
+
+A candidate is dropped in its check cycle, and returned to its stream as
+dropped, when any of the following holds:
+
+- its line is in the in-flight table or the owner's buffer, or the
+  recent-prefetch filter holds its {core, line};
+- it equals a first successor requested in cycle r, or, on port 1, the
+  candidate of port 0;
+- its core handshaked a lookup of the line in cycle r-2 or r-1, or a lookup
+  that missed in cycle r-3 or, for an ordinary candidate, in any cycle from
+  o to r-3 (the demand rule).
+
+A lookup handshaked in cycle o-1 or earlier finds the address still queued,
+so it advances the stream late and the request is still sent.
+
+A candidate of a stream that is killed, or whose context is allocated to a
+new stream, in cycle n leaves the arbiter from wherever it waits without an
+event, and no LLC request for it is valid in cycle n+1 or later. A candidate
+taken in cycle n is withdrawn as well. The first successor of the new stream
+is requested.
 
 5.3 Prefetch buffer
 -------------------
@@ -767,14 +837,52 @@ meet on one address or resource.
        killed or reallocated between them
      - Each answer carries its read's token. An answer whose token the
        context no longer waits for is ignored.
-   * - Two candidates for one line
-     - One is issued and the other dropped. Which is free.
-   * - Head and ordinary candidates in one cycle
-     - The first successor of an index hit is served first.
+   * - Two first successors for one line in one cycle
+     - Lane 0's is requested. Lane 1's is dropped and counted in
+       FILT_INFLIGHT of its core.
+   * - Two ordinary candidates for one line checked in one cycle
+     - Port 0's is requested. Port 1's is dropped and counted in
+       FILT_INFLIGHT of its core. Which core holds port 0 is free (round
+       robin).
+   * - First successor and ordinary candidate in one cycle
+     - The first successor is requested. An ordinary candidate for the same
+       line is dropped and counted in FILT_INFLIGHT of its own core. An
+       ordinary candidate on the first successor's port, or of the same core,
+       waits in its slot and is checked again in the next cycle (section
+       5.2.2). A first successor that finds its line already in flight is
+       dropped and counted in FILT_INFLIGHT like any candidate.
+   * - Ordinary candidate without a credit, a buffer line or an in-flight
+       entry
+     - It waits in the arbiter and is not dropped (section 5.2.2).
+   * - Stream killed or context reallocated while its candidates wait
+     - The candidates are withdrawn without an event, and none is requested
+       after the kill or allocation cycle (section 5.2.2).
+   * - Lookup and kill of a stream
+     - A lookup matched in the kill cycle can still advance the stream late.
+       A later one matches nothing of it (section 5.2).
+   * - Lookup and allocation of a stream context
+     - A lookup matched in the allocation cycle is matched against the
+       previous occupant's queue. The new stream is unchanged (section 5.2).
+   * - One lookup and the queues of several streams
+     - Every matching stream advances late, and LATE rises by one (section
+       5.2).
+   * - Lookup and an address taken by the arbiter
+     - A lookup handshaked in the take cycle or later matches nothing and
+       raises the mismatch count. The candidate is dropped by the demand rule
+       (section 5.2.2).
+   * - Invalidate-all and a request at the LLC
+     - The request stays in the in-flight table until its response arrives,
+       and its fill is discarded. A candidate for the line meanwhile, of any
+       core, is dropped and counted in FILT_INFLIGHT (section 11.1).
+   * - Invalidate-all and a trigger
+     - No trigger is admitted and no stream is started while the command
+       runs (section 11.1).
+   * - End of a throttle window and events in one cycle
+     - The events belong to the closing window (section 10).
    * - Demand miss and queued prefetch of one line
-     - No LLC request is sent in cycle r for a line that the core looked up
-       in cycle r-2 or r-1. A request sent earlier stays, and the lookup
-       finds its line pending.
+     - The request is not sent when the demand rule of section 5.2.2 drops
+       it. A request sent earlier stays, and the lookup finds its line
+       pending.
    * - Flush and stream start
      - A stream whose ASID or VMID matches a running flush is not started.
        Nothing installed or updated during the flush matches it.
@@ -1062,7 +1170,8 @@ The per-core counters are listed below.
      - Buffer hits
    * - +0x64
      - LATE
-     - Prefetches found late (pending line or queued address)
+     - Lookups that found their line pending, plus lookups that advanced
+       one or more streams late (section 5.2)
    * - +0x68
      - EVICTED
      - Lines evicted unused
@@ -1090,9 +1199,7 @@ The per-core counters are listed below.
      - Candidates dropped because the recent-prefetch filter holds {core, line}
    * - +0x88
      - FILT_DEMAND
-     - Candidates dropped because a lookup of the line by the core was
-       handshaked in cycle r-1 or r-2, or missed after a handshake in cycle
-       r-3, where r is the cycle the request would have been valid
+     - Candidates dropped by the demand rule of section 5.2.2
 
 The four FILT counters count the arbiter's candidates of the core, first
 successors and ordinary candidates alike, that were dropped before their LLC
@@ -1125,7 +1232,12 @@ held.
 
 Each core counts, over windows of 64 issued prefetches, the used, late and
 evicted lines, each saturating at 127. A window closes in the cycle its issue
-count reaches 64, and the excess carries into the next window. With
+count reaches 64, and the excess carries into the next window. An issue or
+event belongs to the window that is open in the cycle its counter (ISSUED,
+USED, LATE or EVICTED) counts it, so events counted in the cycle a window
+closes belong to the closing window. Every hit, late find and eviction of
+the core's buffer counts, whether or not the line is still linked to a
+stream, and first successors count as issues like other prefetches. With
 F(k) = 64 >> k for k up to 6 and 0 above, the thresholds are listed below.
 
 .. list-table::
@@ -1182,9 +1294,15 @@ maint_done. The commands are listed below.
    * - Invalidate-all
      - Kills every stream, frees every buffer line (fills in flight are
        discarded), discards open history lines, clears the on-chip index and
-       writes zero to every in-memory bucket. Sequence counters and each
-       core's last four recorded addresses (the duplicate filter) are kept,
-       so the next record of a core starts a new line.
+       the recent-prefetch filter, and writes zero to every in-memory bucket.
+       Sequence counters and each core's last four recorded addresses (the
+       duplicate filter) are kept, so the next record of a core starts a new
+       line. Prefetching is off from cycle w+1 until the command completes,
+       where w is the cycle the MAINT_CMD write completes, so a lookup
+       handshaked in cycle w or later is no trigger, no trigger is admitted
+       and no stream started meanwhile. A request already at the LLC stays
+       in the in-flight table until its response arrives, so its line is
+       not requested again before then.
    * - Flush by ASID, VMID or both
      - Kills matching streams when it starts. When the MAINT_CMD write
        completes in cycle w (PREADY high), no LLC request of a killed stream
