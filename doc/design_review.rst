@@ -377,37 +377,60 @@ covered by the review of section 5.
        show whether its line was issued before or after the late advance.
        Section 5.2 of the interface specification states the resulting
        bound: each detached line that the demand finds afterwards lets a
-       stream off the demand's path issue up to two lines beyond its depth.
-       Listed as a known weakness.
-     - unit/str/p7_detached_hit (the bound with one such line) and
-       unit/str/p1_off_path (without one).
+       stream off the demand's path issue up to two lines beyond its depth,
+       and the held count stops every stream at twice its lookahead.
+       Removing it needs the unlinking late advance proposed for P12, which
+       changes the buffer and the arbiter. Listed as a known weakness.
+     - unit/str/p7_detached_hit (the bound with one such line),
+       unit/str/p1_off_path (without one) and unit/str/detach_bound (the
+       held count).
    * - P8
      - The events of an allocation cycle are not specified: the head-path
        request of the first successor could count as an arbiter take, and a
        queue match computed against the previous occupant could act on the
        new stream.
      - Minor
-     - Not fixed in the specification. Listed as a known weakness.
-     - None yet.
+     - Specified in section 5.2. In the allocation cycle the allocation row
+       alone sets the new stream's counts, depth and queue, and a requested
+       first successor is counted there, not as a take. Events and takes of
+       that cycle concern the previous occupant. A lookup matched in that
+       cycle is matched against the previous occupant's queue, so it can
+       count as late and is then no trigger. The RTL already behaved so. The
+       rule loses nothing the new stream needs, because the lookup lies on
+       the old stream's path.
+     - unit/str/p8_alloc_cycle (a first successor counted once, then a
+       start, a lookup of the old queue and a hit of an old line in one
+       cycle), and the unit's reference model in every stream test.
    * - P9
      - The arbiter takes X in cycle a and the core looks X up in cycle a.
        The demand-miss rule suppresses the request, X has left the queue, and
        the lookup matches nothing, so the correct stream takes a mismatch.
      - Minor
-     - Not fixed. A taken address can wait in a port slot of the arbiter for
+     - Not fixed. Section 5.2 states the outcome: a lookup handshaked in the
+       take cycle or later matches no queue, raises the mismatch count and
+       can be a trigger, and the candidate is then dropped by the demand rule
+       and returned as dropped. A taken address can wait in the arbiter for
        any number of cycles, so the stream alone cannot tell when a lookup
-       suppresses its request. The arbiter would have to report such a drop
-       as late and withdraw the mismatch. Listed as a known weakness.
-     - None yet.
+       suppresses its request. The proposed fix is that the arbiter returns a
+       demand drop as late rather than dropped, which clears the stream's
+       mismatch count and confirms it. The trigger would remain. Listed as a
+       known weakness.
+     - unit/str/p9_taken_lookup (mismatch, trigger and the drop of the taken
+       line), unit/pfq/demand_offsets (the drop).
    * - P10
      - Another core's writes snoop four issued lines ahead of the demand.
        The demand misses them, matches nothing and kills a stream that is on
        its path.
      - Minor
-     - Not fixed. The snoop event of a line names its stream but not its
+     - No fix. The snoop event of a line names its stream but not its
        address, so a later miss on the line cannot be matched to the stream.
-       Listed as a known weakness.
-     - None yet.
+       Section 5.2 states that such a miss raises the mismatch count like any
+       unmatched miss. Lines written by another core ahead of the demand are
+       useless prefetches anyway, and each miss that counts towards the kill
+       is itself a trigger that can start a stream from the index again, so
+       the loss is a restart of the stream.
+     - unit/str/p10_snooped_ahead (two snooped lines kill a stream at kill
+       threshold 2, and each miss on them is a trigger).
 
 5 Review of the detaching late advance and the arbiter's second stage
 =====================================================================
@@ -416,8 +439,10 @@ The run-ahead policy of section 5.2, as revised by the fixes of P1 and P5,
 was reviewed again together with the arbiter's second selection stage and
 the preference of buffer replacement for lines of reallocated streams. The
 review read the requirements and the interface specification only. Its
-findings are listed below with the same columns. P11 is fixed. The
-others give the proposed fix and are listed as known weaknesses.
+findings are listed below with the same columns. P11 is fixed. P8, P15 and
+P17 to P21 are settled in the specification, and P14 was already prevented.
+P12 and P16 remain known weaknesses, and so does the part of P13 in which a
+candidate waits in the arbiter.
 
 .. list-table::
    :header-rows: 1
@@ -451,12 +476,19 @@ others give the proposed fix and are listed as known weaknesses.
        eight lines ahead at lookahead 4. The lookup of X5 matches nothing,
        so it is a mismatch and a trigger.
      - Major
-     - Not fixed. Section 5.2 should state that lookups can arrive out of
-       program order. A late advance would unlink the stream's issued lines
-       and candidates as a reallocation does, and the addresses it removes
-       would be kept in a short list whose matches count as late and as
-       neither mismatch nor trigger. This would also remove P7.
-     - None yet.
+     - Not fixed. Section 5.2 now states that lookups can arrive out of
+       program order, that a lookup ahead of the walk detaches the lines of
+       the lookups it overtook, and that a lookup of an address it removed
+       matches nothing. The held count stops the stream at twice its
+       lookahead. The proposed fix remains: a late advance would unlink the
+       stream's issued lines and candidates as a reallocation does, and the
+       addresses it removes would be kept in a short list whose matches
+       count as late and as neither mismatch nor trigger. It changes the
+       buffer and the arbiter, and would also remove P7 and P16. Listed as a
+       known weakness.
+     - unit/str/p12_out_of_order (lookahead 4: the early lookup, three
+       overtaken lines found pending, the removed address a trigger, the
+       bound of section 5.2 and fewer than eight lines held).
    * - P13
      - Section 5 does not give the arbiter's stages by cycle. An ordinary
        candidate leaves the queue in its offer cycle o and is requested in
@@ -466,11 +498,18 @@ others give the proposed fix and are listed as known weaknesses.
        suppressed. The text does not say whether the head candidate passes
        the second stage.
      - Major
-     - Not fixed. Section 5.2 should give the stages by cycle, the stage of
-       each drop check, and that the head candidate bypasses the second
-       stage, and the demand rule or the queue match should cover every
-       cycle from take to request.
-     - None yet.
+     - Specified in section 5.2.2: the take in cycle o, selection from
+       o+1, the drop checks in the port slot in r-1 and the request in r,
+       r = o+3 when nothing waits, that a first successor has no slot, and a
+       demand rule that covers every cycle from the take to the request
+       (before r-2 only for a lookup that missed). A lookup in o-1 or earlier
+       still finds the address queued. The arbiter meets the rule when the
+       candidate does not wait. A candidate that waits longer in the
+       arbiter is requested although its core missed on the line while it
+       waited. Listed as a known issue.
+     - unit/pfq/demand_offsets (lookups in r-4 to r-1),
+       unit/pfq/p13_wait_lookup (a lookup while the candidate waits for a
+       buffer line), which fails and is a known issue.
    * - P14
      - A context passes from stream A to stream B in cycle n while A's
        candidate Y waits in the second stage. If Y is requested in n+1 its
@@ -478,10 +517,16 @@ others give the proposed fix and are listed as known weaknesses.
        hit credits B. Behind a flush the same candidate gives a request in
        cycle w+2.
      - Minor
-     - Not fixed. A kill or reallocation should withdraw the stream's
-       candidates in every arbiter stage, and the stale-line rule of
-       section 5.3 should use the generation stored with the line.
-     - None yet.
+     - Already prevented by the arbiter's second stage. A kill or
+       reallocation in cycle n withdraws the stream's candidates from the
+       input registers, the handshake and the port slots in cycle n, so
+       none is requested after cycle n, and a line requested in its
+       context's reallocation cycle is unlinked at once, so it credits no
+       later stream. Behind a flush no request of a killed stream is valid
+       from cycle w+2 (D7). Section 5.2.2 states the rule.
+     - unit/pfq/p14_withdraw (kill and reallocation in each cycle from the
+       take to two cycles after the request), unit/pfq/realloc, kill,
+       unit/pbuf/replace_unlinked.
    * - P15
      - Every event that lowers the run-ahead count also lowers the
        unresolved count, and a late advance zeroes both, so the unresolved
@@ -490,9 +535,16 @@ others give the proposed fix and are listed as known weaknesses.
        lowers them, and at lookahead 1 the table and the definition give
        different offers.
      - Minor
-     - Not fixed. The counts should be defined by the event table alone,
-       and the unresolved limit either removed or given a purpose.
-     - None yet.
+     - Fixed in the specification. Section 5.2 defines the run-ahead count
+       and the depth by the event table alone and keeps the exact held
+       count with its limit of twice the lookahead. The unresolved limit is
+       removed, because every event that lowers the run-ahead count also
+       ends a line. The stream engine still keeps the unresolved count, and
+       an assertion checks that it never exceeds the run-ahead count, so its
+       limit never decides an offer.
+     - The ``a_unresolved_within_ahead`` assertion in every stream test,
+       unit/str/lookahead_one, and random_one to random_headdrop against
+       the unit's reference model, which has no unresolved limit.
    * - P16
      - Lookahead 16 and no credit on port 0 for ten cycles, so candidates Y1
        and Y2 wait in the arbiter. A late advance zeroes the counts, the
@@ -501,10 +553,10 @@ others give the proposed fix and are listed as known weaknesses.
        issues six lines after leaving the path where section 5.2 allows
        four.
      - Minor
-     - Not fixed. Removed by the fix proposed for P12. Otherwise the bound
-       of section 5.2 must add one line for each candidate taken before a
-       late advance and dropped after it.
-     - None yet.
+     - Specified. The bound of section 5.2 adds one line for each candidate
+       taken before a late advance and dropped after it. The fix proposed for
+       P12 would remove it. Listed as a known weakness with P7.
+     - unit/str/p16_drop_after_advance (depth 3 plus two dropped lines).
    * - P17
      - A head candidate for X of core 0 reaches the ports in the cycle an
        ordinary candidate for X of core 1 is due. Section 8 serves the head
@@ -512,35 +564,54 @@ others give the proposed fix and are listed as known weaknesses.
        losing first successor counts as filtered. No outcome is given for an
        ordinary candidate without credit, buffer line or in-flight entry.
      - Minor
-     - Not fixed. Section 8 should give one row per case.
-     - None yet.
+     - Specified in section 8, one row per case. Of two first successors
+       lane 0's is requested, of two ordinary candidates port 0's. A first
+       successor is requested ahead of an ordinary candidate, which is
+       dropped for the same line and counted in FILT_INFLIGHT of its own
+       core, and waits in its slot when it shares the port or the core. A
+       first successor that finds its line in flight is dropped and counted
+       in FILT_INFLIGHT. An ordinary candidate without a credit, buffer line
+       or in-flight entry waits and is not dropped. The arbiter already
+       behaved so.
+     - unit/pfq/p17_head_first (both lanes, same and other core, and a
+       candidate that waits for a buffer line), unit/pfq/rsv_grant.
    * - P18
      - Two streams of a core hold L among their first four queued
        addresses. A miss on L advances both, and the text does not say
        whether LATE and the window's late count rise once or once per
        stream.
      - Minor
-     - Not fixed. One lookup should add at most one to LATE and to the
-       window's late count.
-     - None yet.
+     - Specified in section 5.2. A miss that matches several streams
+       advances each and adds one to LATE and to the window's late count
+       however many streams it advances, and one more when it also finds its
+       line pending in the buffer. The RTL already counted so.
+     - unit/str/p18_late_once, unit/thr/random (a pending find and a late
+       advance in one cycle count two).
    * - P19
      - A flush kills a stream whose queue holds A to D, and the context is
        not reused. A later miss on A reads as a late advance of the dead
        stream under one reading of section 5.2 and as a trigger under
        another.
      - Minor
-     - Not fixed in the specification. A killed stream should take part in
-       no match, with its queue cleared in its kill cycle.
-     - None yet.
+     - Specified in section 5.2. A killed stream's queue is emptied in its
+       kill cycle and it takes part in no match from the next cycle, so a
+       later miss on its addresses can be a trigger. A lookup matched in the
+       kill cycle still advances it late, which for maintenance means a
+       lookup handshaked up to cycle w. The RTL already behaved so.
+     - unit/str/p19_killed_no_match.
    * - P20
      - A hit arrives in the cycle the 64th issue closes a throttle window.
        Section 10 does not say which window it belongs to, nor whether
        events of lines unlinked by a reallocation count.
      - Minor
-     - Not fixed in the specification. Events of the closing cycle should
-       belong to the closing window, and every event of a core's line
-       should count.
-     - None yet.
+     - Specified in section 10. An event belongs to the window open in the
+       cycle its counter counts it, so events of the closing cycle belong to
+       the closing window, and every hit, late find and eviction counts
+       whether or not its line is still linked. The RTL already behaved so.
+     - unit/thr/p20_closing_cycle (events in the closing cycle and the next,
+       and an issue carried into the next window), unit/pbuf/realloc and
+       replace_unlinked (hits and evictions of unlinked lines counted, against
+       the unit's model in every cycle).
    * - P21
      - Invalidate-all discards the fill of L for core 0 while the request
        is still at the LLC, then completes, and a new stream of core 1
@@ -548,10 +619,13 @@ others give the proposed fix and are listed as known weaknesses.
        still counts as in flight, nor whether a trigger during the command
        can start a stream from an entry not yet cleared.
      - Minor
-     - Not fixed in the specification. A request should stay in flight for
-       the filter until its response arrives, and no trigger should be
-       admitted while invalidate-all runs.
-     - None yet.
+     - Specified in section 11.1. A request stays in the in-flight table
+       until its response arrives, across an invalidate-all, and prefetching
+       is off from cycle w+1 until the command completes, so no trigger is
+       admitted and no stream is started from an entry not yet cleared. The
+       RTL already behaved so.
+     - unit/pfq/p21_inv_all_inflight, unit/csr/inv_all (prefetching off
+       while the command runs), unit/str/maint.
 
 6 Review of the revisions after the first synthesis and acceptance runs
 =======================================================================

@@ -888,6 +888,7 @@ module tb_str;
       "p18_late_once":        test_p18_late_once();
       "p19_killed_no_match":  test_p19_killed_no_match();
       "p16_drop_after_advance": test_p16_drop_after_advance();
+      "p12_out_of_order":     test_p12_out_of_order();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});

@@ -437,9 +437,7 @@ module tb_str_model
       for (int i = 0; i < Spc; i++) begin
         int s;
         s = c * Spc + i;
-        if (m_active[s] && m_q[s].size() == 0 && m_ln_out[s] != 0 && m_issued[s] < la_limit(
-                c
-            ) && m_ahead[s] < min_int(
+        if (m_active[s] && m_q[s].size() == 0 && m_ln_out[s] != 0 && m_ahead[s] < min_int(
                 la_limit(c), m_depth[s]
             ))
           starved = 1;
@@ -796,7 +794,6 @@ module tb_str_model
         if (m_q[s].size() <= pops) continue;
         exempt = (m_q[s][pops].id == m_exempt[s]);
         if (!exempt && (m_held[s] + int'(inc[s]) >= 2 * la_limit(c))) continue;
-        if (!exempt && (issued_next(s, inc[s], rel[s], late_pop[s] != 0) >= la_limit(c))) continue;
         if (!exempt && (ahead_next(
                 s, inc[s], confirm[s], refund[s], late_pop[s] != 0
             ) >= min_int(
@@ -809,9 +806,7 @@ module tb_str_model
         cand_exp_prev[c][s].stream = StreamIdWidth'(s);
         cand_exp_prev[c][s].gen    = m_gen[s];
         cand_id_prev[c][s]         = m_q[s][pops].id;
-        if (load && !addr_hit[s] && (exempt || ((m_issued[s] + int'(inc[s]) < la_limit(
-                c
-            )) && (m_ahead[s] + int'(inc[s]) < min_int(
+        if (load && !addr_hit[s] && (exempt || ((m_ahead[s] + int'(inc[s]) < min_int(
                 la_limit(c), m_depth[s]
             )) && (m_held[s] + int'(inc[s]) < 2 * la_limit(
                 c

@@ -1770,3 +1770,70 @@ task automatic test_p16_drop_after_advance();
   tick(300);
   wait_quiet();
 endtask
+
+// Lookups out of program order at lookahead 4. A lookup ahead of the walk
+// advances the stream late over addresses not yet looked up. The lookups it
+// overtook then find their lines pending and let the stream run further, and
+// a lookup of an address it removed matches nothing. Off the path the stream
+// issues at most its depth plus two lines per detached line found, and it
+// never holds eight lines or more.
+// Ticks while keeping the largest held count of a stream
+task automatic tick_held(int n, int s, ref int most);
+  repeat (n) begin
+    tick();
+    if (int'(dut.held[s]) > most) most = int'(dut.held[s]);
+  end
+endtask
+
+task automatic test_p12_out_of_order();
+  line_addr_t q       [$];
+  idx_entry_t e;
+  int         s;
+  int         lines;
+  int         late;
+  int         trigs;
+  int         depth;
+  int         most;
+  longint     advanced;
+
+  lookahead[1]       = 5'd4;
+  cfg.kill_threshold = 4'd0;
+  run_addrs(290, 36, q);
+  record_run(3, 2900, q, 0, e);
+  start_stream(1, e, s);
+  tick(30);
+  send_event(1, 0, EvUsed, s, dut.gen[s]);
+  tick(30);
+  check(cand_log[s].size() == 4, $sformatf("%0d lines before the lookups, expected 4",
+                                           cand_log[s].size()));
+
+  // The lookup of the sixth address comes before those of the second to fifth
+  check(dut.front[s][1] == q[6], "sixth address not second in the queue");
+  do_lookup(1, q[6]);
+  tick();
+  advanced = cyc;
+  depth    = int'(dut.depth[s]);
+  most     = 0;
+  for (int i = 2; i <= 4; i++) begin
+    tick_held(10, s, most);
+    do_lookup(1, q[i], 1'b0, 1'b1);
+    send_event(1, 0, EvLate, s, dut.gen[s]);
+  end
+  tick_held(10, s, most);
+  do_lookup(1, q[5]);
+  watch_lookup(1, 3, late, trigs);
+  check(late == 0 && trigs == 1, $sformatf(
+        "lookup of an address removed by the early lookup: late %0d, triggers %0d", late, trigs));
+  tick_held(30, s, most);
+  lines = taken_since(s, advanced);
+  check(lines <= depth + 2 * 3, $sformatf(
+        "%0d lines after the early lookup, bound %0d", lines, depth + 2 * 3));
+  check(lines > depth, $sformatf("%0d lines after the early lookup, at most the depth %0d", lines,
+                                 depth));
+  check(most < 8, $sformatf("stream held %0d lines at lookahead 4", most));
+
+  auto_events = 1;
+  for (int i = 0; i < int'(dut.held[s]); i++) send_event(1, 2, EvEvicted, s, dut.gen[s]);
+  tick(300);
+  wait_quiet();
+endtask
