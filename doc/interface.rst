@@ -631,19 +631,20 @@ the cores are served round robin, first lines before read-ahead.
 5.2.2 Candidates in the arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An ordinary candidate taken in cycle o (its handshake) moves into its
-core's input register. From cycle o+1 it can be selected for a port, round
-robin over cores. Beyond what reserved first successors, candidates in the
-slots and requests of the same cycle already hold, the port must then have two credits, the owner's
-bank of that port two lines that are not pending, and the in-flight table
-five free entries (six for the second candidate of a cycle), so that one
-line, one credit and four entries stay for first successors. Until then the
-candidate waits, and it is never dropped for want of them. A selected candidate moves into the port's slot, where its drop checks
-are made in cycle r-1, and its LLC request is valid in cycle r, so r = o+3
-when nothing waits. A candidate waits in its slot, and is checked again in
-the next cycle, while a first successor is checked on the same port or a
-first successor of the same core on either port. A first successor has no
-slot and is checked in the cycle before its request.
+An ordinary candidate taken in cycle o (its handshake) moves into its core's
+input register. From cycle o+1 it can be selected for a port, round robin over
+cores. Beyond what reserved first successors, candidates in the slots and
+requests of the same cycle already hold, the port must then have two credits,
+the owner's bank of that port two lines that are not pending, and the
+in-flight table five free entries (six for the second candidate of a cycle),
+so that one line, one credit and four entries stay for first successors. Until
+then the candidate waits, and it is never dropped for want of them. A selected
+candidate moves into the port's slot, where its drop checks are made in cycle
+r-1, and its LLC request is valid in cycle r, so r = o+3 when nothing waits. A
+candidate waits in its slot, and is checked again in the next cycle, while a
+first successor is checked on the same port or a first successor of the same
+core on either port. A first successor has no slot and is checked in the cycle
+before its request.
 
 A candidate is dropped in its check cycle, and returned to its stream as
 dropped, when any of the following holds:
@@ -651,7 +652,7 @@ dropped, when any of the following holds:
 - its line is in the in-flight table or the owner's buffer, or the
   recent-prefetch filter holds its {core, line};
 - it equals a first successor requested in cycle r, or, on port 1, the
-  candidate of port 0;
+  candidate requested on port 0 in cycle r;
 - its core handshaked a lookup of the line in cycle r-2 or r-1, or a lookup
   that missed in cycle r-3 or, for an ordinary candidate, in any cycle from
   o to r-3 (the demand rule).
