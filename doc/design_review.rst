@@ -366,8 +366,12 @@ covered by the review of section 5.
      - Major
      - No fix. The requirements allow no line two prefetches in flight, so
        the in-flight filter stays block-wide. Listed as a known weakness
-       with its effect on the overlapping range-scan trace.
-     - accept_scan and accept_mixed report the effect (``make accept``).
+       with its effect on the overlapping range-scan trace. A shared fill
+       of one read for both cores was measured and reviewed (section 7) and
+       not built, because it lowers accuracy on that trace.
+     - accept_scan and accept_mixed report the effect (``make accept``),
+       and accept_scan counts the candidates dropped for another core's
+       read.
    * - P7
      - Lines issued before a late advance are hit afterwards and lower the
        run-ahead count again, so a stream can issue more than its depth of
@@ -672,3 +676,167 @@ followed by faults found while the revisions were built (T1 to T4).
      - Not fixed. The proposed outcome is to drop the start and count it in
        REFUSED, with a unit test at one context per core (known issues).
      - None yet.
+
+7 Review of a shared fill for cores on one walk
+===============================================
+
+Finding P6 leaves a core that trails another on the same leaves without the
+lines that the leading core has in flight. A shared fill was proposed for it.
+A candidate of core B whose line is in flight for core A would be sent as a
+join on the port of A's read, naming the read's id, and B's buffer would take
+a pending line with the same in-flight index. The home node would add B to the
+read, and the one fill would be installed in both buffers, each by its own
+line state. The proposal was measured first and then reviewed against the
+requirements, the interface specification and the coherence model. It was
+not built.
+
+The measurement is the accept_scan line of ``make accept`` (seed 702), run
+alone on this revision with the testbench reading the arbiter's drop checks.
+The run issued 7,664 prefetches and 5,093 were hit, for 66.5% accuracy and
+76.2% coverage. The arbiter dropped 1,277 candidates as in flight
+(FILT_INFLIGHT, 39 to 150 per core) and 715 as held (FILT_HELD). Of the
+in-flight drops, 468 were of a line in flight for another core. At the
+dropping core's next lookup of the line, a second install would have been hit
+for 117 of them (all recurring) and found late for 3. 196 were hit in a copy
+that the core prefetched for itself later, and 152 were never looked up. If
+every such candidate had joined, hits would rise by 117 and issues by 272
+(468 joins less the 196 requests they replace), so accuracy would fall to
+65.7% while coverage rose to 78.0%. On the trace of every load (line
+accept_scan_unfiltered) the run hit 7,671 of 11,477 prefetches, for 66.8%
+accuracy and 77.0% coverage. There 700 candidates were dropped for another
+core's read, of which 194 would have been hit, 5 found late, 315 hit in the
+core's own copy and 186 never looked up, so accuracy would fall to 66.3%
+and coverage rise to 79.0%. Kills avoided by the extra hits are not counted
+in these figures. The shared fill therefore cannot raise accuracy
+by a few percent, and it was not built.
+
+The cheaper changes in the buffer and the arbiter do no better on this run.
+The testbench finds 1 prefetch evicted before its lookup, so no replacement
+order can recover more than that. 3,731 prefetches were issued while another
+core held the line or had it in flight, and 2,291 of them were hit (61.4%,
+against 71.2% for the others). An arbiter that dropped them would reach at
+most 71.2% accuracy and would lose up to 2,291 recurring hits, which takes
+coverage below its target.
+
+The findings are listed below with the same columns, for the case that the
+shared fill is taken up again. None of them has a test, because nothing was
+built. The coherence rules of J1 and J4 are checked by the shared-fill model
+of section 12 of the interface specification (``make model``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - J1
+     - B's join reaches the home node after it has served A's read. A store
+       by another agent in between snoops only core A, so B's line is filled
+       with the old value and hit after the store.
+     - Critical
+     - The home node applies a join only to a read it has not served yet,
+       and the response carries a joined bit. B's fill is installed only
+       when the bit is set, and a refused join's line is freed.
+     - Shared-fill model. Its copy that applies late joins gives a buffer
+       line that the home node does not attribute to its core, and with
+       that check removed a stale hit.
+   * - J2
+     - The in-flight table matches 16-bit folds of the address, so a join
+       can name the read of another line with an equal fold and install
+       that line's data under B's address.
+     - Critical
+     - The join carries the full address, and the home node refuses a join
+       whose address differs from the read's.
+     - None.
+   * - J3
+     - A snoop masked for one of the two cores is handshaked in the fill
+       cycle or the cycle after.
+     - Major
+     - Each install keeps its own buffer line, allocated pending in the
+       join's request cycle, and each buffer applies its own snoops. The
+       snooped core discards its fill and the other installs it.
+     - None. The buffer's fill-snoop tests cover a single install.
+   * - J4
+     - A snoop masks core A only while B's line is pending.
+     - Minor
+     - No fix needed. A served joined read sets both sharer bits, so a snoop
+       without B's bit belongs to an ownership request ordered before the
+       serve, and the fill already carries the written value. If the join
+       was refused, B discards the fill anyway.
+     - Shared-fill model (three cores).
+   * - J5
+     - B's bank of the read's port has no free or valid line, or B's
+       candidate sits in the slot of the other port.
+     - Major
+     - A fill of port p reaches bank p only, so a join takes a line of B's
+       bank of the read's port and is sent on that port. Without room there,
+       or from the other port's slot, the candidate is dropped as in flight,
+       as it is now.
+     - None.
+   * - J6
+     - B's lookup takes its pending line before the fill, or B's buffer
+       already holds the line.
+     - Minor
+     - A pending-drop line discards its fill, and A's install does not
+       depend on it. A candidate of a line that the core holds is dropped as
+       held before a join is considered.
+     - None.
+   * - J7
+     - The join is chosen in the cycle A's response arrives, or sent in it,
+       and the freed in-flight index is taken by a later read of the same
+       line.
+     - Major
+     - No join is chosen for an entry whose response arrives in the choice
+       cycle. A join sent in the response cycle is refused, because the home
+       node has answered, and B's line index is bypassed into the fill
+       register so that B's line is freed. The home node takes the requests
+       of both ports in cycle order and ignores a join for an id it has
+       answered, so a join never attaches to a later read with the same id.
+     - None.
+   * - J8
+     - The stream of A or of B is killed or reallocated while the line is
+       pending.
+     - Minor
+     - Each line carries its own stream and generation, and a kill unlinks
+       only the killed stream's lines, so the other install keeps its
+       events. A kill in the join's choice cycle withdraws the candidate as
+       it withdraws any candidate.
+     - None.
+   * - J9
+     - The response is poisoned, or the join is refused.
+     - Minor
+     - A poisoned response is discarded by both buffers, and each core counts
+       one poisoned line. A refused join ends like a poisoned fill and is
+       counted as poisoned, which mixes the home node's refusals into an
+       error counter.
+     - None.
+   * - J10
+     - Invalidate-all runs while a joined read is in flight, or in the
+       join's cycle.
+     - Minor
+     - Both pending lines turn pending-drop, and a line allocated by a join
+       in that cycle is allocated pending-drop, as an ordinary allocation
+       is. The in-flight entry stays until its response.
+     - None.
+   * - J11
+     - A flush runs while a joined read is in flight.
+     - Minor
+     - No fix needed. A flush acts on streams and index entries, not on
+       buffer lines.
+     - None.
+   * - J12
+     - Reset with a joined read outstanding.
+     - Minor
+     - No fix needed. Under the reset contract the LLC drops every
+       outstanding request, joins included.
+     - None.
+   * - J13
+     - A join is not an LLC read, but it is a prefetch of core B.
+     - Minor
+     - A join spends no credit and no in-flight entry and gets no response
+       of its own. ISSUED counts it for B, so ISSUED exceeds the LLC reads
+       by the joins, and the testbench counts each join as an issue.
+     - None.

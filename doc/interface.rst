@@ -1293,6 +1293,7 @@ also finished.
 
 The buffer's coherence is model-checked with two Murphi models, run by
 ``make model``. Neither found a counterexample against this specification.
+A third model, run with them, checks a proposed shared fill.
 
 The message model has one core with its L1, a two-entry buffer, two lines,
 two values, one other agent that takes ownership and stores, and a home node
@@ -1311,6 +1312,22 @@ that a fill reaches only a line holding its own in-flight index, that a
 lookup handshaked in or after a snoop's cycle never hits a line the snoop
 covers, that a fill arriving in a snoop's cycle or the next is never
 installed, and that every issued line ends in exactly one event.
+
+The shared-fill model checks a proposal that the block does not implement, in
+which a second core joins one core's prefetch read and the fill is installed
+in both buffers. It was reviewed for finding P6 of the design review (section
+7) and not built, because the range-scan run showed no accuracy gain. The
+model has three cores, each with an L1 that only loads and a one-line buffer,
+one memory line, two values, the other agent, and a home node that keeps a
+sharer bit per core, sets it when it serves a read and clears it only with a
+snoop. One prefetch read is in flight at a time, and one other core may join
+it until its fill is taken. The home node applies a join only to a read it has
+not served, and the fill tells the buffers whether it did. The model checks
+that a hit returns the current value, that an L1 copy is current, that every
+pending line belongs to the read in flight, that every valid buffer line is
+attributed to its core, and that the model cannot deadlock. It found no
+counterexample. It has no core stores, no second line, no victim choice and no
+cycle timing, and the pipeline model was not extended to the shared fill.
 
 The models leave out the following. The other agent is an owner with atomic
 stores, and the L1 has no silent upgrade. The message model lets any
@@ -1335,7 +1352,11 @@ that does not downgrade the L1, a snoop that leaves a pending line pending,
 a lookup applied before its same-cycle snoop, a fill that wins over the
 snoop of its cycle, and a home node that serves reads inside an ownership
 transaction each gave a counterexample. Each of those that concerns the
-buffer is a directed test of the buffer's unit testbench.
+buffer is a directed test of the buffer's unit testbench. In the shared-fill
+model, a home node that applies a join after serving the read and a joining
+buffer that installs a refused join each gave a valid buffer line that the
+home node does not attribute to its core, and with that check removed a
+stale hit. They have no unit test, because the shared fill is not built.
 
 13 Acceptance traces
 ====================

@@ -132,6 +132,28 @@ module tb_score
   bit              trace_llc;
   bit              trace_lat;
 
+  // Candidates dropped as in flight for another core, judged at the core's lookup by what a
+  // second install of that core's fill would have given
+  typedef struct {
+    longint unsigned drop_cycle;
+    longint unsigned fill_cycle;
+    bit              filled;
+    bit              dead;
+  } shared_drop_t;
+
+  shared_drop_t    shared_drop          [key_t];
+  longint unsigned shared_drops;
+  longint unsigned shared_hit;
+  longint unsigned shared_hit_recurring;
+  longint unsigned shared_late;
+  longint unsigned shared_dead;
+  longint unsigned shared_own;
+
+  // Prefetches issued while another core had the line in flight or held, and their hits
+  bit              elsewhere_key        [key_t];
+  longint unsigned elsewhere_issued;
+  longint unsigned elsewhere_used;
+
   initial begin
     trace_llc      = $test$plusargs("trace_llc");
     trace_lat      = $test$plusargs("trace_lat");
@@ -306,6 +328,16 @@ module tb_score
         maybe_late_note[c]    = "";
       end
       llc_strays = 0;
+      shared_drop.delete();
+      shared_drops         = 0;
+      shared_hit           = 0;
+      shared_hit_recurring = 0;
+      shared_late          = 0;
+      shared_dead          = 0;
+      shared_own           = 0;
+      elsewhere_key.delete();
+      elsewhere_issued = 0;
+      elsewhere_used   = 0;
       for (int i = 0; i < 16; i++) begin
         cand_count[i]    = 0;
         cand_resource[i] = 1'b0;
@@ -316,6 +348,35 @@ module tb_score
       model_reset();
     end else begin
       since_reset++;
+
+      // ----------------------------------------------------------------------
+      // Candidates dropped because another core has their line in flight
+      // ----------------------------------------------------------------------
+      // The ports do not show dropped candidates, so this reads the arbiter's
+      // drop checks. It only counts, for the acceptance report.
+      for (int k = 0; k < TrigLanes + NumLlcPorts; k++) begin
+        if (tb_top.u_dut.u_pfq.u_issue.check_drop[k] === 1'b1 &&
+            tb_top.u_dut.u_pfq.u_issue.check_reason[k] == 0) begin
+          int         c;
+          line_addr_t addr;
+          key_t       key;
+          bit         elsewhere;
+          c = int'(tb_top.u_dut.u_pfq.u_issue.check_core[k]);
+          addr = k < TrigLanes ? tb_top.u_dut.u_pfq.u_issue.head_i[k].addr :
+              tb_top.u_dut.u_pfq.u_issue.slot_i[k-TrigLanes].addr;
+          key = make_key(c, addr);
+          elsewhere = line_flights.exists(addr) && !key_flights.exists(key);
+          if (c < NumCores && elsewhere && !shared_drop.exists(key)) begin
+            shared_drop_t sd;
+            sd.drop_cycle    = cycle;
+            sd.fill_cycle    = 0;
+            sd.filled        = 1'b0;
+            sd.dead          = 1'b0;
+            shared_drop[key] = sd;
+            shared_drops++;
+          end
+        end
+      end
 
       // ----------------------------------------------------------------------
       // Reset window and never-stall ports
@@ -416,6 +477,7 @@ module tb_score
           flight_t     fl;
           int unsigned upper;
           line_addr_t  addr;
+          bit          elsewhere;
           c    = int'(llc_req_i[p].core);
           addr = llc_req_i[p].addr;
           key  = make_key(c, addr);
@@ -486,6 +548,13 @@ module tb_score
           if (pf_off[c] && cycle > pf_off_since[c] + 40)
             tb_error($sformatf("core %0d prefetch of %h while its prefetching is off", c, addr));
 
+          elsewhere = line_flights.exists(addr) || line_held.exists(addr);
+          if (elsewhere) begin
+            elsewhere_key[key] = 1'b1;
+            elsewhere_issued++;
+          end else if (elsewhere_key.exists(key)) begin
+            elsewhere_key.delete(key);
+          end
           fl.core                  = c;
           fl.addr                  = addr;
           fl.port                  = p;
@@ -518,6 +587,7 @@ module tb_score
             end
             free_held(key, EndSnooped);
             kill_flights(key, EndSnooped);
+            if (shared_drop.exists(key)) shared_drop[key].dead = 1'b1;
           end
         end
       end
@@ -549,6 +619,15 @@ module tb_score
           line_flights[fl.addr]--;
           if (line_flights[fl.addr] == 0) line_flights.delete(fl.addr);
           line_busy_until[fl.addr] = cycle;
+          for (int o = 0; o < NumCores; o++) begin
+            key_t other;
+            other = make_key(o, fl.addr);
+            if (o != int'(fl.core) && shared_drop.exists(other) && !shared_drop[other].filled) begin
+              shared_drop[other].filled     = 1'b1;
+              shared_drop[other].fill_cycle = cycle;
+              if (llc_rsp_i[p].poison) shared_drop[other].dead = 1'b1;
+            end
+          end
           bank_flights[fl.core][fl.port]--;
           if (fl.port != p) tb_error("LLC response on the wrong port");
           if (fl.alive && !llc_rsp_i[p].poison) begin
@@ -633,6 +712,20 @@ module tb_score
           lookups_per_core[c]++;
           stat_lookups++;
           if (lk.recurring) stat_recurring++;
+
+          if (elsewhere_key.exists(key)) begin
+            if (lk.may_hit) elsewhere_used++;
+            elsewhere_key.delete(key);
+          end
+          if (shared_drop.exists(key)) begin
+            if (lk.may_hit) shared_own++;
+            else if (shared_drop[key].dead) shared_dead++;
+            else if (shared_drop[key].filled && shared_drop[key].fill_cycle < cycle) begin
+              shared_hit++;
+              if (lk.recurring) shared_hit_recurring++;
+            end else shared_late++;
+            shared_drop.delete(key);
+          end
 
           // A hit consumes the line, a pending line turns pending-drop
           if (held.exists(key)) held_until[key] = cycle;
@@ -760,6 +853,33 @@ module tb_score
       NoteOffPath:   return 4;
       default:       return 5;
     endcase
+  endfunction
+
+  function automatic void report_shared(string name);
+    tb_info(
+        $sformatf(
+        "%s: %0d candidates dropped while another core had their line in flight", name, shared_drops
+        ));
+    tb_info($sformatf(
+            "%s: at the next lookup a second install would have hit %0d (%0d recurring), been late %0d, been snooped or poisoned %0d",
+            name,
+            shared_hit,
+            shared_hit_recurring,
+            shared_late,
+            shared_dead
+            ));
+    tb_info($sformatf(
+            "%s: %0d were hit in a copy the core prefetched itself, %0d were never looked up",
+            name,
+            shared_own,
+            shared_drop.size()
+            ));
+    tb_info($sformatf(
+            "%s: %0d prefetches issued while another core had the line in flight or held, %0d of them hit",
+            name,
+            elsewhere_issued,
+            elsewhere_used
+            ));
   endfunction
 
   function automatic void report_unused(string name);

@@ -17,6 +17,10 @@ task automatic report_acceptance(input string name, input counters_t snap, input
   longint unsigned        l1_hits = 0;
   logic            [31:0] evicted;
   logic            [31:0] resident;
+  logic            [31:0] filt_inflight;
+  logic            [31:0] filt_held;
+  logic            [31:0] filt_recent;
+  logic            [31:0] filt_demand;
   coverage = stat_recurring == 0 ? 0.0 : real'(stat_recurring_hits) / real'(stat_recurring);
   accuracy_tb = stat_issued == 0 ? 0.0 : real'(stat_hits) / real'(stat_issued);
   accuracy_cnt = sum_counter(snap, CntIssued) == 0 ? 0.0 :
@@ -54,6 +58,22 @@ task automatic report_acceptance(input string name, input counters_t snap, input
           accuracy_cnt
           ));
   u_score.report_unused(name);
+  u_score.report_shared(name);
+  for (int c = 0; c < NumCores; c++) begin
+    filt_inflight = snap[c][cnt_index(CntFiltInflight)];
+    filt_held     = snap[c][cnt_index(CntFiltHeld)];
+    filt_recent   = snap[c][cnt_index(CntFiltRecent)];
+    filt_demand   = snap[c][cnt_index(CntFiltDemand)];
+    tb_info($sformatf(
+            "%s: core %0d filtered, in flight %0d, held %0d, recent %0d, demand %0d",
+            name,
+            c,
+            filt_inflight,
+            filt_held,
+            filt_recent,
+            filt_demand
+            ));
+  end
   evicted = sum_counter(snap, CntEvicted);
   resident = sum_counter(snap, CntIssued) - sum_counter(snap, CntUsed) - sum_counter(snap, CntLate);
   resident -= evicted + sum_counter(snap, CntSnooped) + sum_counter(snap, CntPoisoned);
