@@ -1093,6 +1093,10 @@ The per-core counters are listed below.
      - Candidates dropped because a lookup of the line by the core was
        handshaked in cycle r-1 or r-2, or missed after a handshake in cycle
        r-3, where r is the cycle the request would have been valid
+   * - +0x8C
+     - HIST_STARVED
+     - Cycles in which a stream of the core could offer an address but has
+       none queued while one of its history reads is in progress
 
 The four FILT counters count the arbiter's candidates of the core, first
 successors and ordinary candidates alike, that were dropped before their LLC
@@ -1105,6 +1109,16 @@ dropped candidates of the core. The in-flight table is matched on a 16-bit
 XOR fold of the line address and the filter keeps partial tags, so a line
 that aliases another can be dropped and counted in FILT_INFLIGHT or
 FILT_RECENT.
+
+HIST_STARVED counts cycles, not streams. A cycle is counted once when any
+stream of the core is active, holds no queued address, has a history read in
+progress (from the cycle the read is queued until its answer returns to the
+stream), and has its unresolved count below ``lookahead`` and its run-ahead
+count below both ``lookahead`` and its depth (section 5.2). A stream held by
+its counts is not starved. A new stream whose first confirmation comes before
+its first history line is answered is counted from that confirmation until
+the answer, and a stream that trails its core is counted whenever its queue
+runs dry before its next line is answered.
 
 A history read of a ring is in progress from the cycle the stream engine
 queues it until its answer returns to the stream, whether it waits in the

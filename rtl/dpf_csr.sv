@@ -77,7 +77,7 @@ module dpf_csr
   localparam logic [7:0] RingSizeOff = 8'h0c;
   localparam logic [7:0] CoreStatusOff = 8'h10;
   localparam logic [7:0] CoreCntOff = 8'h40;
-  localparam logic [7:0] CoreCntEnd = 8'h88;
+  localparam logic [7:0] CoreCntEnd = 8'h8c;
 
   localparam word_t IdValue = 32'h4450_4631;
 

@@ -6,7 +6,7 @@ module dpf_csr_cnt
   import dpf_pkg::*;
 #(
   parameter  dpf_cfg_t    Cfg            = DefaultCfg,
-  localparam int unsigned CoreCounters   = 19,
+  localparam int unsigned CoreCounters   = 20,
   localparam int unsigned GlobalCounters = 8,
   localparam int unsigned CounterWidth   = 32,
   localparam int unsigned IndexWidth     = 5
@@ -38,7 +38,7 @@ module dpf_csr_cnt
 
   // Widest event field of any unit. A step adds at most three fields, so two
   // more bits hold every sum, whatever width a unit gives its field.
-  localparam int unsigned NumFields = 29;
+  localparam int unsigned NumFields = 30;
   localparam int unsigned FieldWidths[NumFields] = '{
       $bits(rec_cnt_i[0].records),
       $bits(rec_cnt_i[0].dropped),
@@ -48,6 +48,7 @@ module dpf_csr_cnt
       $bits(str_cnt_i[0].started),
       $bits(str_cnt_i[0].killed),
       $bits(str_cnt_i[0].late),
+      $bits(str_cnt_i[0].starved),
       $bits(idx_core_cnt_i[0].refused),
       $bits(idx_core_cnt_i[0].hits),
       $bits(idx_cnt_i.upd_sampled),
@@ -107,6 +108,7 @@ module dpf_csr_cnt
   localparam int unsigned CntHeld = 16;
   localparam int unsigned CntRecent = 17;
   localparam int unsigned CntDemand = 18;
+  localparam int unsigned CntStarved = 19;
 
   localparam int unsigned CntUpdSampled = 0;
   localparam int unsigned CntUpdDropped = 1;
@@ -152,6 +154,7 @@ module dpf_csr_cnt
       core_step[c][CntHeld]       = step_t'(pfq_core_cnt_i[c].filt_held);
       core_step[c][CntRecent]     = step_t'(pfq_core_cnt_i[c].filt_recent);
       core_step[c][CntDemand]     = step_t'(pfq_core_cnt_i[c].filt_demand);
+      core_step[c][CntStarved]    = step_t'(str_cnt_i[c].starved);
     end
 
     global_step[CntUpdSampled] = step_t'(idx_cnt_i.upd_sampled);

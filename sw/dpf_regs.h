@@ -231,7 +231,8 @@ enum dpf_core_cnt {
   DPF_CNT_FILT_HELD     = 16,
   DPF_CNT_FILT_RECENT   = 17,
   DPF_CNT_FILT_DEMAND   = 18,
-  DPF_CORE_CNT_COUNT  = 19
+  DPF_CNT_HIST_STARVED  = 19,
+  DPF_CORE_CNT_COUNT  = 20
 };
 
 #endif /* DPF_REGS_H */

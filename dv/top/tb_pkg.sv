@@ -380,8 +380,9 @@ package tb_pkg;
   localparam logic [15:0] CntFiltHeld = 16'h80;
   localparam logic [15:0] CntFiltRecent = 16'h84;
   localparam logic [15:0] CntFiltDemand = 16'h88;
+  localparam logic [15:0] CntHistStarved = 16'h8C;
 
-  localparam int unsigned CoreCounters = 19;
+  localparam int unsigned CoreCounters = 20;
 
   function automatic logic [15:0] core_reg(int core, logic [15:0] offset);
     return CoreBase + CoreStride * 16'(core) + offset;

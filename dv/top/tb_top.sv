@@ -902,6 +902,7 @@ module tb_top
       logic [31:0] poisoned = snap[c][cnt_index(CntPoisoned)];
       logic [31:0] started = snap[c][cnt_index(CntStarted)];
       logic [31:0] killed = snap[c][cnt_index(CntKilled)];
+      logic [31:0] starved = snap[c][cnt_index(CntHistStarved)];
       records_all += records;
       hits_all += ihits;
 
@@ -995,6 +996,12 @@ module tb_top
                  ));
       if (killed > started)
         tb_error($sformatf("KILLED[%0d] %0d exceeds STARTED %0d", c, killed, started));
+
+      // A starved cycle needs a stream of the core, and each cycle counts once
+      if (started == 0 && starved != 0)
+        tb_error($sformatf("HIST_STARVED[%0d] %0d, but no stream of the core started", c, starved));
+      if (longint'(starved) > cycle)
+        tb_error($sformatf("HIST_STARVED[%0d] %0d exceeds the %0d cycles run", c, starved, cycle));
     end
 
     // Global counters
@@ -1045,7 +1052,7 @@ module tb_top
   task automatic print_counters(input counters_t snap);
     for (int c = 0; c < NumCores; c++) begin
       tb_info($sformatf(
-              "core %0d: rec %0d drop %0d dup %0d gated %0d trig %0d refused %0d ihit %0d issued %0d used %0d late %0d evict %0d snoop %0d poison %0d start %0d kill %0d",
+              "core %0d: rec %0d drop %0d dup %0d gated %0d trig %0d refused %0d ihit %0d issued %0d used %0d late %0d evict %0d snoop %0d poison %0d start %0d kill %0d starved %0d",
               c,
               snap[c][0],
               snap[c][1],
@@ -1061,7 +1068,10 @@ module tb_top
               snap[c][11],
               snap[c][12],
               snap[c][13],
-              snap[c][14]
+              snap[c][14],
+              snap[c][cnt_index(
+                  CntHistStarved
+              )]
               ));
     end
   endtask
@@ -1466,6 +1476,139 @@ module tb_top
     if (u_score.hits_per_core[0] == 0) tb_error("no prefetch of the chain was used");
   endtask
 
+  // History starvation: a read latency far above the 80 cycles the block is sized for. Core 1
+  // starts a stream on a chain that core 0 recorded and hits its first successor. From then on
+  // the stream may offer an address but has none until its first history line returns, so
+  // HIST_STARVED counts those cycles. Core 2 runs no stream and counts none.
+  localparam int unsigned StarveReadLatency = 320;
+  localparam int unsigned StarveGap = 100;
+  // Cycles from the hit's lookup handshake until the stream's counts allow an offer
+  localparam int unsigned StarveHitMargin = 8;
+  // The request and answer path inside the block, about 16 cycles by the specification
+  localparam int unsigned StarvePath = 16;
+
+  task automatic test_hist_starved();
+    localparam int Recorder = 0;
+    localparam int Follower = 1;
+    localparam int Idle = 2;
+    line_addr_t             chain          [       $];
+    asid_t                  asid = 16'h21;
+    vmid_t                  vmid = 16'h21;
+    logic            [31:0] first_count    [MaxCores];
+    logic            [31:0] last_count     [MaxCores];
+    longint unsigned        hits_before;
+    longint unsigned        trigger_at = 0;
+    longint unsigned        hit_at = 0;
+    longint unsigned        first_done = 0;
+    longint unsigned        last_done;
+    longint unsigned        low;
+    longint unsigned        high;
+    longint unsigned        rise;
+    int unsigned            waited = 0;
+    counters_t              snap;
+
+    // Four complete history lines of the recorder, written back to memory
+    init_block(2'd1, 10, 0, 8, 4);
+    pad_open_line(Recorder, asid, vmid);
+    new_chain(chain, 4 * SlotsPerLine);
+    foreach (chain[i]) push_op(Recorder, OpRetire, chain[i], asid, vmid, 1'b0, 2);
+    wait_idle(20_000);
+    wait_cycles(300);
+    if (cur_slot[Recorder] != 0)
+      tb_error($sformatf("recorder's open line holds %0d records, expected 0", cur_slot[Recorder]));
+
+    // History reads from memory take StarveReadLatency cycles
+    axi_ar_ready_pct = 100;
+    axi_r_gap_pct    = 0;
+    axi_r_lat_min    = StarveReadLatency;
+    axi_r_lat_max    = StarveReadLatency;
+    region_watch(sh_ring_base[Recorder], ring_end(Recorder));
+    for (int c = 0; c < NumCores; c++) core_counter(c, CntHistStarved, first_count[c]);
+    hits_before = u_score.hits_per_core[Follower];
+
+    // Trigger on the chain head, then a hit on its first successor
+    push_op(Follower, OpLookup, chain[0], asid, vmid, 1'b0, StarveGap);
+    push_op(Follower, OpLookup, chain[1], asid, vmid, 1'b0, 0);
+    while (hit_at == 0 && waited < 4 * StarveReadLatency) begin
+      @(posedge clk);
+      waited++;
+      if (lookup_req[Follower].valid === 1'b1 && lookup_ready[Follower] === 1'b1) begin
+        if (lookup_req[Follower].addr == chain[0]) trigger_at = cycle;
+        if (lookup_req[Follower].addr == chain[1]) hit_at = cycle;
+      end
+    end
+
+    // First and last answer of the stream's history reads
+    while ((region_reads == 0 || region_outstanding != 0) && waited < 4 * StarveReadLatency) begin
+      @(posedge clk);
+      waited++;
+      if (first_done == 0 && region_reads != 0 && region_outstanding < region_reads)
+        first_done = cycle;
+    end
+    last_done = region_last_done;
+    wait_idle(20_000);
+    wait_cycles(200);
+    for (int c = 0; c < NumCores; c++) core_counter(c, CntHistStarved, last_count[c]);
+    if (trigger_at == 0 || hit_at == 0 || first_done == 0) begin
+      tb_error($sformatf(
+               "trigger at %0d, hit lookup at %0d, first history answer at %0d",
+               trigger_at,
+               hit_at,
+               first_done
+               ));
+      return;
+    end
+    if (u_score.hits_per_core[Follower] != hits_before + 1)
+      tb_error($sformatf(
+               "core %0d hit %0d lines, expected its first successor only",
+               Follower,
+               u_score.hits_per_core[Follower] - hits_before
+               ));
+    if (first_done < hit_at + StarveHitMargin + StarveGap)
+      tb_error(
+          $sformatf(
+          "first history answer at %0d, too soon after the hit at %0d to starve", first_done, hit_at
+          ));
+
+    // The stream starves from the hit until its first line is answered. Before the hit its
+    // run-ahead count equals its depth, so it is held by its counts and not starved.
+    low  = first_done - (hit_at + StarveHitMargin);
+    high = last_done + StarvePath - hit_at;
+    rise = last_count[Follower] - first_count[Follower];
+    tb_info($sformatf(
+            "starvation: trigger %0d, hit %0d, %0d history reads answered from %0d to %0d, HIST_STARVED[%0d] rose by %0d, bounds %0d to %0d",
+            trigger_at,
+            hit_at,
+            region_reads,
+            first_done,
+            last_done,
+            Follower,
+            rise,
+            low,
+            high
+            ));
+    if (rise < low || rise > high)
+      tb_error($sformatf(
+               "HIST_STARVED[%0d] rose by %0d, expected %0d to %0d", Follower, rise, low, high));
+    foreach (last_count[c]) begin
+      if (c < NumCores && c != Follower && last_count[c] != first_count[c])
+        tb_error($sformatf(
+                 "HIST_STARVED[%0d] of a core without a stream rose by %0d",
+                 c,
+                 last_count[c] - first_count[c]
+                 ));
+    end
+    if (last_count[Idle] != 0)
+      tb_error($sformatf("HIST_STARVED[%0d] of an idle core is %0d", Idle, last_count[Idle]));
+
+    axi_r_lat_min = 4;
+    axi_r_lat_max = 40;
+    read_counters_settled(snap);
+    print_counters(snap);
+    check_counters(snap, 1'b1);
+    u_score.check_rings(NumCores);
+  endtask
+
   // Review R8: flush by ASID during active streams
   task automatic test_r8_flush();
     line_addr_t      chain         [$];
@@ -1845,6 +1988,13 @@ module tb_top
     if (test_selected("r6_chain40")) begin
       wait (test_started);
       test_r6_chain40();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("hist_starved")) begin
+      wait (test_started);
+      test_hist_starved();
       test_ended = 1'b1;
     end
 

@@ -154,7 +154,7 @@ typedef struct {
 
 sat_reg_t sat_regs[$];
 
-// Per-core offsets of the counters that later revisions add, read only where the build maps them
+// Per-core offsets of the counters that later revisions added, probed before they are read
 localparam logic [15:0] SatOffInflight = 16'h7C;
 localparam logic [15:0] SatOffHeld = 16'h80;
 localparam logic [15:0] SatOffRecent = 16'h84;
@@ -216,11 +216,11 @@ task automatic sat_list();
   for (int i = 0; i < 5; i++) begin
     sat_probe(extra_offset[i], present[i]);
     if (!present[i]) begin
-      tb_info($sformatf(
-              "%s (per-core offset +0x%h) is not mapped in this build and is not read",
-              extra_name[i],
-              extra_offset[i]
-              ));
+      tb_error($sformatf(
+               "%s (per-core offset +0x%h) is not mapped in this build and cannot be read",
+               extra_name[i],
+               extra_offset[i]
+               ));
       continue;
     end
     for (int c = 0; c < NumCores; c++)

@@ -41,6 +41,7 @@ module tb_csr_env
   localparam int OffRingSize = 'h0c;
   localparam int OffCoreStatus = 'h10;
   localparam int OffCoreCnt = 'h40;
+  localparam int OffHistStarved = 'h8c;
 
 
   function automatic logic [15:0] core_addr(int core, int offset);
@@ -419,6 +420,7 @@ module tb_csr_env
       m.m_core_cnt[c][16] += 32'(pfq_core_cnt[c].filt_held);
       m.m_core_cnt[c][17] += 32'(pfq_core_cnt[c].filt_recent);
       m.m_core_cnt[c][18] += 32'(pfq_core_cnt[c].filt_demand);
+      m.m_core_cnt[c][19] += 32'(str_cnt[c].starved);
       m.model_thr_cycle(c, int'(pfq_core_cnt[c].issued), int'(pbuf_cnt[c].used), late_total,
                         int'(pbuf_cnt[c].evicted));
     end
@@ -446,6 +448,7 @@ module tb_csr_env
       str_cnt[c].killed =
           $bits(str_cnt[c].killed)'(bounded(max_step, (1 << $bits(str_cnt[c].killed)) - 1));
       str_cnt[c].late = 1'($urandom);
+      str_cnt[c].starved = 1'($urandom);
       idx_core_cnt[c].refused = 2'(bounded(max_step, 3));
       idx_core_cnt[c].hits = 2'(bounded(max_step, 3));
       pfq_core_cnt[c].issued = 2'(bounded(max_step, 2));
@@ -1142,6 +1145,30 @@ module tb_csr_env
     clear_events();
     step(3);
     check_all_registers();
+
+    // Starved cycles of one core in runs of 1, 2, 5 and 13 cycles, 21 in all, none elsewhere
+    begin
+      int          runs                               [       4] = '{1, 2, 5, 13};
+      int          starved_core = $urandom % NumCores;
+      logic [31:0] first_count                        [MaxCores];
+      logic [31:0] last_count;
+      for (int c = 0; c < NumCores + unroll_guard; c++) begin
+        csr_read(core_addr(c, OffHistStarved), first_count[c]);
+      end
+      for (int r = 0; r < 4 + unroll_guard; r++) begin
+        str_cnt[starved_core].starved = 1'b1;
+        repeat (runs[r] + unroll_guard) account_and_step();
+        str_cnt[starved_core].starved = 1'b0;
+        repeat (3 + unroll_guard) account_and_step();
+      end
+      step(3);
+      for (int c = 0; c < NumCores + unroll_guard; c++) begin
+        csr_read(core_addr(c, OffHistStarved), last_count);
+        m.check_eq($sformatf("HIST_STARVED[%0d] rise", c), last_count - first_count[c],
+                   (c == starved_core) ? 32'd21 : 32'd0);
+      end
+      check_all_registers();
+    end
 
     // Preset near the top, then wrap
     for (int c = 0; c < NumCores + unroll_guard; c++) begin

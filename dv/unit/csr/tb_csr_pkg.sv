@@ -6,7 +6,7 @@ package tb_csr_pkg;
 
   import dpf_pkg::*;
 
-  localparam int CoreCnts = 19;
+  localparam int CoreCnts = 20;
   localparam int GlobalCnts = 8;
 
   localparam int OpInvAll = 1;
@@ -175,7 +175,7 @@ package tb_csr_pkg;
         offset = word % 'h100;
         if (core < num_cores) begin
           if (offset inside {'h00, 'h04, 'h08, 'h0c, 'h10}) kind = 2;
-          else if (offset >= 'h40 && offset <= 'h88) kind = 3;
+          else if (offset >= 'h40 && offset <= 'h8c) kind = 3;
         end
       end
     endfunction
