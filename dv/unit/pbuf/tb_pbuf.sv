@@ -952,7 +952,7 @@ module tb_pbuf;
     realloc_i[1].valid  = 1'b1;
     realloc_i[1].stream = stream_id_t'(6);
     tick();
-    run(4);
+    run(12);
     expect_state(addr_of(133), StValid);
     request(0, addr_of(134), 0, 0, 5);
     tick();
