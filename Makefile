@@ -14,9 +14,10 @@ SLANG       ?= slang
 YOSYS       ?= yosys
 
 # Verilator inlines every testbench task into each test process, which made
-# the C++ of a top-level build half as large again. -fno-expand would shrink
-# it further and speed up the runs, but tb_pbuf's replace_unlinked test fails
-# with it and passes without it, so it stays off until that is understood.
+# the C++ of a top-level build half as large again. -fno-expand stays off. On
+# top-b1 it cut the generated C++ by 29% and the build CPU time by 7%, and on
+# unit-csr the build time by 3%, but the tests timed at -O0 ran 9% to 40%
+# longer (27% to 31% for top-level e2e_chain).
 VSIM_SIZE   := -fno-inline-funcs-eager
 
 VLINT_FLAGS := --lint-only -Wall -Isyn syn/lint.vlt
