@@ -4,7 +4,9 @@
 
 // Read data changes only on a read. A read of the row written in the same
 // cycle returns unknown data.
-module tb_regfile_model #(
+module tb_regfile_model
+  import dpf_ram_model_pkg::*;
+#(
   parameter  int unsigned                    Rows      = 32,
   parameter  int unsigned                    Width     = 46,
   parameter  dpf_ram_model_pkg::macro_kind_e Kind      = dpf_ram_model_pkg::Regfile32x46,
@@ -24,7 +26,7 @@ module tb_regfile_model #(
   logic [Width-1:0] mem[Rows];
 
   initial begin
-    dpf_ram_model_pkg::instances[Kind]++;
+    instances[Kind]++;
   end
 
   always_ff @(posedge wclk) begin
