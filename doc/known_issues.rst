@@ -56,11 +56,6 @@ line gives the test, what it shows and the reason.
        after the trigger, before the first prefetch can be valid in cycle 5.
        A stream that starts level with its core therefore never gets ahead
        of it. The figure of this revision is in the README.
-   * - HIST_STARVED
-     - The stream engine counts, per core, the cycles in which a stream below
-       its lookahead has nothing to offer while its history read is
-       outstanding, but the count is not yet mapped to a register, so the
-       saturation tests report it as absent.
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by
@@ -78,6 +73,20 @@ line gives the test, what it shows and the reason.
        and the whole unit was stopped in ABC at 30 minutes. The block is
        therefore timed without it, and the target fails. Two attempts have
        been made at the stream engine and one at the index cache.
+
+   * - make gls
+     - The synthesized netlist of build 1 (1,430,344 ASAP7 cells with
+       178,370 flops and 562 RAM macros, mapped in 29 minutes) was not
+       simulated. Compiling it with the ASAP7 cell models reached 10 GB in
+       Icarus and 9.4 GB in Verilator, still growing, on a machine whose
+       24 GB were shared with other runs, and both were stopped. The reset
+       check from unknown state and the top-level test on the netlist have
+       therefore not run on it, and only a small stand-in netlist showed
+       that each stage runs and can fail. The reset check holds every input
+       idle and checks only that the 32 control outputs are known for 1,000
+       cycles after reset, not their values. The register-file models treat
+       an unknown enable as low, so an unknown enable at those macros is
+       not seen.
 
 2 Features not built
 ====================
@@ -152,19 +161,26 @@ fixed.
        enable of each index array drives its 27 RAM macros from one gate
        until layout buffers it (882 ps in the per-unit run).
    * - Stream policy
-     - Findings P6 to P10 and P12 to P21 of the reviews of the run-ahead
-       policy and the arbiter's second stage are not fixed (see the design
-       review table). P6 is a consequence of the rule that no line has two
-       prefetches in flight, so a core that trails another on the same
-       leaves loses the lines the leading core took. P7 lets a detached line
-       that the demand finds after a late advance lower the run-ahead count
-       of newer lines. P12 lets lookups that arrive out of program order
-       push a stream beyond its lookahead. P13 shows that section 5 does not
-       give the arbiter's stages by cycle, so a lookup of a line between its
-       take and its request is both a trigger and a mismatch.
+     - Findings P6, P7, P9, P10, P12 and P16 of the reviews of the run-ahead
+       policy are not fixed (see the design review table), and section 5.2
+       of the interface specification states their outcomes. P6 is a
+       consequence of the rule that no line has two prefetches in flight. A
+       shared fill of one read for both cores was measured on the range-scan
+       trace (``make accept``, line accept_scan). Of 468 candidates dropped
+       for another core's read, 117 would have been hit, so accuracy would
+       fall from 66.5% to 65.7% while coverage rose from 76.2% to 78.0%. It
+       was not built (design review, section 7). P7 and P16 let a stream
+       that has left the demand's path issue two lines beyond its depth for
+       each detached line the demand finds, and one for each line taken
+       before a late advance and dropped after it. P9 makes a lookup of an
+       address the arbiter has taken a mismatch and a trigger. P10 makes
+       misses on lines snooped ahead of the demand count towards the kill.
+       P12 lets lookups out of program order detach lines and turn removed
+       addresses into triggers, bounded by the held count at twice the
+       lookahead.
    * - Detached lines
-     - A late advance sets the unresolved count to zero while the events of
-       the detached lines still arrive. The stream engine now keeps an exact
+     - A late advance sets the run-ahead count to zero while the events of
+       the detached lines still arrive and lower it again. The stream engine now keeps an exact
        count of the lines each stream holds (issues less events) and offers
        nothing while it holds twice its lookahead or more, which an
        assertion checks, so the excess is bounded by the lookahead rather
@@ -256,11 +272,14 @@ fixed.
        latency plus the stream engine's queue. The held write and the drain
        are checked in the unit tests and by top/1/v2_drain_move.
    * - Verilator expansion
-     - With Verilator's ``-fno-expand`` the buffer unit test
-       unit/pbuf/replace_unlinked fails (a line expected valid is pending at
-       cycle 48), and without it the test passes. The cause, a Verilator
-       fault or an ordering race in the RTL or testbench, has not been
-       found, so the option is off, although it halves the generated C++.
+     - Without ``-fno-expand``, Verilator evaluates ``$urandom`` more than
+       once in an assignment to a slice of a wide packed array at a variable
+       index, so the slice mixes bits of two draws. The buffer testbench
+       draws its probe addresses that way, so a probe can be an address
+       outside its pool. The checks stay correct, but the probes are spread
+       wider than intended. The option stays off, because with it the
+       top-level tests ran about 30% longer at -O0 while the build saved only
+       about 7% (``make top-b1``).
    * - Latency figure
      - The top-level latency checker runs in every top-level test. It knows
        an index entry for certain only at 1/1 sampling, with the update
