@@ -256,6 +256,18 @@ synth:
 	@JOBS=$(JOBS) syn/synth.sh $(BUILD)/synth 0
 
 # ----------------------------------------------------------------------------
+# Layout: each unit of build 1 placed and routed alone, outside CI
+# ----------------------------------------------------------------------------
+
+# Smallest first. PNR_CORES and PNR_LIMIT (wall seconds per unit) pass through.
+PNR_UNITS ?= dpf_thr dpf_rec dpf_csr dpf_mif dpf_ifl dpf_pbuf dpf_pfq dpf_hwc dpf_str dpf_idx
+
+.PHONY: pnr
+
+pnr:
+	@syn/pnr/pnr.sh $(abspath $(BUILD))/pnr $(PNR_UNITS)
+
+# ----------------------------------------------------------------------------
 # Verible formatting of RTL and testbench, outside CI
 # ----------------------------------------------------------------------------
 

@@ -1,24 +1,35 @@
 # ============================================================================
-# dpf.sdc : Clock and port timing of dpf_build, units of ps
+# dpf.sdc : Clock and port timing of the block and its units, ps
 # ============================================================================
 
 # ----------------------------------------------------------------------------
 # Clock
 # ----------------------------------------------------------------------------
 
-set clock_period 2500.0
+set clk_period 2500.0
 
-create_clock -name clk -period $clock_period [get_ports clk_i]
+create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # ----------------------------------------------------------------------------
 # Port delays
 # ----------------------------------------------------------------------------
 
-# Neighbouring blocks launch and capture within this share of the cycle
-set input_delay_max  [expr {0.20 * $clock_period}]
-set input_delay_min  [expr {0.02 * $clock_period}]
-set output_delay_max [expr {0.20 * $clock_period}]
-set output_delay_min [expr {0.02 * $clock_period}]
+# An input is driven by a flop of a neighbouring unit, through that unit's
+# output logic and the top-level wire, and given a fifth of the cycle.
+set input_delay_max  [expr {0.20 * $clk_period}]
+
+# An input changes no earlier than a neighbour's flop can switch and its wire
+# carry the change at the fast corner, taken as 50 ps after the edge.
+set input_delay_min  [expr {0.02 * $clk_period}]
+
+# An output feeds the input logic of the receiving unit and its setup, over
+# the top-level wire, which take a fifth of the cycle.
+set output_delay_max [expr {0.20 * $clk_period}]
+
+# An output holds its value until 50 ps after the edge, because that is the
+# earliest change that the receiving unit's own minimum input delay allows.
+# The negative value turns the allowance into a hold requirement.
+set output_delay_min [expr {-0.02 * $clk_period}]
 
 set data_inputs [all_inputs -no_clocks]
 
@@ -31,9 +42,13 @@ set_output_delay -clock clk -min $output_delay_min [all_outputs]
 # Reset
 # ----------------------------------------------------------------------------
 
-# The reset input is asynchronous and reaches only the reset synchronizer,
-# whose flops retime its release.
-set_false_path -from [get_ports rst_ni]
+# At the block's top the reset input is asynchronous and reaches only the
+# reset synchronizer, whose flops retime its release. A unit placed alone gets
+# that synchronizer's output as its reset, so its reset port keeps the input
+# delays above and its release is timed at every reset pin.
+if {[current_design] in {dpf_build dpf_top}} {
+  set_false_path -from [get_ports rst_ni]
+}
 
 # Before placement the synchronized reset is one unbuffered net to every
 # reset pin, so its recovery and removal times mean nothing yet. The

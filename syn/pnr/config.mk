@@ -1,0 +1,56 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for one unit of build 1
+# ============================================================================
+
+# PNR_TOP names the unit. Its Cfg parameter is set to the package's SmallCfg,
+# which is build 1, so the unit needs no wrapper.
+PNR_TOP  ?= dpf_thr
+PNR_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(PNR_TOP)
+export DESIGN_NICKNAME    = $(PNR_TOP)
+
+export VERILOG_FILES      = $(addprefix $(PNR_ROOT)/,$(shell cat $(PNR_ROOT)/rtl/dpf.f))
+export VERILOG_DEFINES    = -D DPF_ASAP7_RAM
+export VERILOG_TOP_PARAMS = Cfg dpf_pkg::SmallCfg
+export SDC_FILE           = $(PNR_ROOT)/syn/dpf.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+
+# Without ABC in the generic pass the adders keep their parallel-prefix form
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# ----------------------------------------------------------------------------
+# RAM macros and corners
+# ----------------------------------------------------------------------------
+
+# The fake macros have one Liberty view, which serves both corners
+PNR_PLATFORM      = $(FLOW_HOME)/platforms/asap7
+export ADDITIONAL_LEFS = $(sort $(wildcard $(PNR_PLATFORM)/lef/fakeregfile_*.lef) \
+                                $(wildcard $(PNR_PLATFORM)/lef/fakeram7_*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(PNR_PLATFORM)/lib/NLDM/fakeregfile_*.lib) \
+                                $(wildcard $(PNR_PLATFORM)/lib/NLDM/fakeram7_*.lib))
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export PLACE_DENSITY     ?= 0.60
+export MACRO_PLACE_HALO   = 2 2

@@ -1,0 +1,145 @@
+#!/usr/bin/env bash
+# ============================================================================
+# pnr.sh : Place and route units of build 1, one at a time
+# ============================================================================
+# usage: syn/pnr/pnr.sh BUILD_DIR UNIT...
+set -uo pipefail
+out=$1
+shift
+units=("$@")
+root=$(pwd)
+
+(( ${#units[@]} )) || { echo "pnr: no unit named"; exit 1; }
+[ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] \
+  || { echo "pnr: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
+for tool in yosys openroad timeout /usr/bin/time; do
+  command -v "$tool" > /dev/null || { echo "pnr: $tool not found"; exit 1; }
+done
+
+# Three cores and one flow at a time, because the machine is shared. A unit
+# that runs past the wall-time limit is stopped and reported at the stage it
+# reached, which fails the target.
+cores=${PNR_CORES:-3}
+limit=${PNR_LIMIT:-14400}
+export TMPDIR=/tmp
+
+flow() {
+  local unit=$1
+  shift
+  make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
+    PNR_TOP="$unit" PNR_ROOT="$root" WORK_HOME="$out/$unit" NUM_CORES="$cores" "$@"
+}
+
+# Key of a summary line, the value after it
+field() {
+  awk -v key="$2" 'index($0, key "  ") == 1 {v = substr($0, length(key) + 1); sub(/^ +/, "", v); print v}' "$1"
+}
+
+# Last stage log the flow wrote, which names the stage a stopped run reached
+stage_of() {
+  local logs=$out/$1/logs/asap7/$1/base
+  ls "$logs"/[0-9]_*.log 2> /dev/null | grep -v '/7_' | sort -V | tail -1 | xargs -r basename | sed 's/\.log$//'
+}
+
+number='^-?[0-9]+(\.[0-9]+)?$'
+failed=()
+rows=()
+
+for unit in "${units[@]}"; do
+  dir=$out/$unit
+  logs=$dir/logs/asap7/$unit/base
+  reports=$dir/reports/asap7/$unit/base
+  mkdir -p "$dir"
+  echo "pnr: $unit started $(date -u +%H:%M), log in $dir/flow.log"
+
+  # ----------------------------------------------------------------------------
+  # Flow to the final report, then the figures of both corners
+  # ----------------------------------------------------------------------------
+
+  rc=0
+  /usr/bin/time -v -o "$dir/time.txt" timeout "$limit" \
+    bash -c "$(declare -f flow); out=$out root=$root cores=$cores; flow $unit" \
+    > "$dir/flow.log" 2>&1 || rc=$?
+  wall=$(awk -F': ' '/Elapsed \(wall clock\)/ {n = split($2, t, ":"); s = 0; for (i = 1; i <= n; i++) s = s * 60 + t[i]; printf "%d", s}' "$dir/time.txt")
+  peak=$(awk -F': ' '/Maximum resident set size/ {printf "%d", $2 / 1024}' "$dir/time.txt")
+  if (( rc == 124 )); then
+    echo "pnr: $unit stopped at the limit of $limit s in $(stage_of "$unit")"
+    failed+=("$unit")
+    rows+=("$(printf '%-10s stopped at %s s in %s' "$unit" "$limit" "$(stage_of "$unit")")")
+    continue
+  elif (( rc )); then
+    echo "pnr: $unit failed in $(stage_of "$unit"), see $dir/flow.log"
+    failed+=("$unit")
+    rows+=("$(printf '%-10s failed in %s' "$unit" "$(stage_of "$unit")")")
+    continue
+  fi
+
+  rm -f "$reports/dpf_summary.txt"
+  flow "$unit" run RUN_SCRIPT="$root/syn/pnr/check.tcl" RUN_LOG_NAME_STEM=7_dpf_check \
+    > "$dir/check.log" 2>&1
+  summary=$reports/dpf_summary.txt
+  if [ ! -s "$summary" ] || grep -q '^\[ERROR\|^Error' "$logs/7_dpf_check.log"; then
+    echo "pnr: the check of $unit failed, see $logs/7_dpf_check.log"
+    failed+=("$unit")
+    rows+=("$(printf '%-10s check failed' "$unit")")
+    continue
+  fi
+
+  # ----------------------------------------------------------------------------
+  # Figures and verdict
+  # ----------------------------------------------------------------------------
+
+  # Router violations, from the last count the detailed router printed
+  drc=$(grep -h 'Number of violations =' "$logs/5_2_route.log" 2> /dev/null | tail -1 | sed 's/.*= *//; s/\.$//')
+  keys=("Cells" "Cell area/um2" "Macros" "Macro area/um2" "Routed nets" "Unrouted nets"
+        "WC setup slack/ps" "WC setup TNS/ps" "WC hold slack/ps" "WC hold TNS/ps"
+        "BC setup slack/ps" "BC setup TNS/ps" "BC hold slack/ps" "BC hold TNS/ps")
+  declare -A value=()
+  bad=()
+  for key in "${keys[@]}"; do
+    value[$key]=$(field "$summary" "$key")
+    [[ ${value[$key]} =~ $number ]] || bad+=("$key '${value[$key]}' unparsed")
+  done
+  [[ $drc =~ ^[0-9]+$ ]] || bad+=("router violations '$drc' unparsed")
+  [[ $wall =~ ^[0-9]+$ && $peak =~ ^[0-9]+$ ]] || bad+=("run time or peak memory unparsed")
+  if (( ${#bad[@]} == 0 )); then
+    unrouted=${value[Unrouted nets]}
+    (( unrouted == 0 )) || bad+=("$unrouted unrouted nets")
+    (( drc == 0 )) || bad+=("$drc router violations")
+    for key in "WC setup slack/ps" "WC hold slack/ps" "BC setup slack/ps" "BC hold slack/ps"; do
+      awk -v s="${value[$key]}" 'BEGIN {exit !(s < 0)}' && bad+=("$key ${value[$key]}")
+    done
+  fi
+
+  rows+=("$(printf '%-10s %7s %9.0f %6s %8s %5s %8s %9s %8s %9s %8s %9s %8s %9s %7s %7s' \
+    "$unit" "${value[Cells]}" "$(awk -v a="${value[Cell area/um2]}" -v b="${value[Macro area/um2]}" 'BEGIN {print a + b}')" \
+    "${value[Macros]}" "${value[Routed nets]}" "$drc" \
+    "${value[WC setup slack/ps]}" "${value[WC setup TNS/ps]}" "${value[WC hold slack/ps]}" "${value[WC hold TNS/ps]}" \
+    "${value[BC setup slack/ps]}" "${value[BC setup TNS/ps]}" "${value[BC hold slack/ps]}" "${value[BC hold TNS/ps]}" \
+    "$wall" "$peak")")
+  if (( ${#bad[@]} )); then
+    failed+=("$unit")
+    printf 'pnr: %s fails: %s\n' "$unit" "$(IFS=,; echo "${bad[*]}" | sed 's/,/, /g')"
+  else
+    echo "pnr: $unit routed and timed clean"
+  fi
+  unset value
+done
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+
+{
+  echo "Build 1 units, each placed and routed alone, slacks and TNS in ps, area in um2"
+  echo "Area is that of the cells and macros. Time is wall seconds, memory the peak of the largest step in MB."
+  echo
+  printf '%-10s %7s %9s %6s %8s %5s %8s %9s %8s %9s %8s %9s %8s %9s %7s %7s\n' \
+    Unit Cells Area Macros Routed DRC "WC setup" "WC TNS" "WC hold" "WC TNS" \
+    "BC setup" "BC TNS" "BC hold" "BC TNS" Time Memory
+  printf '%s\n' "${rows[@]}"
+} > "$out/report.txt"
+cat "$out/report.txt"
+
+(( ${#failed[@]} == 0 )) || { echo "pnr: ${failed[*]} failed"; exit 1; }
+echo "pnr: every unit routed with no violation and no negative slack"
