@@ -12,7 +12,7 @@ root=$(pwd)
 (( ${#units[@]} )) || { echo "pnr: no unit named"; exit 1; }
 [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] \
   || { echo "pnr: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
-for tool in yosys openroad timeout /usr/bin/time; do
+for tool in yosys openroad timeout; do
   command -v "$tool" > /dev/null || { echo "pnr: $tool not found"; exit 1; }
 done
 
@@ -41,6 +41,23 @@ stage_of() {
   ls "$logs"/[0-9]_*.log 2> /dev/null | grep -v '/7_' | sort -V | tail -1 | xargs -r basename | sed 's/\.log$//'
 }
 
+# Wall seconds summed and the largest peak memory in MB over the flow's steps.
+# A step log without its time line leaves the pair empty.
+steps_of() {
+  local logs=$out/$1/logs/asap7/$1/base
+  ls "$logs"/[1-6]_*.log 2> /dev/null | grep -v '\.tmp\.log$' | xargs -r awk '
+    FNR == 1 {files++}
+    /^Elapsed time: .* Peak memory: [0-9]+KB/ {
+      split($3, part, "[")
+      n = split(part[1], t, ":"); s = 0
+      for (i = 1; i <= n; i++) s = s * 60 + t[i]
+      wall += s; timed++
+      kb = $0; sub(/.*Peak memory: /, "", kb); sub(/KB.*/, "", kb)
+      if (kb + 0 > peak) peak = kb + 0
+    }
+    END {if (files && timed == files) printf "%d %d\n", wall, peak / 1024}'
+}
+
 number='^-?[0-9]+(\.[0-9]+)?$'
 failed=()
 rows=()
@@ -57,11 +74,8 @@ for unit in "${units[@]}"; do
   # ----------------------------------------------------------------------------
 
   rc=0
-  /usr/bin/time -v -o "$dir/time.txt" timeout "$limit" \
-    bash -c "$(declare -f flow); out=$out root=$root cores=$cores; flow $unit" \
+  timeout "$limit" bash -c "$(declare -f flow); out=$out root=$root cores=$cores; flow $unit" \
     > "$dir/flow.log" 2>&1 || rc=$?
-  wall=$(awk -F': ' '/Elapsed \(wall clock\)/ {n = split($2, t, ":"); s = 0; for (i = 1; i <= n; i++) s = s * 60 + t[i]; printf "%d", s}' "$dir/time.txt")
-  peak=$(awk -F': ' '/Maximum resident set size/ {printf "%d", $2 / 1024}' "$dir/time.txt")
   if (( rc == 124 )); then
     echo "pnr: $unit stopped at the limit of $limit s in $(stage_of "$unit")"
     failed+=("$unit")
@@ -88,6 +102,10 @@ for unit in "${units[@]}"; do
   # ----------------------------------------------------------------------------
   # Figures and verdict
   # ----------------------------------------------------------------------------
+
+  # Run time and peak memory from the step logs, which stay with the results
+  # when the flow had nothing left to do
+  read -r wall peak < <(steps_of "$unit")
 
   # Router violations, from the last count the detailed router printed
   drc=$(grep -h 'Number of violations =' "$logs/5_2_route.log" 2> /dev/null | tail -1 | sed 's/.*= *//; s/\.$//')
@@ -132,7 +150,8 @@ done
 
 {
   echo "Build 1 units, each placed and routed alone, slacks and TNS in ps, area in um2"
-  echo "Area is that of the cells and macros. Time is wall seconds, memory the peak of the largest step in MB."
+  echo "Area is that of the cells and macros. Time is the wall seconds of the flow's steps summed,"
+  echo "memory the peak of the largest step in MB."
   echo
   printf '%-10s %7s %9s %6s %8s %5s %8s %9s %8s %9s %8s %9s %8s %9s %7s %7s\n' \
     Unit Cells Area Macros Routed DRC "WC setup" "WC TNS" "WC hold" "WC TNS" \
