@@ -122,7 +122,17 @@ The following parts of the specification are not built yet.
        wraps in the combiner, the contents of answers from memory, the
        buffer's victim order and events, and larger sizes.
    * - Layout
-     - ``make pnr`` does not exist yet.
+     - ``make pnr`` lays out build 1 one unit at a time. ``dpf_thr`` and
+       ``dpf_rec`` route with no router violation and no negative slack at
+       WC and BC. ``dpf_csr`` (17,915 cells) was stopped in global routing
+       after 29 minutes. ``dpf_mif``, ``dpf_ifl``, ``dpf_pbuf``, ``dpf_pfq``,
+       ``dpf_hwc``, ``dpf_str`` and ``dpf_idx`` have not been run, so the
+       target with its default list has not passed. The largest units will
+       probably need more than the machine's 24 GB and may have to be laid
+       out as sub-units. Only one instance of ``dpf_rec`` and ``dpf_pbuf`` is
+       laid out, and the top level and the wires between units are not laid
+       out at all. Antenna rules are not checked, because the flow has no
+       antenna diode cell for ASAP7.
    * - Mutants
      - The table holds 30 live rows and 10 rows whose lines are gone. Row 19
        left the table when the combiner's close buffer was removed, and row
@@ -150,6 +160,11 @@ fixed.
 
    * - Area
      - Weakness
+   * - Port budgets
+     - The maximum input and output delays of ``syn/dpf.sdc`` each take a
+       fifth of the cycle at every unit boundary, so a path between units is
+       bounded by neither unit's layout alone. Only ``make synth`` times
+       such paths, without wires.
    * - Timing
      - ``make synth`` buffers each unit netlist alone with the OpenROAD
        resizer, so a net between units ends in one input buffer per unit
