@@ -1739,6 +1739,7 @@ module tb_top
   `include "tb_top_race.svh"
   `include "tb_top_sat.svh"
   `include "tb_top_accept.svh"
+  `include "tb_top_spec.svh"
 
   // ==========================================================================
   // Main
@@ -2037,6 +2038,112 @@ module tb_top
     if (test_selected("inflight_full")) begin
       wait (test_started);
       test_inflight_full();
+      test_ended = 1'b1;
+    end
+
+  // Specification tests: registers, errors, reset and ring wrap
+  initial
+    if (test_selected("spec_registers")) begin
+      wait (test_started);
+      test_spec_registers();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_err_fill")) begin
+      wait (test_started);
+      test_spec_err_fill();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_err_victim")) begin
+      wait (test_started);
+      test_spec_err_victim();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_err_walk")) begin
+      wait (test_started);
+      test_spec_err_walk();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_wrap_stale")) begin
+      wait (test_started);
+      test_spec_wrap(1'b0);
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_wrap_torn")) begin
+      wait (test_started);
+      test_spec_wrap(1'b1);
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_poison")) begin
+      wait (test_started);
+      test_spec_poison();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_reset_noinit")) begin
+      wait (test_started);
+      test_spec_reset_noinit();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_dedup")) begin
+      wait (test_started);
+      test_spec_dedup();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_hint_retire")) begin
+      wait (test_started);
+      test_spec_hint_retire();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_throttle")) begin
+      wait (test_started);
+      test_spec_throttle();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_combiner_queued")) begin
+      wait (test_started);
+      test_spec_combiner_queued();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_ring_hold")) begin
+      wait (test_started);
+      test_spec_ring_hold();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_snoop_mask")) begin
+      wait (test_started);
+      test_spec_snoop_mask();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_planted")) begin
+      wait (test_started);
+      test_spec_planted();
       test_ended = 1'b1;
     end
 
