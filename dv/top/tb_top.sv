@@ -2066,7 +2066,7 @@ module tb_top
   initial
     if (test_selected("spec_err_walk")) begin
       wait (test_started);
-      test_spec_err_walk();
+      test_spec_err_walk(1'b0);
       test_ended = 1'b1;
     end
 
@@ -2144,6 +2144,13 @@ module tb_top
     if (test_selected("spec_planted")) begin
       wait (test_started);
       test_spec_planted();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("spec_err_walk_write")) begin
+      wait (test_started);
+      test_spec_err_walk(1'b1);
       test_ended = 1'b1;
     end
 

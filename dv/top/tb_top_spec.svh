@@ -353,7 +353,7 @@ function automatic void spec_table_check(int unsigned op, asid_t asid, vmid_t vm
       end
       if (axi_read_beat(beat_addr_t'((base >> 5) + w)) !== expected) wrong++;
     end
-    if (!matched && spec_seen_since(spec_aw_at, base, since)) written++;
+    if (!matched && base != skipped && spec_seen_since(spec_aw_at, base, since)) written++;
   end
   tb_info($sformatf("table image: %0d entries to clear, %0d beats wrong, %0d unmatched buckets written",
                     cleared, wrong, written));
@@ -769,9 +769,9 @@ task automatic test_spec_err_victim();
   u_score.check_rings(NumCores);
 endtask
 
-// A table-walk read fails: that bucket is kept, the walk goes on, no core stops recording,
-// and walk_failed is set with done until the next command starts
-task automatic test_spec_err_walk();
+// A table-walk read or write fails: that bucket is kept, the walk goes on, no core stops
+// recording, and walk_failed is set with done until the next command starts
+task automatic test_spec_err_walk(input bit on_write);
   phys_addr_t             failed;
   logic            [255:0] kept         [IndexWays];
   logic            [31:0] status;
@@ -797,8 +797,8 @@ task automatic test_spec_err_walk();
   range.lo       = failed;
   range.hi       = failed + 255;
   range.resp     = AxiRespSlvErr;
-  range.on_read  = 1'b1;
-  range.on_write = 1'b0;
+  range.on_read  = !on_write;
+  range.on_write = on_write;
   err_ranges.push_back(range);
   spec_table_snapshot();
   start = cycle;
@@ -817,17 +817,20 @@ task automatic test_spec_err_walk();
   end while (walk_reads < 4 && waited < 5000);
   push_op(late_core, OpLookup, table_chain[1][0], class_asid[1], class_vmid[1], 1'b0, 0);
   spec_maint_wait(200_000, status);
-  if (!status[4]) tb_error($sformatf("MAINT_STATUS %h, walk_failed clear after a failed walk read",
-                                     status));
+  if (!status[4])
+    tb_error($sformatf("MAINT_STATUS %h, walk_failed clear after a failed walk transaction",
+                       status));
   wait_cycles(20);
-  spec_err_expect("walk read error", 4, 0, 3, 1'b0);
-  for (int c = 0; c < NumCores; c++) spec_rec_expect("walk read error", c, 1'b1);
-  reg_expect(RegStrayOrError, errors_before + 1, "STRAY_OR_ERROR after one failed walk read");
+  spec_err_expect("walk error", on_write ? 6 : 4, 0, 3, 1'b0);
+  for (int c = 0; c < NumCores; c++) spec_rec_expect("walk error", c, 1'b1);
+  reg_expect(RegStrayOrError, errors_before + 1, "STRAY_OR_ERROR after one failed walk transaction");
   for (int w = 0; w < IndexWays; w++) begin
     if (spec_bucket_beat(failed, w) !== kept[w])
-      tb_error($sformatf("bucket %h way %0d changed although its walk read failed", failed, w));
+      tb_error($sformatf("bucket %h way %0d changed although its walk failed", failed, w));
   end
-  if (spec_seen_since(spec_aw_at, failed, start))
+  if (on_write && !spec_seen_since(spec_aw_at, failed, start))
+    tb_error($sformatf("case not reached: no walk write of bucket %h", failed));
+  if (!on_write && spec_seen_since(spec_aw_at, failed, start))
     tb_error($sformatf("bucket %h written although its walk read failed", failed));
   spec_table_check(OpFlushAsid, 16'h0007, 16'h0000, start, failed);
   if (table_holds(table_chain[2][0]))
