@@ -914,3 +914,72 @@ of section 12 of the interface specification (``make model``).
        of its own. ISSUED counts it for B, so ISSUED exceeds the LLC reads
        by the joins, and the testbench counts each join as an issue.
      - None.
+
+8 Faults found by the register and top-level tests
+==================================================
+
+The faults below were found while the HIST_STARVED counter was mapped and
+while the top-level tests were extended from the interface specification
+alone. Each was a fault of the specification or of a test, not of the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T5
+     - The stream engine counted HIST_STARVED, but no register mapped it.
+     - Minor
+     - Mapped at +0x8C and defined in section 9.2.
+     - unit/csr/counters, top/1/hist_starved, the starved bounds of every
+       top-level counter check.
+   * - T6
+     - unit/pbuf/replace_unlinked expected a fill 4 cycles after its request
+       while three earlier fills with random response times shared the
+       bank's fill lane, so some random draws failed it.
+     - Minor
+     - The test waits 12 cycles, as kill_unlinked does.
+     - unit/pbuf, 40 seeds, with and without ``-fno-expand``.
+   * - T7
+     - Section 3.6 called per-core offsets outside 0x40 to 0x78 unmapped,
+       while section 9.2 maps the filter counters at 0x7C to 0x88.
+     - Minor
+     - Section 3.6 gives 0x40 to 0x8C.
+     - top/1/spec_registers.
+   * - T8
+     - Section 3.6 did not list the unmapped words of the global range (for
+       example 0x00C), which the RTL answers with PSLVERR.
+     - Minor
+     - Every word below 0x1000 that section 9.1 does not list is unmapped.
+     - top/1/smoke, top/1/spec_registers.
+   * - T9
+     - Section 3.5 forbade a read and a write outstanding to one granule,
+       while section 4.2 expects a history read torn by a ring wrap. The RTL
+       sends the write of a wrapping line while an older read of it is
+       outstanding (seed 1102, the read's last beat returned the new tag).
+     - Medium
+     - Section 3.5 orders reads and writes behind outstanding writes only. A
+       torn read is found stale by the tag and the window check.
+     - top/1/spec_wrap_torn, top/1/spec_wrap_stale.
+   * - T10
+     - Section 11.2 did not say that a bucket write error disables the
+       recording of the victim's owner.
+     - Minor
+     - Stated in the section 11.2 row.
+     - top/1/spec_err_victim.
+   * - T11
+     - The specification did not say what ERR_STATUS.kind, core and source
+       read after valid and overflow are cleared.
+     - Minor
+     - They keep the last log.
+     - top/1/spec_registers.
+   * - T12
+     - The reset value of CORE_STATUS was given as 0, while its lookahead and
+       exponent fields show the throttle's reset values.
+     - Minor
+     - The reset column gives 0, 8, 2, 0.
+     - top/1/spec_registers.

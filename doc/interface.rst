@@ -246,10 +246,12 @@ writes). AW, W and AR hold ``valid`` and the payload stable until
 presented without a wait caused by the block. The subordinate may return
 responses of different IDs in any order.
 
-The block never has a read or a write outstanding to a 64-byte granule that
-overlaps a write it has outstanding. A transaction that would overlap waits
-until the B response of that write. Reads to one granule are not ordered
-against each other.
+A read or a write to a 64-byte granule waits until the B response of every
+write the block has outstanding to that granule. A write does not wait for
+reads of its granule, so a history read that overlaps the write of a
+wrapping ring line can return old and new beats, which the sequence tag and
+the window check of section 4.2 then find stale. Reads to one granule are not
+ordered against each other.
 
 3.6 APB4 registers and interrupt
 --------------------------------
@@ -282,8 +284,9 @@ register (section 9.2). ``pready`` is low in the first and high in the
 second, and ``prdata`` and ``pslverr`` are valid with it.
 ``paddr[1:0]`` and ``pprot`` are ignored. An access to an unmapped address
 completes with ``pslverr`` high, has no effect and reads zero. Unmapped are
-the registers of cores at or above NumCores, per-core offsets outside 0x00 to
-0x10 and 0x40 to 0x78, and every address from 0x2000 up. A write to a
+the words below 0x1000 that section 9.1 does not list, the registers of cores
+at or above NumCores, per-core offsets outside 0x00 to 0x10 and 0x40 to 0x8C,
+and every address from 0x2000 up. A write to a
 read-only register or field is ignored without an error. ``pstrb`` applies
 byte by byte to read-write and write-one-to-clear registers and is ignored on
 reads. ``irq_o`` is registered and follows the status one cycle later. The
@@ -1019,7 +1022,8 @@ The global registers are listed below.
      - W1C, W1C, RO, RO, RO
      - 0
      - First logged metadata error. A second error while valid sets
-       overflow.
+       overflow. kind, core and source keep the last log after valid and
+       overflow are cleared.
    * - 0x044
      - ERR_ADDR_LO
      - [31:0]
@@ -1130,7 +1134,7 @@ The registers of core c are at 0x1000 + c * 0x100 and are listed below.
      - CORE_STATUS
      - [0] rec_error, [8:4] lookahead, [14:12] sample_exp, [16] drained
      - RO
-     - 0
+     - 0, 8, 2, 0
      - Recording disabled by an error, the throttle's current values, and
        drain complete.
 
@@ -1358,7 +1362,7 @@ Every error case and its effect are listed below.
        whose recording is disabled.
    * - SLVERR or DECERR on a bucket write
      - The old bucket is left as the memory holds it. Logged against the
-       core that owns the victim's history.
+       core that owns the victim's history, whose recording is disabled.
    * - SLVERR or DECERR on a table-walk read or write
      - That bucket is left as the memory holds it and the walk goes on.
        Logged with source 3 against core 0, no recording is disabled, and
