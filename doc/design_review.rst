@@ -976,7 +976,7 @@ alone. Each was a fault of the specification or of a test, not of the RTL.
        read after valid and overflow are cleared.
      - Minor
      - They keep the last log.
-     - top/1/spec_registers.
+     - top/1/spec_err_fill.
    * - T12
      - The reset value of CORE_STATUS was given as 0, while its lookahead and
        exponent fields show the throttle's reset values.

@@ -391,9 +391,8 @@ task automatic test_spec_registers();
     spec_expect(core_reg(c, CoreRingBaseLo), 32'h0, "RING_BASE_LO");
     spec_expect(core_reg(c, CoreRingBaseHi), 32'h0, "RING_BASE_HI");
     spec_expect(core_reg(c, CoreRingSize), 32'd10, "RING_SIZE");
-    spec_read(core_reg(c, CoreStatus), value);
-    if (value[0] || value[16])
-      tb_error($sformatf("CORE_STATUS of core %0d reads %h after reset", c, value));
+    // Throttle fields show THROTTLE's pinned reset values, lookahead 8 and 1/4
+    spec_expect(core_reg(c, CoreStatus), (32'd2 << 12) | (32'd8 << 4), "CORE_STATUS");
     for (int i = 0; i < CoreCounters; i++)
       spec_expect(core_reg(c, CntRecords + 16'(4 * i)), 32'h0, "core counter");
   end
@@ -658,6 +657,10 @@ task automatic test_spec_err_fill();
   wait_cycles(2);
   reg_read(RegErrStatus, value);
   if (value[1:0] != 2'b00) tb_error($sformatf("ERR_STATUS %h after W1C of valid and overflow", value));
+
+  // kind, core and source keep the first logged error
+  if (value[6:4] != 3'd4 || value[11:8] != 4'(Filler) || value[13:12] != 2'd1)
+    tb_error($sformatf("ERR_STATUS %h lost its log when valid and overflow were cleared", value));
   if (irq !== 1'b0) tb_error("irq_o high after the error status was cleared");
   reg_write(core_reg(Filler, CoreCtrl), 32'h1 | (32'h1 << 4) | (32'h1 << 8));
   reg_write(core_reg(Writer, CoreCtrl), 32'h1 | (32'h1 << 4) | (32'h1 << 8));
