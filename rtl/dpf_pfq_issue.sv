@@ -15,6 +15,7 @@ module dpf_pfq_issue
   input  logic            [     NumLlcPorts-1:0]                 slot_valid_i,
   input  pf_cand_t        [     NumLlcPorts-1:0]                 slot_i,
   input  core_id_t        [     NumLlcPorts-1:0]                 slot_core_i,
+  input  logic            [     NumLlcPorts-1:0]                 slot_demand_i,
   output logic            [     NumLlcPorts-1:0]                 slot_hold_o,
   input  stream_realloc_t [StreamAllocLanes-1:0]                 realloc_i,
   input  logic            [  Cfg.NumStreams-1:0]                 kill_i,
@@ -200,13 +201,13 @@ module dpf_pfq_issue
     // Drop rules for the two slots, then the equal-line rule in port order
     slot_drop[0]   = slot_check[0] &&
                      (filter_hit_i[0] || inflight_hit_i[0] || slot_probe[0] || query_demand[0] ||
-                      slot_eq_head[0]);
+                      slot_demand_i[0] || slot_eq_head[0]);
     slot_select[0] = slot_check[0] && !slot_drop[0];
     slot_twin[0] = slot_eq_head[0];
     slot_twin[1] = slot_eq_head[1] || (slot_select[0] && (slot_i[0].addr == slot_i[1].addr));
     slot_drop[1]   = slot_check[1] &&
                      (filter_hit_i[1] || inflight_hit_i[1] || slot_probe[1] || query_demand[1] ||
-                      slot_twin[1]);
+                      slot_demand_i[1] || slot_twin[1]);
     slot_select[1] = slot_check[1] && !slot_drop[1];
   end
 
@@ -419,6 +420,12 @@ module dpf_pfq_issue
   end
 
   for (genvar p = 0; p < NumLlcPorts; p++) begin : g_port_checks
+    // A miss on the line while the candidate waited stops its request
+    a_wait_miss_dropped :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_check[p] && slot_demand_i[p] |=> !issue_valid_q[p] && cand_drop_valid_q[$past(slot_core_i[p])])
+    else $error("dpf_pfq_issue: request for a line missed while its candidate waited");
+
     a_one_source :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(head_select[p] && slot_select[p]))
     else $error("dpf_pfq_issue: head and slot requested on one port");

@@ -335,6 +335,11 @@ module tb_pfq_env
   int         m_rr_next;
   bit         m_miss_valid  [NumCores];
   line_addr_t m_miss_addr   [NumCores];
+  int         m_main_take   [NumCores];
+  int         m_skid_take   [NumCores];
+  int         m_slot_take   [       2];
+  int         m_miss_cyc    [NumCores] [$];
+  line_addr_t m_miss_line   [NumCores] [$];
   bit         m_iss_valid   [       2];
   line_addr_t m_iss_addr    [       2];
   int         m_iss_core    [       2];
@@ -440,6 +445,18 @@ module tb_pfq_env
            (m_miss_valid[core] && m_miss_addr[core] == addr);
   endfunction
 
+  // Demand rule of an ordinary candidate taken in cycle take and checked
+  // now: a lookup of its line that missed in a cycle from take to now-2
+  function automatic bit m_wait_demand(int core, int take, line_addr_t addr);
+    for (int i = 0; i < m_miss_cyc[core].size(); i++) begin
+      if (m_miss_cyc[core][i] >= take && m_miss_cyc[core][i] <= cyc - 2 &&
+          m_miss_line[core][i] == addr) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // A reallocation or a kill names the stream of an ordinary candidate
   function automatic bit m_realloc(stream_id_t stream);
     for (int k = 0; k < StreamAllocLanes; k++) begin
@@ -466,6 +483,8 @@ module tb_pfq_env
       m_ready[c]       = 0;
       m_miss_valid[c]  = 0;
       m_cdrop_valid[c] = 0;
+      m_miss_cyc[c].delete();
+      m_miss_line[c].delete();
       for (int r = 0; r < FiltReasons; r++) m_filt[c][r] = 0;
     end
     for (int e = 0; e < Entries; e++) begin
@@ -606,7 +625,8 @@ module tb_pfq_env
         line_addr_t addr;
         addr = m_slot[p].addr;
         slot_drop[p] = m_flt_hit(core, addr) || m_inflight_hit(addr) || pb_probe(core, addr) ||
-            m_demand(core, addr) || (head_select[0] && head[0].addr == addr) ||
+            m_demand(core, addr) || m_wait_demand(core, m_slot_take[p], addr) ||
+            (head_select[0] && head[0].addr == addr) ||
             (head_select[1] && head[1].addr == addr) ||
             (p == 1 && slot_select[0] && m_slot[0].addr == addr);
         slot_select[p] = !slot_drop[p];
@@ -799,6 +819,7 @@ module tb_pfq_env
       next_slot_valid[p] = take[p] || (m_slot_valid[p] && slot_hold[p]);
       next_slot[p]       = take[p] ? m_main[win[p]] : m_slot[p];
       next_slot_core[p]  = take[p] ? win[p] : m_slot_core[p];
+      m_slot_take[p]     = take[p] ? m_main_take[win[p]] : m_slot_take[p];
     end
     m_slot_valid = next_slot_valid;
     m_slot       = next_slot;
@@ -813,14 +834,19 @@ module tb_pfq_env
       if (!m_main_valid[c] || leave[c]) begin
         if (keep) begin
           m_main[c]       = m_skid[c];
+          m_main_take[c]  = m_skid_take[c];
           m_main_valid[c] = 1;
         end else begin
           m_main[c]       = cand[c];
+          m_main_take[c]  = cyc;
           m_main_valid[c] = accept;
         end
         m_skid_valid[c] = 0;
       end else begin
-        if (accept) m_skid[c] = cand[c];
+        if (accept) begin
+          m_skid[c]      = cand[c];
+          m_skid_take[c] = cyc;
+        end
         m_skid_valid[c] = keep || accept;
       end
       m_ready[c] = !m_skid_valid[c];
@@ -835,6 +861,28 @@ module tb_pfq_env
     for (int c = 0; c < NumCores; c++) begin
       m_miss_valid[c] = lookup[c].valid && !lookup[c].hit;
       m_miss_addr[c]  = lookup[c].addr;
+    end
+
+    // Missing lookups by handshake cycle, kept while a candidate of the core
+    // taken no later could still be checked
+    for (int c = 0; c < NumCores; c++) begin
+      int oldest;
+      if (lookup[c].valid && !lookup[c].hit) begin
+        m_miss_cyc[c].push_back(cyc - 1);
+        m_miss_line[c].push_back(lookup[c].addr);
+      end
+      oldest = cyc + 1;
+      if (m_main_valid[c] && m_main_take[c] < oldest) oldest = m_main_take[c];
+      if (m_skid_valid[c] && m_skid_take[c] < oldest) oldest = m_skid_take[c];
+      for (int p = 0; p < 2; p++) begin
+        if (m_slot_valid[p] && m_slot_core[p] == c && m_slot_take[p] < oldest) begin
+          oldest = m_slot_take[p];
+        end
+      end
+      while (m_miss_cyc[c].size() != 0 && m_miss_cyc[c][0] < oldest) begin
+        void'(m_miss_cyc[c].pop_front());
+        void'(m_miss_line[c].pop_front());
+      end
     end
   endfunction
 
