@@ -484,10 +484,11 @@ and the depth change as listed below.
    * - Address taken by the arbiter
      - Plus one
      - Unchanged
-   * - Line hit, or found pending by a demand lookup
+   * - Line hit, found pending by a demand lookup, or returned as late by
+       the arbiter (section 5.2.2)
      - Minus one
      - Plus one
-   * - Line dropped before its LLC request
+   * - Line returned as dropped by the arbiter
      - Minus one
      - Unchanged
    * - Line evicted unused, snooped or poisoned
@@ -536,9 +537,9 @@ the late count of the core's throttle window (section 10) however many
 streams it advances, and one more when it also finds its line pending in
 the buffer. A demand miss that matches nothing raises the mismatch count of
 the core's active streams. A hit on a line of a stream, a demand
-lookup that finds one of its lines pending and a late advance of the stream
-each clear that stream's count, and they outweigh an unmatched miss in the
-same cycle. A stream is killed when its mismatch count reaches
+lookup that finds one of its lines pending, a candidate of the stream
+returned as late by the arbiter and a late advance of the stream each clear
+that stream's count, and they outweigh an unmatched miss in the same cycle. A stream is killed when its mismatch count reaches
 ``kill_threshold`` (0 disables the rule), when a history line it waits for is
 answered as stale or failed or carries the wrong tag (section 5.2.1), when it
 reaches an empty slot in a complete line, and by maintenance. A partial or
@@ -557,8 +558,10 @@ raises the mismatch count and can be a trigger:
 - The line was snooped, evicted or poisoned. These events name no address,
   so the stream cannot tell the miss from any other.
 - The arbiter took the address in cycle o (section 5.2.2) and the lookup was
-  handshaked in cycle o or later. The address has left the queue, and the
-  candidate is then dropped by the demand rule and returned as dropped.
+  handshaked in cycle o or later. The address has left the queue. The
+  candidate is then dropped by the demand rule and returned as late, which
+  clears the mismatch count again, unless the miss has already killed the
+  stream.
 - Lookups arrived out of program order, which only the retire port
   guarantees. A lookup ahead of the walk is a late advance that detaches
   the lines of the lookups it overtook, and a lookup of an address it
@@ -601,7 +604,8 @@ for and every request of it not yet presented to the combiner.
 
 The outcomes of an accepted answer are listed below. A confirmation is a hit
 on a line of the stream, a demand lookup that finds one of its lines pending,
-or a late advance.
+a candidate of the stream returned as late by the arbiter, or a late
+advance.
 
 .. list-table::
    :header-rows: 1
@@ -659,6 +663,11 @@ dropped, when any of the following holds:
 
 A lookup handshaked in cycle o-1 or earlier finds the address still queued,
 so it advances the stream late and the request is still sent.
+
+An ordinary candidate that is dropped by the demand rule alone is returned
+to its stream as late instead, because its core's demand reached the line
+before the request. A candidate that also meets another drop condition is
+returned as dropped, and so is every dropped first successor.
 
 A candidate of a stream that is killed, or whose context is allocated to a
 new stream, in cycle n leaves the arbiter from wherever it waits without an
@@ -870,7 +879,7 @@ meet on one address or resource.
    * - Lookup and an address taken by the arbiter
      - A lookup handshaked in the take cycle or later matches nothing and
        raises the mismatch count. The candidate is dropped by the demand rule
-       (section 5.2.2).
+       and returned as late, which clears the count (section 5.2.2).
    * - Invalidate-all and a request at the LLC
      - The request stays in the in-flight table until its response arrives,
        and its fill is discarded. A candidate for the line meanwhile, of any

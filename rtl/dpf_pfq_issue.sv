@@ -61,6 +61,7 @@ module dpf_pfq_issue
   pfq_issue_t    [NumLlcPorts-1:0] issue_q;
   core_vec_t                       cand_drop_valid_q;
   drop_t         [   NumCores-1:0] cand_drop_q;
+  core_vec_t                       cand_late_q;
   logic          [  TrigLanes-1:0] head_drop_valid_q;
   drop_t         [  TrigLanes-1:0] head_drop_q;
   pfq_core_cnt_t [   NumCores-1:0] filt_cnt_q;
@@ -323,17 +324,22 @@ module dpf_pfq_issue
   // Registers
   // ==========================================================================
 
+  // An ordinary candidate dropped by the demand rule alone goes back as late,
+  // because its core's demand reached the line first
   core_vec_t                cand_drop_valid_d;
   drop_t     [NumCores-1:0] cand_drop_d;
+  core_vec_t                cand_late_d;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
       cand_drop_valid_d[c] = 1'b0;
       cand_drop_d[c]       = '0;
+      cand_late_d[c]       = 1'b0;
       for (int unsigned p = 0; p < NumLlcPorts; p++) begin
         if (slot_drop[p] && (slot_core_i[p] == core_id_t'(c))) begin
           cand_drop_valid_d[c] = 1'b1;
           cand_drop_d[c]       = '{stream: slot_i[p].stream, gen: slot_i[p].gen};
+          cand_late_d[c]       = check_reason[TrigLanes+p] == ReasonDemand;
         end
       end
     end
@@ -361,6 +367,7 @@ module dpf_pfq_issue
     for (int unsigned c = 0; c < NumCores; c++) begin
       miss_addr_q[c] <= lookup_i[c].addr;
       cand_drop_q[c] <= cand_drop_d[c];
+      cand_late_q[c] <= cand_late_d[c];
     end
     issue_q <= issue_d;
     for (int unsigned l = 0; l < TrigLanes; l++) begin
@@ -388,7 +395,7 @@ module dpf_pfq_issue
     for (int unsigned c = 0; c < NumCores; c++) begin
       cand_drop_o[c] = '{
           valid: cand_drop_valid_q[c],
-          kind: EvDropped,
+          kind: cand_late_q[c] ? EvLate : EvDropped,
           stream: cand_drop_q[c].stream,
           gen: cand_drop_q[c].gen
       };

@@ -175,9 +175,9 @@ module dpf_pfq_sel
   always_comb begin
     taken = '0;
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-      win_cand[p] = '0;
-      win_core[p] = '0;
-      win_kill[p] = 1'b0;
+      win_cand[p]   = '0;
+      win_core[p]   = '0;
+      win_kill[p]   = 1'b0;
       win_demand[p] = 1'b0;
       for (int unsigned c = 0; c < NumCores; c++) begin
         if (win[p][c]) begin
@@ -292,10 +292,10 @@ module dpf_pfq_sel
     end
   end
 
-  assign cand_ready_o = ready_q;
-  assign slot_valid_o = slot_valid_q;
-  assign slot_o       = slot_q;
-  assign slot_core_o  = slot_core_q;
+  assign cand_ready_o  = ready_q;
+  assign slot_valid_o  = slot_valid_q;
+  assign slot_o        = slot_q;
+  assign slot_core_o   = slot_core_q;
   assign slot_demand_o = slot_demand_q;
 
 `ifndef SYNTHESIS

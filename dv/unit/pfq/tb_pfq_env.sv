@@ -172,6 +172,7 @@ module tb_pfq_env
     int who;
     int stream;
     int gen;
+    bit late;
   } drop_log_t;
 
   issue_log_t issue_log         [       $];
@@ -351,6 +352,7 @@ module tb_pfq_env
   int         m_cdrop_stream[NumCores];
   int         m_filt        [NumCores] [FiltReasons];
   int         m_cdrop_gen   [NumCores];
+  pf_event_e  m_cdrop_kind  [NumCores];
   bit         m_hdrop_valid [       2];
   int         m_hdrop_stream[       2];
   int         m_hdrop_gen   [       2];
@@ -551,6 +553,7 @@ module tb_pfq_env
     bit         slot_kill      [       2];
     bit         slot_hold      [       2];
     bit         slot_drop      [       2];
+    bit         slot_late      [       2];
     bit         slot_select    [       2];
     bit         port_open      [       2];
     bit         one_ok;
@@ -620,6 +623,7 @@ module tb_pfq_env
                        (head_issue[p] || (head_issue[0] && int'(head[0].core) == core) ||
                         (head_issue[1] && int'(head[1].core) == core));
       slot_drop[p] = 0;
+      slot_late[p] = 0;
       slot_select[p] = 0;
       if (m_slot_valid[p] && !slot_kill[p] && !slot_hold[p]) begin
         line_addr_t addr;
@@ -631,7 +635,8 @@ module tb_pfq_env
             (p == 1 && slot_select[0] && m_slot[0].addr == addr);
         slot_select[p] = !slot_drop[p];
         if (slot_drop[p]) begin
-          filt_next[core][m_filt_reason(
+          int reason;
+          reason = m_filt_reason(
               m_inflight_hit(
                   addr
               )||(head_select[0]&&head[0].addr==addr)||(head_select[1]&&head[1].addr==addr)||
@@ -641,7 +646,9 @@ module tb_pfq_env
               ),
               m_flt_hit(
                   core, addr)
-          )]++;
+          );
+          filt_next[core][reason]++;
+          slot_late[p] = reason == FiltDemand;
         end
         if (debug) begin
           $display(
@@ -785,6 +792,7 @@ module tb_pfq_env
         m_cdrop_valid[m_slot_core[p]]  = 1;
         m_cdrop_stream[m_slot_core[p]] = int'(m_slot[p].stream);
         m_cdrop_gen[m_slot_core[p]]    = int'(m_slot[p].gen);
+        m_cdrop_kind[m_slot_core[p]]   = slot_late[p] ? EvLate : EvDropped;
       end
       if (take[p]) begin
         leave[win[p]] = 1;
@@ -930,7 +938,7 @@ module tb_pfq_env
       if (cand_drop[c].valid !== m_cdrop_valid[c]) begin
         fail($sformatf(
              "cand_drop[%0d].valid %0b, model %0b", c, cand_drop[c].valid, m_cdrop_valid[c]));
-      end else if (m_cdrop_valid[c] && (cand_drop[c].kind != EvDropped ||
+      end else if (m_cdrop_valid[c] && (cand_drop[c].kind != m_cdrop_kind[c] ||
                    int'(cand_drop[c].stream) != m_cdrop_stream[c] ||
                    int'(cand_drop[c].gen) != m_cdrop_gen[c])) begin
         fail($sformatf("cand_drop[%0d] fields differ from the model", c));
@@ -1352,14 +1360,14 @@ module tb_pfq_env
     for (int c = 0; c < NumCores; c++) begin
       if (cand_drop[c].valid === 1'b1) begin
         drop_log.push_back('{cyc: cyc, head: 0, who: c, stream: int'(cand_drop[c].stream),
-                           gen: int'(cand_drop[c].gen)});
+                           gen: int'(cand_drop[c].gen), late: cand_drop[c].kind == EvLate});
         n_cand_drop++;
       end
     end
     for (int l = 0; l < 2; l++) begin
       if (head_drop[l].valid === 1'b1) begin
         drop_log.push_back('{cyc: cyc, head: 1, who: l, stream: int'(head_drop[l].stream),
-                           gen: int'(head_drop[l].gen)});
+                           gen: int'(head_drop[l].gen), late: head_drop[l].kind == EvLate});
         n_head_drop++;
       end
     end
@@ -1551,6 +1559,18 @@ module tb_pfq_env
     foreach (drop_log[i]) begin
       if (drop_log[i].head == is_head && drop_log[i].who == who && drop_log[i].stream == stream &&
           drop_log[i].cyc >= from_cyc)
+        n++;
+    end
+    return n;
+  endfunction
+
+  // Drops returned as late
+  function automatic int count_late(bit is_head, int who, int stream, int from_cyc = 0);
+    int n;
+    n = 0;
+    foreach (drop_log[i]) begin
+      if (drop_log[i].head == is_head && drop_log[i].who == who && drop_log[i].stream == stream &&
+          drop_log[i].cyc >= from_cyc && drop_log[i].late)
         n++;
     end
     return n;
@@ -1834,6 +1854,18 @@ module tb_pfq_env
     expect_true(count_dropped(0, c0, 41, t) == 1 && count_issued(c0, 40'hA000, t) == 0,
                 "filter drops a recently issued line");
     expect_true(filt_moved(c0, FiltRecent, 1), "filter drop counted as recent");
+    expect_true(count_late(0, c0, 41, t) == 0, "filter drop returned as late");
+
+    // Recent and demand: returned as dropped, counted once as recent
+    t = cyc;
+    mark_filt();
+    offer(c0, 40'hA000, 60);
+    run(1);
+    look_queue[c0].push_back('{addr: 40'hA000, hit: 1'b0});
+    settle();
+    expect_true(count_dropped(0, c0, 60, t) == 1 && count_late(0, c0, 60, t) == 0,
+                "recent and demand drop not returned as dropped");
+    expect_true(filt_moved(c0, FiltRecent, 1), "recent and demand drop counted once as recent");
 
     // In-flight: another core's request still outstanding
     llc_hold = '{1, 1};
@@ -1997,6 +2029,8 @@ module tb_pfq_env
       if (k <= 2) begin
         expect_true(count_issued(c1, addr, t) == 0 && count_dropped(0, c1, stream, t) == 1,
                     $sformatf("ordinary dropped by a lookup at r-%0d", k));
+        expect_true(count_late(0, c1, stream, t) == 1,
+                    $sformatf("demand drop after a lookup at r-%0d not returned as late", k));
       end else if (k == 4) begin
         expect_true(issue_cycle(c1, addr, t) == r, "ordinary requested in r after a lookup at r-4");
       end else begin
@@ -2343,6 +2377,7 @@ module tb_pfq_env
     expect_true(count_issued(c1, 40'hF400, t) == 0, "line requested after its core missed on it");
     expect_true(count_dropped(0, c1, 40, t) == 1 && filt_moved(c1, FiltDemand, 1),
                 "candidate not dropped under the demand rule");
+    expect_true(count_late(0, c1, 40, t) == 1, "demand drop not returned as late");
   endtask
 
   // Review finding R10: the filter is keyed by core and line
