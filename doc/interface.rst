@@ -536,14 +536,15 @@ several streams advances each of them. The lookup adds one to LATE and to
 the late count of the core's throttle window (section 10) however many
 streams it advances, and one more when it also finds its line pending in
 the buffer. A demand miss that matches nothing raises the mismatch count of
-the core's active streams. A hit on a line of a stream, a demand
-lookup that finds one of its lines pending, a candidate of the stream
-returned as late by the arbiter and a late advance of the stream each clear
-that stream's count, and they outweigh an unmatched miss in the same cycle. A stream is killed when its mismatch count reaches
-``kill_threshold`` (0 disables the rule), when a history line it waits for is
-answered as stale or failed or carries the wrong tag (section 5.2.1), when it
-reaches an empty slot in a complete line, and by maintenance. A partial or
-not-yet-written answer does not kill the stream (section 5.4).
+the core's active streams. A hit on a line of a stream, a demand lookup that
+finds one of its lines pending, a candidate of the stream returned as late
+by the arbiter and a late advance of the stream each clear that stream's
+count, and they outweigh an unmatched miss in the same cycle. A stream is
+killed when its mismatch count reaches ``kill_threshold`` (0 disables the
+rule), when a history line it waits for is answered as stale or failed or
+carries the wrong tag (section 5.2.1), when it reaches an empty slot in a
+complete line, and by maintenance. A partial or not-yet-written answer does
+not kill the stream (section 5.4).
 A killed stream's queue is emptied in its kill cycle, and from the next
 cycle the stream takes part in no match, so a miss on one of its addresses
 is matched against the other streams only and can be a trigger. A lookup

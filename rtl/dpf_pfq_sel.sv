@@ -104,8 +104,8 @@ module dpf_pfq_sel
   // ==========================================================================
 
   // lookup_i reports the lookup handshaked in the cycle before, so a miss
-  // seen here was handshaked after the take of every candidate already in a
-  // register. Each register compares only against its own core's lookup.
+  // seen here was handshaked no earlier than the take of any candidate
+  // already in a register. Each register compares with its own core only.
   core_vec_t                   miss;
   core_vec_t                   main_seen;
   core_vec_t                   skid_seen;
