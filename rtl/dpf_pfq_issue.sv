@@ -423,16 +423,17 @@ module dpf_pfq_issue
         issue_valid_q[p] && (issue_q[p].core == core_id_t'(c)) |->
           !($past(raw_lookup[c]) && ($past(lookup_req_i[c].addr) == issue_q[p].addr)) && !($past(lookup_i[c].valid) && ($past(lookup_i[c].addr) == issue_q[p].addr)))
       else $error("dpf_pfq_issue: request for a line of a recent lookup");
+
+      // A miss on the line while the candidate waited stops its request
+      a_wait_miss_dropped :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_check[p] && slot_demand_i[p] && (slot_core_i[p] == core_id_t'(c)) |=>
+          !issue_valid_q[p] && cand_drop_valid_q[c])
+      else $error("dpf_pfq_issue: request for a line missed while its candidate waited");
     end
   end
 
   for (genvar p = 0; p < NumLlcPorts; p++) begin : g_port_checks
-    // A miss on the line while the candidate waited stops its request
-    a_wait_miss_dropped :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      slot_check[p] && slot_demand_i[p] |=> !issue_valid_q[p] && cand_drop_valid_q[$past(slot_core_i[p])])
-    else $error("dpf_pfq_issue: request for a line missed while its candidate waited");
-
     a_one_source :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(head_select[p] && slot_select[p]))
     else $error("dpf_pfq_issue: head and slot requested on one port");
