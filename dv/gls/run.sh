@@ -105,7 +105,7 @@ done
 
 begin=$SECONDS
 if ! verilate "$vcmd" tb_top "$out/top/obj" rtl/dpf_pkg.sv -f dv/top/files.f dv/gls/dpf_top.sv \
-     "$netlist" "${cell_models[@]}" "${macro_models[@]}" --top-module tb_top -GBuild="$build" \
+     "$netlist" "${cell_models[@]}" "${macro_models[@]}" --top-module tb_top -GBuild="$build" +define+DPF_GATE_LEVEL \
      > "$out/top/build.log" 2>&1; then
   tail -40 "$out/top/build.log"; fail "Verilator build of the netlist failed"
 fi

@@ -353,7 +353,9 @@ module tb_score
       // Candidates dropped because another core has their line in flight
       // ----------------------------------------------------------------------
       // The ports do not show dropped candidates, so this reads the arbiter's
-      // drop checks. It only counts, for the acceptance report.
+      // drop checks. It only counts, for the acceptance report, and is left
+      // out of the gate-level build, whose netlist has no such signals.
+`ifndef DPF_GATE_LEVEL
       for (int k = 0; k < TrigLanes + NumLlcPorts; k++) begin
         if (tb_top.u_dut.u_pfq.u_issue.check_drop[k] === 1'b1 &&
             tb_top.u_dut.u_pfq.u_issue.check_reason[k] == 0) begin
@@ -377,6 +379,7 @@ module tb_score
           end
         end
       end
+`endif
 
       // ----------------------------------------------------------------------
       // Reset window and never-stall ports
