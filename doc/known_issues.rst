@@ -21,10 +21,17 @@ line gives the test, what it shows and the reason.
      - Issue
    * - unit/idx/saturation_half
      - Review finding R4 at 1/2 sampling. One update and two hitting triggers
-       per cycle for 100,000 cycles drop 2 of 200,102 sampled updates with
-       16-entry update queues (799 with the planned 8 entries). The target is
-       zero. The queues overflow in short bursts although the array slots
-       fit on average.
+       per cycle for 100,000 cycles drop 1 to 2 of 200,102 sampled updates
+       with 16-entry update queues per bank. The target is zero. In the drop
+       traced at seed 28, one array received 17 updates in 20 cycles while
+       triggers took it in 10 of them. A queue model of one bank gives about
+       5 drops per 100,000 cycles at 16 entries, 0.02 at 24 and 6e-5 at 32,
+       and at 1/4 sampling, the rate of the saturation run, about 3e-12 per
+       update at 16. A 32-entry queue passed this test and a second seed, but
+       it adds 27 kbit of flops (four pushes and four pops per cycle keep it
+       out of the RAM macros) and doubles the queue multiplexers, so the
+       queues stay at 16. No depth removes drops entirely, because nothing
+       bounds how many sampled updates the hash puts on one array.
    * - top/0/accept_scan (make accept)
      - Accuracy. The 16-core range-scan trace, passed through each core's L1
        model (section 13.1 of the interface specification), in hinted mode
