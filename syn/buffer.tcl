@@ -3,6 +3,7 @@
 # ============================================================================
 # usage: openroad -no_splash -exit syn/buffer.tcl
 # environment: DPF_TOP, DPF_NETLIST, DPF_LEFS, DPF_LIBS, DPF_SDC, DPF_OUT
+# DPF_NETLIST lists the netlists of the unit and of its sub-units.
 
 foreach var {DPF_TOP DPF_NETLIST DPF_LEFS DPF_LIBS DPF_SDC DPF_OUT} {
   if {![info exists ::env($var)] || $::env($var) eq ""} {
@@ -18,7 +19,9 @@ foreach lef $::env(DPF_LEFS) {
 foreach lib $::env(DPF_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(DPF_NETLIST)
+foreach netlist $::env(DPF_NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(DPF_TOP)
 set block [ord::get_db_block]
 if {$block eq "NULL" || $block eq ""} {

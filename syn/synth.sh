@@ -31,6 +31,29 @@ units=(
 )
 unit_names=$(printf '%s\n' "${units[@]}" | awk '{print $1}' | tr '\n' ' ')
 
+# Sub-unit, parent unit, instances in the parent
+# Each is mapped and buffered once as a unit of its own at default parameters,
+# which are those its parent passes, and linked under its parent before the
+# parent is buffered. Mapping the index cache with one module per instance
+# takes its eight arrays and four update queues through ABC separately, which
+# ran past the processor time limit.
+subunits=(
+  "dpf_idx_array dpf_idx 8"
+  "dpf_idx_updq  dpf_idx 4"
+)
+subunit_names=$(printf '%s\n' "${subunits[@]}" | awk '{print $1}' | tr '\n' ' ')
+export DPF_SUBUNITS=$(printf '%s\n' "${subunits[@]}" | awk '{print $1 ":" $2 ":" $3}' | tr '\n' ' ')
+
+# Sub-units of a unit
+children_of() {
+  local entry
+  for entry in $DPF_SUBUNITS; do
+    [ "${entry#*:}" = "$1:${entry##*:}" ] && echo "${entry%%:*}"
+  done
+  return 0
+}
+export -f children_of
+
 # Units named in SYNTH_SKIP are not mapped and stand as empty modules, which
 # fails the target as a unit that does not map would
 export SYNTH_SKIP=${SYNTH_SKIP:-}
@@ -57,6 +80,28 @@ files="$(sed "s|^|$root/|" rtl/dpf.f | tr '\n' ' ') $root/syn/dpf_build.sv"
 rm -rf "$out"
 mkdir -p "$out"
 
+# Port declarations of a module, one per line, sorted
+ports_of() {
+  awk -v module="$2" '
+    /^module / {inside = ($2 == module || index($2, module "(") == 1)}
+    inside && /^ *(input|output|inout) / {gsub(/[;,]/, ""); print $1, $2, $3}
+    /^endmodule/ {inside = 0}' "$1" | sort
+}
+export -f ports_of
+
+# One empty module per boxed unit, with the ports its parent connects
+stubs_of() {
+  awk '/^module / {
+         name = $2; sub(/^\\/, "", name); unit = name; sub(/\$.*/, "", unit)
+         skip = (unit in seen); seen[unit] = 1
+         if (!skip) {sub(/^module [^ ]+ /, "module " unit " "); print}
+         next
+       }
+       /^endmodule/ {if (!skip) print; skip = 0; next}
+       !skip' "$1"
+}
+export -f stubs_of
+
 # Wall time, processor time and peak memory of one step, from GNU time
 resources() {
   awk -F': ' -v step="$2" '
@@ -74,9 +119,13 @@ export -f resources
 # The resizer runs on each unit netlist once, because on the linked block of
 # two million cells it takes hours. The timing of a unit alone is a diagnostic.
 buffer_unit() {
-  local unit=$1 dir=$out/$1/buffered
+  local unit=$1 dir=$out/$1/buffered netlists="" child
   mkdir -p "$dir/alone"
-  if ! DPF_TOP=$unit DPF_NETLIST=$out/$unit/netlist.v DPF_LEFS=$lefs DPF_LIBS=$libs \
+  for child in $(children_of "$unit"); do
+    netlists="$netlists $out/$child/buffered/netlist.v"
+  done
+  netlists="$netlists $out/$unit/netlist.v"
+  if ! DPF_TOP=$unit DPF_NETLIST=$netlists DPF_LEFS=$lefs DPF_LIBS=$libs \
        DPF_SDC=syn/dpf.sdc DPF_OUT=$dir /usr/bin/time -v -o "$dir/time.txt" \
        openroad -no_splash -exit syn/buffer.tcl > "$dir/openroad.log" 2>&1 \
      || grep -q "^\[ERROR" "$dir/openroad.log"; then
@@ -114,6 +163,7 @@ map_one() {
     echo "skipped by SYNTH_SKIP" > "$dir/status"
     printf '%-24s %9s %9s %9s\n' "map $name" - - - > "$dir/resources.txt"
     echo "synth: map $name skipped by SYNTH_SKIP"
+    touch "$dir/finished"
     return 0
   fi
   (
@@ -155,19 +205,65 @@ map_one() {
        END {if (pass != "") printf "%9.1f  %s (last)\n", last - start, pass}' "$dir/yosys.log" \
     | sort -rn | head -15 > "$dir/passes.txt"
   echo "synth: map $name $(cat "$dir/status"), $(awk '{print $(NF-2) " s wall, " $(NF-1) " s processor"}' "$dir/resources.txt")"
+
+  # A parent waits for its sub-units, which were started ahead of it
+  local child
+  for child in $(children_of "$name"); do
+    while [ ! -e "$out/$child/finished" ]; do sleep 10; done
+    if [ "$(cat "$out/$child/status")" != done ] || [ -e "$out/$child/buffered/status" ]; then
+      [ "$(cat "$dir/status")" != done ] || echo "sub-unit $child not mapped or buffered" > "$dir/status"
+    elif [ "$(cat "$dir/status")" = done ] \
+         && ! diff <(stubs_of "$dir/ports.v" | ports_of /dev/stdin "$child") \
+                   <(ports_of "$out/$child/buffered/netlist.v" "$child") > "$out/$child/ports.diff"; then
+      echo "ports of sub-unit $child differ, see $out/$child/ports.diff" > "$dir/status"
+    fi
+  done
+  if [ -n "$(children_of "$name")" ] && [ -s "$dir/modules.txt" ]; then
+    scale_modules "$name"
+  fi
+
   if [ "$name" != dpf_build ] && [ "$(cat "$dir/status")" = done ]; then
     buffer_unit "$name" || echo failed > "$dir/buffered/status"
   fi
+  touch "$dir/finished"
 }
+
+# Sub-unit rows of a parent's module table, counted once per instance
+scale_modules() {
+  local name=$1 dir=$out/$1 child count
+  {
+    tail -n +2 "$dir/modules.txt"
+    for entry in $DPF_SUBUNITS; do
+      child=${entry%%:*}
+      [ "${entry#*:}" = "$name:${entry##*:}" ] || continue
+      count=${entry##*:}
+      tail -n +2 "$out/$child/modules.txt" \
+        | awk -v n="$count" '{
+            area = $NF; cells = $(NF-1); inst = $(NF-2); NF -= 3
+            printf "%-36s %9d %10d %12.1f\n", $0, inst * n, cells * n, area * n}'
+    done
+  } | awk '{print $(NF-1) "\t" $0}' | sort -nr | cut -f2- \
+    | sed '1i Module                                Instances      Cells     Area/um2' > "$dir/modules.tmp"
+  mv "$dir/modules.tmp" "$dir/modules.txt"
+}
+export -f scale_modules
 export -f map_one
 export out lib_dir files
 
-printf '%s\n' $unit_names dpf_build | xargs -P "$jobs" -I{} bash -c 'map_one {}'
+# Sub-units start ahead of their parent, which waits for them
+for name in $unit_names dpf_build; do
+  children_of "$name"
+  echo "$name"
+done | xargs -P "$jobs" -I{} bash -c 'map_one {}'
 
 mapped=()
 missing=()
 for name in $unit_names; do
   if [ "$(cat "$out/$name/status")" = done ]; then mapped+=("$name"); else missing+=("$name"); fi
+done
+mapped_subunits=()
+for name in $subunit_names; do
+  [ "$(cat "$out/$name/status")" != done ] || mapped_subunits+=("$name")
 done
 [ "$(cat "$out/dpf_build/status")" = done ] \
   || { echo "synth: the top level did not map, see $out/dpf_build/yosys.log"; exit 1; }
@@ -180,22 +276,7 @@ done
 # ----------------------------------------------------------------------------
 
 # One empty module per unit, with the ports the top level connects
-awk '/^module / {
-       name = $2; sub(/^\\/, "", name); unit = name; sub(/\$.*/, "", unit)
-       skip = (unit in seen); seen[unit] = 1
-       if (!skip) {sub(/^module [^ ]+ /, "module " unit " "); print}
-       next
-     }
-     /^endmodule/ {if (!skip) print; skip = 0; next}
-     !skip' "$out/dpf_build/ports.v" > "$out/dpf_build/stubs.v"
-
-# Port declarations of a module, one per line, sorted
-ports_of() {
-  awk -v module="$2" '
-    /^module / {inside = ($2 == module || index($2, module "(") == 1)}
-    inside && /^ *(input|output|inout) / {gsub(/[;,]/, ""); print $1, $2, $3}
-    /^endmodule/ {inside = 0}' "$1" | sort
-}
+stubs_of "$out/dpf_build/ports.v" > "$out/dpf_build/stubs.v"
 
 netlists="$out/dpf_build/netlist.v"
 census=""
@@ -270,30 +351,44 @@ done < <(printf '%s\n' "${units[@]}")
   echo "Units, each counted once per instance"
   cat "$out/block/units.txt"
   echo
+  echo "Sub-units, mapped once and linked under their parent, whose row above includes them"
+  printf '%-13s %-10s %9s %10s %9s %12s\n' Sub-unit Parent Instances Cells Flops Area/um2
+  for entry in "${subunits[@]}"; do
+    read -r name parent count <<< "$entry"
+    if [ "$(cat "$out/$name/status")" = done ] && [ ! -e "$out/$name/buffered/status" ]; then
+      printf '%-13s %-10s %9d %10d %9d %12.1f\n' "$name" "$parent" "$count" \
+        $(( count * $(field "$out/$name/buffered/census.txt" Cells) )) \
+        $(( count * $(field "$out/$name/buffered/census.txt" Flops) )) \
+        "$(awk -v n="$count" -v a="$(field "$out/$name/buffered/census.txt" Area/um2)" 'BEGIN {print n * a}')"
+    else
+      printf '%-13s %-10s %9d %s\n' "$name" "$parent" "$count" "not mapped"
+    fi
+  done
+  echo
   echo "Worst paths, one per endpoint"
   cat "$out/block/paths.txt"
   echo
   echo "Steps"
   printf '%-24s %9s %9s %9s\n' Step "Wall/s" "CPU/s" "Peak/MB"
-  for name in $unit_names dpf_build; do
+  for name in $subunit_names $unit_names dpf_build; do
     cat "$out/$name/resources.txt"
   done
-  for name in "${mapped[@]}"; do
+  for name in "${mapped_subunits[@]}" "${mapped[@]}"; do
     cat "$out/$name/buffered/resources.txt" "$out/$name/buffered/alone/resources.txt"
   done
   cat "$out/block/resources.txt"
   echo
   echo "Each unit alone against port budgets, a diagnostic"
-  printf '%-10s %9s %9s\n' Unit "Slack/ps" Failing
-  for name in "${mapped[@]}"; do
-    printf '%-10s %9s %9s\n' "$name" \
+  printf '%-13s %9s %9s\n' Unit "Slack/ps" Failing
+  for name in "${mapped_subunits[@]}" "${mapped[@]}"; do
+    printf '%-13s %9s %9s\n' "$name" \
       "$(field "$out/$name/buffered/alone/summary.txt" "Worst setup slack/ps")" \
       "$(field "$out/$name/buffered/alone/summary.txt" "Failing endpoints")"
   done
   echo
   echo "Mapping status"
-  for name in $unit_names dpf_build; do
-    printf '%-10s %s\n' "$name" "$(cat "$out/$name/status")"
+  for name in $subunit_names $unit_names dpf_build; do
+    printf '%-13s %s\n' "$name" "$(cat "$out/$name/status")"
   done
 } > "$out/report.txt"
 cat "$out/report.txt"

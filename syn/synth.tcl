@@ -3,7 +3,9 @@
 # ============================================================================
 # usage: yosys -c syn/synth.tcl -- UNIT OUT_DIR LIB_DIR FILE...
 # UNIT dpf_build maps the top level of the default build, with the units in
-# DPF_UNITS left as black boxes for the unit netlists to fill.
+# DPF_UNITS left as black boxes for the unit netlists to fill. A unit named as
+# the parent in DPF_SUBUNITS (sub-unit:parent:instances ...) likewise leaves
+# its sub-units as black boxes.
 
 yosys -import
 
@@ -56,20 +58,32 @@ hierarchy -check -top $unit
 # buffers and recorders are sixteen modules each here. Every instance links to
 # the one netlist of its unit at default parameters. The buffers differ only
 # in CoreId, which selects one bit of the snoop mask, so the timing is that of
-# the instance itself.
-set unit_modules {}
+# the instance itself. Sub-units are boxed the same way inside their parent,
+# so that each is mapped once and not once per instance.
+set boxed {}
 if {$is_top} {
-  foreach name $::env(DPF_UNITS) {
-    set modules [tee -q -s result.string select -list-mod "${name}\$*"]
-    if {[llength $modules] == 0} {
-      puts "synth: $name is not instantiated in dpf_build"
-      exit 1
-    }
-    blackbox "${name}\$*"
-    foreach module $modules {
-      lappend unit_modules $module $name
+  set boxed $::env(DPF_UNITS)
+} elseif {[info exists ::env(DPF_SUBUNITS)]} {
+  foreach entry $::env(DPF_SUBUNITS) {
+    lassign [split $entry ":"] name parent
+    if {$parent eq $unit} {
+      lappend boxed $name
     }
   }
+}
+set unit_modules {}
+foreach name $boxed {
+  set modules [tee -q -s result.string select -list-mod "${name}\$*"]
+  if {[llength $modules] == 0} {
+    puts "synth: $name is not instantiated in $unit"
+    exit 1
+  }
+  blackbox "${name}\$*"
+  foreach module $modules {
+    lappend unit_modules $module $name
+  }
+}
+if {[llength $boxed]} {
   hierarchy -top $unit
 }
 
@@ -109,9 +123,9 @@ tee -o $out/stat.txt stat -top $unit {*}$lib_args
 # ----------------------------------------------------------------------------
 
 # Empty modules with each unit's ports stand in for a unit that has no netlist
-if {$is_top} {
+if {[llength $boxed]} {
   select -none
-  select {*}[lmap name $::env(DPF_UNITS) {string cat "=" $name "\$*"}]
+  select {*}[lmap name $boxed {string cat "=" $name "\$*"}]
   write_verilog -noattr -blackboxes -selected $out/ports.v
   select -clear
   foreach {module name} $unit_modules {
