@@ -36,8 +36,10 @@ unit_names=$(printf '%s\n' "${units[@]}" | awk '{print $1}' | tr '\n' ' ')
 # which are those its parent passes, and linked under its parent before the
 # parent is buffered. Mapping the index cache with one module per instance
 # takes its eight arrays and four update queues through ABC separately, which
-# ran past the processor time limit.
+# ran past the processor time limit. The stream engine's per-core stages
+# differ in their core number and are mapped per instance.
 subunits=(
+  "dpf_str_ctx   dpf_str 64"
   "dpf_idx_array dpf_idx 8"
   "dpf_idx_updq  dpf_idx 4"
 )
@@ -58,6 +60,11 @@ export -f children_of
 # fails the target as a unit that does not map would
 export SYNTH_SKIP=${SYNTH_SKIP:-}
 
+# Units and sub-units named in SYNTH_REUSE keep the mapping and buffering of
+# an earlier run in the same folder, which must have completed, so that one
+# unit can be mapped again without the others. The report lists them.
+export SYNTH_REUSE=${SYNTH_REUSE:-}
+
 # A unit whose mapping runs past the limit holds logic too large for one cycle.
 # The limit is on processor time, because this machine is shared and its wall
 # time depends on the load, with a wall-time limit three times longer behind it.
@@ -77,7 +84,21 @@ libs="$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib* "
 lefs="$platform/lef/asap7_tech_1x_201209.lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
 lefs="$lefs $(ls "$platform"/lef/fake*.lef | tr '\n' ' ')"
 files="$(sed "s|^|$root/|" rtl/dpf.f | tr '\n' ' ') $root/syn/dpf_build.sv"
-rm -rf "$out"
+if [ -n "$SYNTH_REUSE" ]; then
+  for name in $SYNTH_REUSE; do
+    [ "$(cat "$out/$name/status" 2>/dev/null)" = done ] && [ -e "$out/$name/finished" ] \
+      && { [ "$name" = dpf_build ] || [ -s "$out/$name/buffered/alone/summary.txt" ]; } \
+      && [ ! -e "$out/$name/buffered/status" ] \
+      || { echo "synth: $name has no complete earlier run in $out to reuse"; exit 1; }
+  done
+  for dir in "$out"/*/; do
+    name=$(basename "$dir")
+    [[ " $SYNTH_REUSE " == *" $name "* ]] || rm -rf "$dir"
+  done
+  rm -f "$out/report.txt"
+else
+  rm -rf "$out"
+fi
 mkdir -p "$out"
 
 # Port declarations of a module, one per line, sorted
@@ -159,6 +180,10 @@ export libs lefs
 map_one() {
   local name=$1 dir=$out/$1 rc=0
   mkdir -p "$dir"
+  if [[ " $SYNTH_REUSE " == *" $name "* ]]; then
+    echo "synth: map $name reused from the earlier run"
+    return 0
+  fi
   if [[ " $SYNTH_SKIP " == *" $name "* ]]; then
     echo "skipped by SYNTH_SKIP" > "$dir/status"
     printf '%-24s %9s %9s %9s\n' "map $name" - - - > "$dir/resources.txt"
@@ -344,6 +369,9 @@ done < <(printf '%s\n' "${units[@]}")
   echo "run on each unit netlist, so a net between units ends in one input buffer per unit instance."
   if (( ${#missing[@]} )); then
     echo "Missing units: ${missing[*]}, linked as empty modules, so no path through them is timed."
+  fi
+  if [ -n "$SYNTH_REUSE" ]; then
+    echo "Reused: $SYNTH_REUSE, mapped and buffered by an earlier run in this folder."
   fi
   echo
   cat "$out/block/summary.txt"
