@@ -45,7 +45,6 @@ module dpf_hwc
   localparam int unsigned CoreSelWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
   localparam int unsigned QueueLines = Cfg.WriteQueueLines;
   localparam int unsigned EntryWidth = $clog2(QueueLines);
-  localparam int unsigned RankWidth = $clog2(MaxCores + 1);
   localparam int unsigned OrderCntWidth = $clog2(NumCores + 1);
 
   // The close order ring wraps with its core_sel_t pointers, so it holds a
@@ -57,6 +56,10 @@ module dpf_hwc
   typedef logic [CoreSelWidth-1:0] core_sel_t;
   typedef logic [EntryWidth-1:0] entry_t;
 
+  // Thermometer count of requests, bit k set for more than k
+  typedef logic [UpdLanes-1:0] count_t;
+  typedef count_t [NumCores-1:0] core_count_t;
+
   // One recorded miss kept for the update candidates
   typedef struct packed {
     line_addr_t addr;
@@ -66,72 +69,114 @@ module dpf_hwc
   } past_rec_t;
 
   // ==========================================================================
+  // Functions
+  // ==========================================================================
+
+  function automatic count_t count_add(count_t a, count_t b);
+    count_t sum;
+    for (int unsigned k = 0; k < UpdLanes; k++) begin
+      sum[k] = a[k] || b[k];
+      for (int unsigned i = 0; i < k; i++) begin
+        sum[k] = sum[k] || (a[i] && b[k-1-i]);
+      end
+    end
+    return sum;
+  endfunction
+
+  // Inclusive prefix counts, Kogge-Stone order
+  function automatic core_count_t prefix_count(logic [NumCores-1:0] bits);
+    core_count_t level;
+    core_count_t next;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      level[c] = count_t'(bits[c]);
+    end
+    for (int unsigned span = 1; span < NumCores; span = span * 2) begin
+      next = level;
+      for (int unsigned c = span; c < NumCores; c++) begin
+        next[c] = count_add(level[c], level[c-span]);
+      end
+      level = next;
+    end
+    return level;
+  endfunction
+
+  // ==========================================================================
   // Declarations
   // ==========================================================================
 
   // Per-core line state
-  line_addr_t [     NumCores-1:0][SlotsPerLine-1:0] open_slot_q;
-  slot_t      [     NumCores-1:0]                   open_count_q;
-  seq_t       [     NumCores-1:0]                   seq_q;
-  seq_t       [     NumCores-1:0]                   first_valid_q;
-  logic       [     NumCores-1:0]                   failed_q;
-  past_rec_t  [     NumCores-1:0]                   past0_q;
-  past_rec_t  [     NumCores-1:0]                   past1_q;
-  logic       [     NumCores-1:0]                   past0_valid_q;
-  logic       [     NumCores-1:0]                   past1_valid_q;
+  line_addr_t  [     NumCores-1:0][SlotsPerLine-1:0] open_slot_q;
+  slot_t       [     NumCores-1:0]                   open_count_q;
+  seq_t        [     NumCores-1:0]                   seq_q;
+  seq_t        [     NumCores-1:0]                   first_valid_q;
+  logic        [     NumCores-1:0]                   failed_q;
+  past_rec_t   [     NumCores-1:0]                   past0_q;
+  past_rec_t   [     NumCores-1:0]                   past1_q;
+  logic        [     NumCores-1:0]                   past0_valid_q;
+  logic        [     NumCores-1:0]                   past1_valid_q;
 
   // Record selector
-  core_sel_t                                        rr_ptr_q;
-  logic       [     NumCores-1:0]                   at_last;
-  logic       [     NumCores-1:0]                   closing;
-  logic       [     NumCores-1:0]                   can_take;
-  logic       [     NumCores-1:0]                   take_req;
-  logic       [     NumCores-1:0]                   grant;
-  logic       [     NumCores-1:0][             1:0] grant_lane;
-  core_sel_t                                        rr_ptr_next;
-  logic                                             rr_advance;
+  core_sel_t                                         rr_ptr_q;
+  logic        [     NumCores-1:0]                   at_last;
+  logic        [     NumCores-1:0]                   closing;
+  logic        [     NumCores-1:0]                   can_take;
+  logic        [     NumCores-1:0]                   take_req;
+  logic        [     NumCores-1:0]                   grant;
+  logic        [     NumCores-1:0][             1:0] grant_lane;
+  core_sel_t                                         rr_ptr_next;
+  logic                                              rr_advance;
+  logic        [     NumCores-1:0]                   after_ptr;
+  logic        [     NumCores-1:0]                   req_after;
+  logic        [     NumCores-1:0]                   req_before;
+  core_count_t                                       count_after;
+  core_count_t                                       count_before;
+  count_t                                            total_after;
+  core_count_t                                       rank;
+  logic        [     NumCores-1:0]                   grant_before;
+  logic        [     NumCores-1:0]                   grant_after;
+  core_sel_t                                         last_core;
 
   // Closed lines and drain
-  logic                                             write_ready;
-  logic       [     NumCores-1:0]                   drain_want;
-  logic                                             drain_close;
-  core_sel_t                                        drain_close_core;
-  logic       [     NumCores-1:0]                   line_close;
-  line_addr_t [     NumCores-1:0][SlotsPerLine-1:0] closed_slot_q;
-  seq_t       [     NumCores-1:0]                   closed_seq_q;
-  logic       [     NumCores-1:0]                   closed_valid_q;
-  logic       [     UpdLanes-1:0]                   lane_close;
-  core_sel_t  [     UpdLanes-1:0]                   lane_core;
-  core_sel_t  [   OrderDepth-1:0]                   order_q;
-  core_sel_t                                        order_head_q;
-  core_sel_t                                        order_tail_q;
-  logic       [OrderCntWidth-1:0]                   order_count_q;
-  logic       [OrderCntWidth-1:0]                   order_pushes;
-  core_sel_t                                        write_core;
-  logic                                             close_pop;
-  hist_line_t                                       write_line;
-  logic       [     NumCores-1:0]                   core_queued;
-  logic       [     NumCores-1:0]                   drain_done_q;
+  logic                                              write_ready;
+  logic        [     NumCores-1:0]                   drain_want;
+  logic                                              drain_close;
+  core_sel_t                                         drain_close_core;
+  logic        [     NumCores-1:0]                   line_close;
+  line_addr_t  [     NumCores-1:0][SlotsPerLine-1:0] closed_slot_q;
+  seq_t        [     NumCores-1:0]                   closed_seq_q;
+  logic        [     NumCores-1:0]                   closed_valid_q;
+  logic        [     UpdLanes-1:0]                   lane_close;
+  core_sel_t   [     UpdLanes-1:0]                   lane_core;
+  core_sel_t   [   OrderDepth-1:0]                   order_q;
+  core_sel_t                                         order_head_q;
+  core_sel_t                                         order_tail_q;
+  logic        [OrderCntWidth-1:0]                   order_count_q;
+  logic        [OrderCntWidth-1:0]                   order_pushes;
+  core_sel_t                                         write_core;
+  logic                                              close_pop;
+  hist_line_t                                        write_line;
+  logic        [     NumCores-1:0]                   core_queued;
+  logic        [     NumCores-1:0]                   drain_done_q;
 
   // Update candidates
-  upd_cand_t  [     UpdLanes-1:0]                   upd_d;
-  upd_cand_t  [     UpdLanes-1:0]                   upd_q;
+  upd_cand_t   [     UpdLanes-1:0]                   upd_d;
+  upd_cand_t   [     UpdLanes-1:0]                   upd_q;
 
   // Write queue and read path links
-  logic                                             wr_err_valid;
-  core_id_t                                         wr_err_core;
-  core_id_t                                         lookup_core;
-  seq_t                                             lookup_seq;
-  logic                                             lookup_hit;
-  entry_t                                           lookup_entry;
-  logic                                             queue_read_valid;
-  entry_t                                           queue_read_entry;
-  logic                                             queue_read_grant;
-  line_data_t                                       queue_read_data;
-  logic       [   QueueLines-1:0]                   pinned;
+  logic                                              wr_err_valid;
+  core_id_t                                          wr_err_core;
+  core_id_t                                          lookup_core;
+  seq_t                                              lookup_seq;
+  logic                                              lookup_hit;
+  entry_t                                            lookup_entry;
+  logic                                              queue_read_valid;
+  entry_t                                            queue_read_entry;
+  logic                                              queue_read_grant;
+  line_data_t                                        queue_read_data;
+  logic        [   QueueLines-1:0]                   pinned;
 
   // Flush and the cores above the build's count do not reach this unit
-  logic                                             unused_maint;
+  logic                                              unused_maint;
   assign unused_maint = ^{maint_i.flush_start, maint_i.flush, maint_i.flush_use_asid,
                           maint_i.flush_use_vmid, maint_i.flush_asid, maint_i.flush_vmid,
                           maint_i.drain, maint_i.ring_reset};
@@ -153,26 +198,50 @@ module dpf_hwc
   end
 
   // First four requesters from the pointer
+  // A serial rank count over the sixteen cores sets rec_ready_o too late in
+  // the cycle, so every core's rank is a prefix count in log depth. Cores at
+  // or after the pointer rank first, and the cores before it follow the
+  // total of those. Counts are thermometer codes that stop at UpdLanes.
   always_comb begin
-    logic      [RankWidth-1:0] rank;
-    core_sel_t                 index;
-    core_sel_t                 last_pos;
-    grant      = '0;
-    grant_lane = '0;
-    rank       = '0;
-    last_pos   = '0;
-    rr_advance = 1'b0;
-    for (int unsigned i = 0; i < NumCores; i++) begin
-      index = rr_ptr_q + core_sel_t'(i);
-      if (take_req[index] && (rank < RankWidth'(UpdLanes))) begin
-        grant[index]      = 1'b1;
-        grant_lane[index] = rank[1:0];
-        last_pos          = core_sel_t'(i);
-        rr_advance        = 1'b1;
-      end
-      rank = rank + RankWidth'(take_req[index]);
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      after_ptr[c] = (core_sel_t'(c) >= rr_ptr_q);
     end
-    rr_ptr_next = rr_ptr_q + last_pos + 1'b1;
+    req_after    = take_req & after_ptr;
+    req_before   = take_req & ~after_ptr;
+    count_after  = prefix_count(req_after);
+    count_before = prefix_count(req_before);
+    total_after  = count_after[NumCores-1];
+    rank[0]      = after_ptr[0] ? '0 : total_after;
+    for (int unsigned c = 1; c < NumCores; c++) begin
+      if (after_ptr[c]) begin
+        rank[c] = count_after[c-1];
+      end else begin
+        rank[c] = count_add(total_after, count_before[c-1]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      grant[c]         = take_req[c] && !rank[c][UpdLanes-1];
+      grant_lane[c][1] = grant[c] && rank[c][1];
+      grant_lane[c][0] = grant[c] && (rank[c][0] ^ rank[c][1] ^ rank[c][2]);
+    end
+  end
+
+  // The last grant in pointer order is the highest granted core before the
+  // pointer, or else the highest at or after it
+  always_comb begin
+    grant_before = grant & ~after_ptr;
+    grant_after  = grant & after_ptr;
+    last_core    = '0;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      if ((grant_before == '0) ? grant_after[c] : grant_before[c]) begin
+        last_core = core_sel_t'(c);
+      end
+    end
+    rr_advance  = (take_req != '0);
+    rr_ptr_next = last_core + 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
