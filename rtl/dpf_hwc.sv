@@ -58,7 +58,7 @@ module dpf_hwc
 
   // Thermometer count of requests, bit k set for more than k
   typedef logic [UpdLanes-1:0] count_t;
-  typedef count_t [NumCores-1:0] core_count_t;
+  typedef count_t [NumCores-1:0] counts_t;
 
   // One recorded miss kept for the update candidates
   typedef struct packed {
@@ -84,9 +84,9 @@ module dpf_hwc
   endfunction
 
   // Inclusive prefix counts, Kogge-Stone order
-  function automatic core_count_t prefix_count(logic [NumCores-1:0] bits);
-    core_count_t level;
-    core_count_t next;
+  function automatic counts_t prefix_count(logic [NumCores-1:0] bits);
+    counts_t level;
+    counts_t next;
     for (int unsigned c = 0; c < NumCores; c++) begin
       level[c] = count_t'(bits[c]);
     end
@@ -105,78 +105,78 @@ module dpf_hwc
   // ==========================================================================
 
   // Per-core line state
-  line_addr_t  [     NumCores-1:0][SlotsPerLine-1:0] open_slot_q;
-  slot_t       [     NumCores-1:0]                   open_count_q;
-  seq_t        [     NumCores-1:0]                   seq_q;
-  seq_t        [     NumCores-1:0]                   first_valid_q;
-  logic        [     NumCores-1:0]                   failed_q;
-  past_rec_t   [     NumCores-1:0]                   past0_q;
-  past_rec_t   [     NumCores-1:0]                   past1_q;
-  logic        [     NumCores-1:0]                   past0_valid_q;
-  logic        [     NumCores-1:0]                   past1_valid_q;
+  line_addr_t [     NumCores-1:0][SlotsPerLine-1:0] open_slot_q;
+  slot_t      [     NumCores-1:0]                   open_count_q;
+  seq_t       [     NumCores-1:0]                   seq_q;
+  seq_t       [     NumCores-1:0]                   first_valid_q;
+  logic       [     NumCores-1:0]                   failed_q;
+  past_rec_t  [     NumCores-1:0]                   past0_q;
+  past_rec_t  [     NumCores-1:0]                   past1_q;
+  logic       [     NumCores-1:0]                   past0_valid_q;
+  logic       [     NumCores-1:0]                   past1_valid_q;
 
   // Record selector
-  core_sel_t                                         rr_ptr_q;
-  logic        [     NumCores-1:0]                   at_last;
-  logic        [     NumCores-1:0]                   closing;
-  logic        [     NumCores-1:0]                   can_take;
-  logic        [     NumCores-1:0]                   take_req;
-  logic        [     NumCores-1:0]                   grant;
-  logic        [     NumCores-1:0][             1:0] grant_lane;
-  core_sel_t                                         rr_ptr_next;
-  logic                                              rr_advance;
-  logic        [     NumCores-1:0]                   after_ptr;
-  logic        [     NumCores-1:0]                   req_after;
-  logic        [     NumCores-1:0]                   req_before;
-  core_count_t                                       count_after;
-  core_count_t                                       count_before;
-  count_t                                            total_after;
-  core_count_t                                       rank;
-  logic        [     NumCores-1:0]                   grant_before;
-  logic        [     NumCores-1:0]                   grant_after;
-  core_sel_t                                         last_core;
+  core_sel_t                                        rr_ptr_q;
+  logic       [     NumCores-1:0]                   at_last;
+  logic       [     NumCores-1:0]                   closing;
+  logic       [     NumCores-1:0]                   can_take;
+  logic       [     NumCores-1:0]                   take_req;
+  logic       [     NumCores-1:0]                   grant;
+  logic       [     NumCores-1:0][             1:0] grant_lane;
+  core_sel_t                                        rr_ptr_next;
+  logic                                             rr_advance;
+  logic       [     NumCores-1:0]                   after_ptr;
+  logic       [     NumCores-1:0]                   req_after;
+  logic       [     NumCores-1:0]                   req_before;
+  counts_t                                          count_after;
+  counts_t                                          count_before;
+  count_t                                           total_after;
+  counts_t                                          rank;
+  logic       [     NumCores-1:0]                   grant_before;
+  logic       [     NumCores-1:0]                   grant_after;
+  core_sel_t                                        last_core;
 
   // Closed lines and drain
-  logic                                              write_ready;
-  logic        [     NumCores-1:0]                   drain_want;
-  logic                                              drain_close;
-  core_sel_t                                         drain_close_core;
-  logic        [     NumCores-1:0]                   line_close;
-  line_addr_t  [     NumCores-1:0][SlotsPerLine-1:0] closed_slot_q;
-  seq_t        [     NumCores-1:0]                   closed_seq_q;
-  logic        [     NumCores-1:0]                   closed_valid_q;
-  logic        [     UpdLanes-1:0]                   lane_close;
-  core_sel_t   [     UpdLanes-1:0]                   lane_core;
-  core_sel_t   [   OrderDepth-1:0]                   order_q;
-  core_sel_t                                         order_head_q;
-  core_sel_t                                         order_tail_q;
-  logic        [OrderCntWidth-1:0]                   order_count_q;
-  logic        [OrderCntWidth-1:0]                   order_pushes;
-  core_sel_t                                         write_core;
-  logic                                              close_pop;
-  hist_line_t                                        write_line;
-  logic        [     NumCores-1:0]                   core_queued;
-  logic        [     NumCores-1:0]                   drain_done_q;
+  logic                                             write_ready;
+  logic       [     NumCores-1:0]                   drain_want;
+  logic                                             drain_close;
+  core_sel_t                                        drain_close_core;
+  logic       [     NumCores-1:0]                   line_close;
+  line_addr_t [     NumCores-1:0][SlotsPerLine-1:0] closed_slot_q;
+  seq_t       [     NumCores-1:0]                   closed_seq_q;
+  logic       [     NumCores-1:0]                   closed_valid_q;
+  logic       [     UpdLanes-1:0]                   lane_close;
+  core_sel_t  [     UpdLanes-1:0]                   lane_core;
+  core_sel_t  [   OrderDepth-1:0]                   order_q;
+  core_sel_t                                        order_head_q;
+  core_sel_t                                        order_tail_q;
+  logic       [OrderCntWidth-1:0]                   order_count_q;
+  logic       [OrderCntWidth-1:0]                   order_pushes;
+  core_sel_t                                        write_core;
+  logic                                             close_pop;
+  hist_line_t                                       write_line;
+  logic       [     NumCores-1:0]                   core_queued;
+  logic       [     NumCores-1:0]                   drain_done_q;
 
   // Update candidates
-  upd_cand_t   [     UpdLanes-1:0]                   upd_d;
-  upd_cand_t   [     UpdLanes-1:0]                   upd_q;
+  upd_cand_t  [     UpdLanes-1:0]                   upd_d;
+  upd_cand_t  [     UpdLanes-1:0]                   upd_q;
 
   // Write queue and read path links
-  logic                                              wr_err_valid;
-  core_id_t                                          wr_err_core;
-  core_id_t                                          lookup_core;
-  seq_t                                              lookup_seq;
-  logic                                              lookup_hit;
-  entry_t                                            lookup_entry;
-  logic                                              queue_read_valid;
-  entry_t                                            queue_read_entry;
-  logic                                              queue_read_grant;
-  line_data_t                                        queue_read_data;
-  logic        [   QueueLines-1:0]                   pinned;
+  logic                                             wr_err_valid;
+  core_id_t                                         wr_err_core;
+  core_id_t                                         lookup_core;
+  seq_t                                             lookup_seq;
+  logic                                             lookup_hit;
+  entry_t                                           lookup_entry;
+  logic                                             queue_read_valid;
+  entry_t                                           queue_read_entry;
+  logic                                             queue_read_grant;
+  line_data_t                                       queue_read_data;
+  logic       [   QueueLines-1:0]                   pinned;
 
   // Flush and the cores above the build's count do not reach this unit
-  logic                                              unused_maint;
+  logic                                             unused_maint;
   assign unused_maint = ^{maint_i.flush_start, maint_i.flush, maint_i.flush_use_asid,
                           maint_i.flush_use_vmid, maint_i.flush_asid, maint_i.flush_vmid,
                           maint_i.drain, maint_i.ring_reset};
