@@ -64,22 +64,23 @@ line gives the test, what it shows and the reason.
        A stream that starts level with its core therefore never gets ahead
        of it. The figure of this revision is in the README.
    * - make synth
-     - The whole default build, linked as one block and timed at the slow
-       corner without placement or wire parasitics, misses 2.5 ns by
-       370.4 ps at 5,189 endpoints (run on the revision before this one's
-       RTL changes). The 20 worst paths run from one high-fanout flop of the
-       stream engine through an eight-level buffer tree (570 ps), a serial
-       chain of 16 AND gates in the 64-way history-request choice (800 ps)
-       and the arbiter's selection (950 ps). The two-stage request choice of
-       this revision removes that chain but has not been timed. The index
-       cache does not map within the 30-minute limit. After this revision's
-       restructure every sub-unit maps alone in under 7 minutes (array with
-       placement 58,840 cells and +338 ps, update queue 51,998 cells and
-       +900 ps), but the hierarchy is kept per instance, so its eight arrays
-       and four update queues are mapped separately (about 680,000 cells)
-       and the whole unit was stopped in ABC at 30 minutes. The block is
-       therefore timed without it, and the target fails. Two attempts have
-       been made at the stream engine and one at the index cache.
+     - The whole default build has not been timed as one block with the
+       stream engine in it. Mapped with one module per context, ``dpf_str``
+       was stopped at the 5,400-second wall-time limit after 1,577 seconds
+       of processor time on a machine loaded by other runs. With its 64
+       contexts mapped once as a sub-unit it maps in 1,098 processor
+       seconds, but it was not buffered and linked in the same run. Without
+       it, the linked block (index cache included, which now maps in about
+       4.5 processor minutes) meets 2.5 ns by 101.6 ps with no failing
+       endpoint, on paths inside the combiner's write-queue order logic (71
+       stages) and the index arrays. Timed alone against the port budgets,
+       ``dpf_hwc`` missed by 42.4 ps at 14 endpoints on the record selector
+       (``maint_i.inv_all`` to ``rec_ready_o``). The selector now ranks the
+       cores in logarithmic depth (proved equal to the old one by a SAT
+       miter at 4, 8 and 16 cores), but the block has not been synthesized
+       again since. The stream engine's paths, which missed by 370.4 ps in
+       an earlier run, are therefore untimed. This is the second attempt at
+       the clock.
 
    * - make gls
      - The synthesized netlist of build 1 (1,430,344 ASAP7 cells with
