@@ -993,3 +993,154 @@ alone. Each was a fault of the specification or of a test, not of the RTL.
      - Minor
      - The reset column gives 0, 8, 2, 0.
      - top/1/spec_registers.
+
+9 Review of the trigger advance
+===============================
+
+The saturation trace showed each core's four contexts reallocated every few
+triggers, before the first history line of any of them returned, and every
+first successor dropped by the demand rule. A trigger advance was therefore
+reviewed, built and measured: a trigger whose index entry points into the
+history that a stream of its core holds or reads moves that stream instead
+of taking a context. It raised top/0/saturation_short only from 0.095 to
+0.105 issues per cycle (seed 703) and left top/0/r5_latency failing, so it
+was withdrawn and the block does not contain it. The review of failing
+cases made before its RTL is kept below. Rows A11 to A14 were found while it
+was built. The tests and assertions named in the last column were written
+with the change and were withdrawn with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - A1
+     - Stream 4 has three of four mismatches, and an unmatched miss reaches
+       it in the cycle a trigger advances it, or a stale answer of stream 4
+       kills it in that cycle. The stream is moved and killed at once, and
+       the first successor is issued for a dead context.
+     - Major
+     - The advance clears the mismatch count and outweighs an unmatched
+       miss, as a confirmation does. A stream that receives a history
+       answer in the cycle is not advanced, so the trigger allocates.
+     - unit/str/adv_kill, assertions ``a_move_alone`` and ``a_move_quiet``
+   * - A2
+     - Lane 0 advances stream 5 of core 1 while lane 1, also of core 1,
+       allocates, and the replacement choice (oldest credit) is stream 5.
+       Two owners write one context.
+     - Critical
+     - A trigger advances a stream only when it is the only allocation of
+       its core in the cycle, trigger or bucket-fill start.
+     - unit/str/adv_two_lanes, ``a_move_alone``, ``a_one_lane_per_ctx``
+   * - A3
+     - The advance moves the walk from line 300 to line 301 while the read of
+       line 300 is out. Its answer arrives later and is queued at the old
+       walk position, behind the demand, or a line answered ahead of an
+       older one sits at queue positions computed from the old walk.
+     - Major
+     - The queue head moves by exactly the positions passed, so the mapping
+       of positions to queue entries is kept. Lines that end at or before
+       the new walk position are no longer waited for. A stream holding a
+       line answered ahead of an older one is not advanced.
+     - unit/str/adv_lines, unit/str model on every advance
+   * - A4
+     - The answer for the dropped line 300 arrives after the advance, and its
+       line slot has meanwhile been given to the read of line 303.
+     - Major
+     - The answer's token no longer matches a line waited for and is
+       ignored. The slot stays busy until its answer arrives, so line 303
+       waits for it.
+     - unit/str/adv_lines, ``a_rsp_busy``, ``a_take_pending``
+   * - A5
+     - A flush of ASID 7 starts in the cycle a trigger of ASID 7 advances
+       stream 2. The stream survives the flush, or a first successor is
+       issued for the flushed tag.
+     - Critical
+     - The stream must carry the entry's ASID and VMID and read the
+       pointer's ring, so a flush, drain or prefetch disable that kills it
+       also blocks the trigger.
+     - unit/str/adv_flush, ``a_move_alone``, ``a_no_flushed_alloc``
+   * - A6
+     - The pointer lies in line 410, whose answer is queued in the advance
+       cycle. The answer is pushed from the old start slot while the walk
+       moves, duplicating or losing addresses.
+     - Major
+     - A stream that receives an answer in the cycle is not advanced, and
+       the trigger allocates.
+     - unit/str/adv_answer
+   * - A7
+     - A stream held at its lookahead of 16 is advanced every 4 cycles before
+       its events return. Each advance adds a first successor, so the
+       unresolved count passes 16 and the held count passes 32, past their
+       counter widths.
+     - Major
+     - A stream is advanced only while its unresolved and run-ahead counts
+       are below the lookahead and it holds fewer than twice the lookahead,
+       each counted with the candidate it offers, taken or not. The first
+       two versions left that candidate out, or counted it only in its
+       handshake cycle, and top/0/r5_latency stopped on ``a_held_bound``
+       with 33 unresolved lines.
+     - unit/str/adv_held, top/0/r5_latency, ``a_issued_no_wrap``,
+       ``a_held_bound``, ``a_ahead_range``
+   * - A8
+     - A late advance detached six lines of the stream, then a trigger
+       advances it. Events of the detached lines could be lost or counted
+       twice.
+     - Minor
+     - None needed. The advance adds only its first successor to the
+       counts, and every line still ends in exactly one event.
+     - unit/str/adv_detached, ``a_held_exact``
+   * - A9
+     - Two triggers of core 3 in one cycle both point into stream 12. Both
+       move it, the queue is moved twice and two heads carry one stream.
+     - Major
+     - Covered by the fix of A2. Neither advances, and each allocates.
+     - unit/str/adv_two_lanes
+   * - A10
+     - The trigger is the demand's own miss on the first successor of the
+       previous advance, which the demand rule dropped. Its pointer lies one
+       position behind the stream's queue head, so without a margin it
+       takes a context, and every second trigger still allocates.
+     - Major
+     - The window begins four positions behind the queue head. Such a
+       trigger leaves the queue alone and offers its first successor.
+     - unit/str/adv_rule, top/0/saturation_short
+   * - A11
+     - The candidate staged from stream 6 is taken in the advance cycle or
+       later, and the advance has already removed its address, so the
+       handshake removes another address.
+     - Major
+     - The advance clears the staged mark, as an allocation does, and a
+       handshake in the advance cycle is folded into the advance's removal.
+     - unit/str/random_one to random_headdrop, whose model checks the queue
+       on every advance (12 to 18 advances each). No directed test aims at
+       it.
+   * - A12
+     - A context's flags of lines answered ahead are left over from its
+       previous stream, so a check of the flags alone holds back streams
+       that wait for nothing.
+     - Minor
+     - Only the line slots in use are checked.
+     - unit/str model, which decides each advance from its own line slots
+   * - A13
+     - The window compare subtracts the 48-bit sequence numbers of the entry
+       and the stream for two lanes and every context in cycle 4, ahead of
+       the head's stream number and the allocation steering.
+     - Major
+     - Not fixed and not timed.
+     - None. ``make synth`` was not run on this revision.
+   * - A14
+     - On the saturation trace a new stream has nothing queued while its
+       first line is read, and every miss of its core is unmatched. At one
+       miss per 4 cycles and a kill threshold of 4 it is killed after about
+       16 cycles, before a read of 20 to 60 cycles returns (KILLED rose by
+       3,557 in the window of top/0/saturation_short).
+     - Major
+     - A stream with nothing queued is not charged for an unmatched miss.
+       Such a stream that also waits for a confirmation is then left to the
+       replacement order.
+     - unit/str/adv_wait_charge, top/0/saturation_short (KILLED rose by 2)

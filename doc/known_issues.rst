@@ -55,14 +55,25 @@ line gives the test, what it shows and the reason.
        replays chains recorded by other cores, a lookup and a retire every 4
        cycles per core, throttle pinned at lookahead 16 and 1/4 sampling)
        presents 4.00 records per cycle with every drop counter unchanged over
-       the window, but issues about 0.09 prefetches per cycle, with no cycle
-       of two issues (seed 701, 4,000-cycle window, on the revision before
-       the stream engine's history supply). Nearly every lookup becomes a
-       trigger, and FILT_DEMAND shows that the first successors are dropped
+       the window, but issues 0.095 prefetches per cycle with no cycle of two
+       issues (top/0/saturation_short, seed 703, 1,000-cycle window). Nearly
+       every lookup becomes a trigger, each core's four contexts are
+       reallocated every few triggers before the first history line of any
+       returns, and FILT_DEMAND shows that the first successors are dropped
        by the demand rule, because the core looks the successor up 4 cycles
        after the trigger, before the first prefetch can be valid in cycle 5.
        A stream that starts level with its core therefore never gets ahead
-       of it. The figure of this revision is in the README.
+       of it. HIST_STARVED rose by 4,461 over the cores (213 to 309 per core)
+       in the window while 3,702 streams started and 3,677 were killed, so
+       the test's check that it stays unchanged fails as well. A second
+       attempt let a trigger move a stream whose history holds its pointer
+       and exempted streams with nothing queued from mismatches. Stream
+       kills fell from 3,557 to 2, but the issue rate rose only to 0.105,
+       because consecutive triggers of a core point into the rings of
+       different replaying cores, so nearly every index hit still took a
+       context, and the new streams' first reads held all 24 history read
+       IDs at peak. It left top/0/r5_latency failing and was withdrawn
+       (design review, section 9). This is the second attempt at the figure.
    * - make synth
      - The whole default build has not been timed as one block with the
        stream engine in it. Mapped with one module per context, ``dpf_str``
