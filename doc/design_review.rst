@@ -757,9 +757,13 @@ followed by faults found while the revisions were built (T1 to T4).
        index hit of the same core in one cycle gets no context and is lost
        without a count.
      - Minor
-     - Not fixed. The proposed outcome is to drop the start and count it in
-       REFUSED, with a unit test at one context per core (known issues).
-     - None yet.
+     - With fewer than two contexts per core, the index cache drops a start
+       that goes out in the cycle of an index hit of the same core and counts
+       it in the core's REFUSED (sections 5.2 and 9.2 of the interface
+       specification). The ``a_start_alone`` assertions of the index cache and
+       the stream engine check that a start never meets such a hit.
+     - unit/idx_one/start_hit (the index testbench at build 3), the other
+       unit/idx_one tests, top/3/random and top/3/reset_mid.
 
 7 Review of a shared fill for cores on one walk
 ===============================================

@@ -574,7 +574,10 @@ raises the mismatch count and can be a trigger:
 
 When a trigger misses on chip and the core is recording, the block reads the
 in-memory bucket and, if it holds the address, installs the entry and starts a
-stream from it. Such a start has no latency bound.
+stream from it. Such a start has no latency bound. In a build with one stream
+context per core, a start that would reach the stream engine in the cycle of
+an index hit of a trigger of the same core is dropped and counted in REFUSED,
+because the hit takes the core's only context.
 
 5.2.1 History supply
 ~~~~~~~~~~~~~~~~~~~~
@@ -1173,7 +1176,8 @@ The per-core counters are listed below.
      - Triggers presented to the index
    * - +0x54
      - REFUSED
-     - Triggers refused
+     - Triggers refused, plus bucket-fill starts dropped beside an index hit
+       of the core (section 5.2)
    * - +0x58
      - INDEX_HITS
      - Triggers that hit the on-chip index

@@ -236,15 +236,6 @@ fixed.
        seed 214 at build 1, outside the test list, 38 lines hit and one was
        found pending. A stream that trails a dependent walk at the longest
        LLC latency can lose a line in this way.
-   * - Stream contexts of build 3
-     - Found by reading the RTL, not by a test. Build 3 has one stream
-       context per core, and the stream engine starts at most as many
-       streams of a core per cycle as it has contexts. Trigger admission
-       refuses a second trigger of such a core in one cycle, but a
-       bucket-fill start that meets an index hit of the same core in one
-       cycle gets no context and is lost without a count. No unit test
-       builds the index with one context per core. The other builds have
-       four contexts per core.
    * - CI run time
      - CI runs test, lint, elab, coverage, formal and mutants in one make with
        one job per core (``CI_JOBS`` overrides it). A clean-clone run of this

@@ -35,6 +35,7 @@ module dpf_idx
   // ==========================================================================
 
   localparam int unsigned NumCores = Cfg.NumCores;
+  localparam int unsigned Spc = streams_per_core(Cfg);
   localparam int unsigned CoreSel = (NumCores > 1) ? $clog2(NumCores) : 1;
   localparam int unsigned SetWidth = index_set_width(Cfg);
   localparam int unsigned Rows = index_rows(Cfg);
@@ -492,6 +493,25 @@ module dpf_idx
   assign unused_victim_idx = ^victim_idx;
   assign arr_victim_pop    = victim_gnt;
 
+  // With one stream context per core, the stream engine has no context for a
+  // start that meets an index hit of its core, so the start is dropped here
+  // and counted in the core's REFUSED.
+  logic                start_clash;
+  logic [NumCores-1:0] start_refused;
+
+  always_comb begin
+    start_clash = 1'b0;
+    for (int unsigned l = 0; l < TrigLanes; l++) begin
+      if (lane_hit[l] && lane_q[l].core == start_any.core) begin
+        start_clash = 1'b1;
+      end
+    end
+    start_refused = '0;
+    if (Spc < 2 && start_any.valid && start_clash) begin
+      start_refused[CoreSel'(start_any.core)] = 1'b1;
+    end
+  end
+
   logic       start_valid_q;
   logic       victim_valid_q;
   core_id_t   start_core_q;
@@ -503,7 +523,7 @@ module dpf_idx
       start_valid_q  <= 1'b0;
       victim_valid_q <= 1'b0;
     end else begin
-      start_valid_q  <= start_any.valid;
+      start_valid_q  <= start_any.valid && start_refused == '0;
       victim_valid_q <= victim_any;
     end
   end
@@ -562,7 +582,7 @@ module dpf_idx
       cnt_o.upd_dropped <= 3'($countones(dropped));
       cnt_o.merges      <= merge_out;
       for (int unsigned c = 0; c < NumCores; c++) begin
-        core_cnt_o[c].refused <= refused[c];
+        core_cnt_o[c].refused <= refused[c] + 2'(start_refused[c]);
         core_cnt_o[c].hits    <= core_hits[c];
       end
     end
@@ -596,6 +616,24 @@ module dpf_idx
   a_one_array_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(start_valid))
   else $error("dpf_idx: two arrays started a stream in one cycle");
+
+  // Trigger admission refuses at most two triggers of a core in a cycle
+  for (genvar c = 0; c < NumCores; c++) begin : g_refused_sum
+    a_refused_sum :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_refused[c] |-> refused[c] < 2'd3)
+    else $error("dpf_idx: refused count of core %0d overflows", c);
+  end
+
+  if (Spc < 2) begin : g_single_context
+    a_start_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_o.valid |-> !(trig_rsp_o[0].valid && trig_rsp_o[0].hit &&
+                          trig_rsp_o[0].core == start_o.core) &&
+                        !(trig_rsp_o[1].valid && trig_rsp_o[1].hit &&
+                          trig_rsp_o[1].core == start_o.core))
+    else $error("dpf_idx: start sent beside an index hit of its single-context core");
+  end
 
   a_walk_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_done_o |-> !walk_run_q)

@@ -699,6 +699,15 @@ module dpf_str
                               (!lane_alloc[1] || (lane_stream[1] != lane_stream[StartLane])))
     else $error("dpf_str: start lane took a context of a trigger lane");
 
+  // The index cache drops a start that meets an index hit of its core
+  if (Spc < 2) begin : g_single_context
+    for (genvar l = 0; l < TrigLanes; l++) begin : g_start_alone
+      a_start_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        start_i.valid |-> !(lane_valid[l] && lane_core[l] == start_i.core))
+        else $error("dpf_str: start and index hit of one single-context core");
+    end
+  end
+
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_check
     a_no_flushed_alloc: assert property (@(posedge clk_i) disable iff (!rst_ni)
       maint_i.flush && lane_alloc[l] |-> !flush_match(lane_entry[l].asid, lane_entry[l].vmid))

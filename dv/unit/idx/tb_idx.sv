@@ -2,7 +2,9 @@
 // tb_idx.sv : Unit testbench of the index cache
 // ============================================================================
 
-module tb_idx;
+module tb_idx #(
+  parameter dpf_pkg::dpf_cfg_t Cfg = dpf_pkg::DefaultCfg
+);
   import dpf_pkg::*;
   import tb_idx_model_pkg::*;
 
@@ -10,8 +12,8 @@ module tb_idx;
   // Configuration
   // ==========================================================================
 
-  localparam dpf_cfg_t Cfg = DefaultCfg;
   localparam int unsigned NumCores = Cfg.NumCores;
+  localparam int unsigned Spc = streams_per_core(Cfg);
   localparam int unsigned Sets = index_sets(Cfg);
   localparam int unsigned Rows = index_rows(Cfg);
   localparam int unsigned SetWidth = index_set_width(Cfg);
@@ -153,6 +155,8 @@ module tb_idx;
   longint                                 walk_done_count;
   longint                                 victim_count;
   longint                                 start_count;
+  longint                                 last_hit_t      [NumCores];
+  longint                                 last_start_t    [NumCores];
   logic                    [NumCores-1:0] rec_active_prev;
   bit                                     install_taken;
 
@@ -166,12 +170,14 @@ module tb_idx;
     trig_log.delete();
     for (int c = 0; c < NumCores; c++) begin
       open_trig[c].delete();
-      presented[c]   = 0;
-      responded[c]   = 0;
-      resp_hits[c]   = 0;
-      timed_out[c]   = 0;
-      refused_cnt[c] = 0;
-      hits_cnt[c]    = 0;
+      presented[c]    = 0;
+      responded[c]    = 0;
+      resp_hits[c]    = 0;
+      timed_out[c]    = 0;
+      refused_cnt[c]  = 0;
+      hits_cnt[c]     = 0;
+      last_hit_t[c]   = -1000;
+      last_start_t[c] = -1000;
     end
     exp_starts.delete();
     seen_victims.delete();
@@ -282,7 +288,10 @@ module tb_idx;
           trig_log[idx].t_rsp = cyc;
           trig_log[idx].lane  = l;
           responded[c]++;
-          if (trig_rsp[l].hit) resp_hits[c]++;
+          if (trig_rsp[l].hit) begin
+            resp_hits[c]++;
+            last_hit_t[c] = cyc;
+          end
           if (trig_log[idx].check) begin
             if (trig_rsp[l].hit != trig_log[idx].exp_hit) begin
               fail($sformatf(
@@ -343,6 +352,13 @@ module tb_idx;
     if (start.valid) begin
       int found;
       start_count++;
+      if (start.core < NumCores) last_start_t[start.core] = cyc;
+
+      // With one context per core a start never goes out beside a hit of its core
+      for (int l = 0; l < TrigLanes; l++) begin
+        if (Spc < 2 && trig_rsp[l].valid && trig_rsp[l].hit && trig_rsp[l].core == start.core)
+          fail($sformatf("start of core %0d beside an index hit of the core", start.core));
+      end
       found = -1;
       foreach (exp_starts[k]) begin
         if (found < 0 && exp_starts[k].core == start.core && exp_starts[k].entry == start.entry)
@@ -552,25 +568,34 @@ module tb_idx;
 
   // Settle and check that every trigger ended counted once
   task automatic drain_and_check(string label);
+    int lost_starts[NumCores];
     tick(40);
+
+    // Starts never seen are refused ones, allowed only with one context per core
+    foreach (lost_starts[c]) lost_starts[c] = 0;
+    if (Spc < 2) begin
+      foreach (exp_starts[k]) lost_starts[exp_starts[k].core]++;
+      exp_starts.delete();
+    end
     for (int c = 0; c < NumCores; c++) begin
       if (open_trig[c].size() != 0) fail($sformatf("%s: core %0d has open triggers", label, c));
-      if (presented[c] != responded[c] + refused_cnt[c]) begin
+      if (presented[c] != responded[c] + timed_out[c]) begin
         fail($sformatf(
-             "%s: core %0d presented %0d, admitted %0d, refused %0d",
+             "%s: core %0d presented %0d, admitted %0d, unanswered %0d",
              label,
              c,
              presented[c],
              responded[c],
-             refused_cnt[c]
+             timed_out[c]
              ));
       end
-      if (timed_out[c] != refused_cnt[c]) begin
+      if (timed_out[c] + lost_starts[c] != refused_cnt[c]) begin
         fail($sformatf(
-             "%s: core %0d unanswered %0d, refused counter %0d",
+             "%s: core %0d unanswered %0d, starts lost %0d, refused counter %0d",
              label,
              c,
              timed_out[c],
+             lost_starts[c],
              refused_cnt[c]
              ));
       end
@@ -661,6 +686,7 @@ module tb_idx;
       "saturation":         test_saturation(0, 1);
       "hold":               test_hold();
       "hold_retry":         test_hold_retry();
+      "start_hit":          test_start_hit();
       default:              $fatal(1, "unknown test %s", name);
     endcase
 

@@ -1450,3 +1450,73 @@ task automatic test_hold_retry();
   track_starts  = 1;
   drain_and_check("hold_retry");
 endtask
+
+// ============================================================================
+// Bucket-fill start beside an index hit, one context per core
+// ============================================================================
+
+// The trigger is moved from ahead of the install to behind it, so that one
+// offset puts the hit response in the start's cycle and its neighbours one
+// cycle to either side.
+task automatic test_start_hit();
+  localparam int Lead = 8;
+  localparam int Lag = 12;
+  line_addr_t hit_addr;
+  int         dropped;
+  int         near;
+  if (Spc >= 2) $fatal(1, "start_hit needs one stream context per core");
+  inv_all();
+
+  // Entry that every trigger hits
+  hit_addr = make_addr($urandom % Sets);
+  do_install(0, make_entry(hit_addr, 16'd1, 16'd2));
+  tick(20);
+  dropped = 0;
+  near    = 0;
+
+  for (int d = -Lead; d <= Lag; d++) begin
+    line_addr_t addr;
+    longint     refused_before;
+    longint     starts_before;
+    longint     t_trig;
+    int         idx;
+    refused_before = refused_cnt[0];
+    starts_before  = start_count;
+    do addr = make_addr($urandom % Sets); while (model.set_of(addr) == model.set_of(hit_addr));
+
+    // Trigger and install of core 0, d cycles apart
+    if (d < 0) begin
+      t_trig = cyc;
+      present_trig(0, hit_addr, 16'h0, 16'd2);
+      tick(-d);
+      do_install(0, make_entry(addr, 16'd1, 16'd2));
+    end else begin
+      do_install(0, make_entry(addr, 16'd1, 16'd2));
+      tick(d);
+      t_trig = cyc;
+      present_trig(0, hit_addr, 16'h0, 16'd2);
+    end
+    tick(30);
+
+    idx = trig_index(0, hit_addr, t_trig);
+    if (idx < 0 || !trig_log[idx].done || !trig_log[idx].hit) begin
+      fail($sformatf("offset %0d: trigger on %h did not hit", d, hit_addr));
+    end
+    if (start_count == starts_before) begin
+      dropped++;
+      if (refused_cnt[0] - refused_before != 1) begin
+        fail($sformatf(
+             "offset %0d: start lost, REFUSED rose by %0d", d, refused_cnt[0] - refused_before));
+      end
+    end else begin
+      if (refused_cnt[0] != refused_before) begin
+        fail($sformatf("offset %0d: start sent and REFUSED rose", d));
+      end
+      if (last_start_t[0] - last_hit_t[0] == 1 || last_hit_t[0] - last_start_t[0] == 1) near++;
+    end
+  end
+
+  if (dropped != 1) fail($sformatf("%0d starts dropped over the offsets, one expected", dropped));
+  if (near != 2) fail($sformatf("%0d starts one cycle from a hit, two expected", near));
+  drain_and_check("start_hit");
+endtask
