@@ -138,7 +138,7 @@ runtime: $(call runtime_stamp,$(OPT)) $(call runtime_stamp,-O1) \
          $(foreach b,$(TOP_BUILDS),$(call runtime_stamp,$(call opt_top,$(b)),$(call top_cov,$(b))))
 
 # Longest builds first, so that make -j2 does not end on one of them alone
-UNITS_FIRST   := idx hwc pfq csr str
+UNITS_FIRST   := idx hwc pfq csr str idx_one
 UNITS_ORDERED := $(filter $(UNITS),$(UNITS_FIRST)) $(filter-out $(UNITS_FIRST),$(UNITS))
 
 test: top-tests unit-tests
