@@ -470,7 +470,7 @@ task automatic test_spec_registers();
   spec_unmapped(core_reg(0, 16'h14));
   spec_unmapped(core_reg(0, 16'h20));
   spec_unmapped(core_reg(0, 16'h3C));
-  spec_unmapped(core_reg(NumCores - 1, 16'h8C));
+  spec_unmapped(core_reg(NumCores - 1, 16'h90));
   spec_unmapped(core_reg(NumCores - 1, 16'hFC));
   spec_unmapped(16'h2000 | RegCtrl);
   spec_unmapped(16'h2000 | RegMaintCmd);
