@@ -203,7 +203,7 @@ fixed.
        enable of each index array drives its 27 RAM macros from one gate
        until layout buffers it (882 ps in the per-unit run).
    * - Stream policy
-     - Findings P6, P7, P10, P12 and P16 of the reviews of the run-ahead
+     - Findings P6, P7, P9, P10, P12 and P16 of the reviews of the run-ahead
        policy are not fixed (see the design review table), and section 5.2
        of the interface specification states their outcomes. P6 is a
        consequence of the rule that no line has two prefetches in flight. A
@@ -214,7 +214,8 @@ fixed.
        was not built (design review, section 7). P7 and P16 let a stream
        that has left the demand's path issue two lines beyond its depth for
        each detached line the demand finds, and one for each line taken
-       before a late advance and dropped after it. P10 makes
+       before a late advance and dropped after it. P9 makes a lookup of an
+       address the arbiter has taken a mismatch and a trigger. P10 makes
        misses on lines snooped ahead of the demand count towards the kill.
        P12 lets lookups out of program order detach lines and turn removed
        addresses into triggers, bounded by the held count at twice the
