@@ -410,24 +410,17 @@ covered by the review of section 5.
        The demand-miss rule suppresses the request, X has left the queue, and
        the lookup matches nothing, so the correct stream takes a mismatch.
      - Minor
-     - Fixed in the arbiter. A lookup handshaked in the take cycle or later
-       still matches no queue, raises the mismatch count and can be a
-       trigger, because a taken address can wait in the arbiter for any
-       number of cycles. An ordinary candidate dropped by the demand rule
-       alone is now returned as late (section 5.2.2), which counts as a line
-       found pending: the run-ahead count falls by one, the depth rises by
-       one, and the mismatch count is cleared. A miss that reaches the kill
-       threshold still kills the stream before the candidate returns. A
-       candidate that meets another drop condition as well, and a first
-       successor, are still returned as dropped. The stream engine already
-       handled a late event on the arbiter's lane.
-     - unit/str/p9_taken_lookup (mismatch and trigger, then the late return
-       ends the line, raises the depth by one and clears the count, so two
-       more unrelated misses at kill threshold 3 leave the stream running),
-       unit/pfq/demand_offsets and unit/pfq/p13_wait_lookup (demand drops
-       returned as late), unit/pfq/drops (a drop by the filter and the
-       demand rule returned as dropped), and the kind of every drop checked
-       against the unit's model in every pfq test.
+     - Not fixed. Section 5.2 states the outcome: a lookup handshaked in the
+       take cycle or later matches no queue, raises the mismatch count and
+       can be a trigger, and the candidate is then dropped by the demand rule
+       and returned as dropped. A taken address can wait in the arbiter for
+       any number of cycles, so the stream alone cannot tell when a lookup
+       suppresses its request. The proposed fix is that the arbiter returns a
+       demand drop as late rather than dropped, which clears the stream's
+       mismatch count and confirms it. The trigger would remain. Listed as a
+       known weakness.
+     - unit/str/p9_taken_lookup (mismatch, trigger and the drop of the taken
+       line), unit/pfq/demand_offsets (the drop).
    * - P10
      - Another core's writes snoop four issued lines ahead of the demand.
        The demand misses them, matches nothing and kills a stream that is on
@@ -450,9 +443,10 @@ The run-ahead policy of section 5.2, as revised by the fixes of P1 and P5,
 was reviewed again together with the arbiter's second selection stage and
 the preference of buffer replacement for lines of reallocated streams. The
 review read the requirements and the interface specification only. Its
-findings are listed below with the same columns. P11 and P13 are fixed. P8,
-P15 and P17 to P21 are settled in the specification, and P14 was already
-prevented. P12 and P16 remain known weaknesses.
+findings are listed below with the same columns. P11 is fixed. P8, P15 and
+P17 to P21 are settled in the specification, and P14 was already prevented.
+P12 and P16 remain known weaknesses, and so does the part of P13 in which a
+candidate waits in the arbiter.
 
 .. list-table::
    :header-rows: 1
@@ -513,17 +507,13 @@ prevented. P12 and P16 remain known weaknesses.
        r = o+3 when nothing waits, that a first successor has no slot, and a
        demand rule that covers every cycle from the take to the request
        (before r-2 only for a lookup that missed). A lookup in o-1 or earlier
-       still finds the address queued. In every cycle the arbiter compares
-       each waiting candidate (input and skid registers, port slots) with
-       the missing lookup its own core reports, and a match marks the
-       candidate. The mark moves with the candidate, and the candidate is
-       dropped in its check cycle and counted in FILT_DEMAND. A candidate
-       starts unmarked, because the lookup reported in its take cycle was
-       handshaked in the cycle before. No cycle count changes.
+       still finds the address queued. The arbiter meets the rule when the
+       candidate does not wait. A candidate that waits longer in the
+       arbiter is requested although its core missed on the line while it
+       waited. Listed as a known issue.
      - unit/pfq/demand_offsets (lookups in r-4 to r-1),
-       unit/pfq/p13_wait_lookup (a miss while the candidate waits for a
-       buffer line drops it), and the unit's model, which applies the rule
-       in every pfq test.
+       unit/pfq/p13_wait_lookup (a lookup while the candidate waits for a
+       buffer line), which fails and is a known issue.
    * - P14
      - A context passes from stream A to stream B in cycle n while A's
        candidate Y waits in the second stage. If Y is requested in n+1 its

@@ -487,11 +487,10 @@ and the depth change as listed below.
    * - Address taken by the arbiter
      - Plus one
      - Unchanged
-   * - Line hit, found pending by a demand lookup, or returned as late by
-       the arbiter (section 5.2.2)
+   * - Line hit, or found pending by a demand lookup
      - Minus one
      - Plus one
-   * - Line returned as dropped by the arbiter
+   * - Line dropped before its LLC request
      - Minus one
      - Unchanged
    * - Line evicted unused, snooped or poisoned
@@ -539,15 +538,14 @@ several streams advances each of them. The lookup adds one to LATE and to
 the late count of the core's throttle window (section 10) however many
 streams it advances, and one more when it also finds its line pending in
 the buffer. A demand miss that matches nothing raises the mismatch count of
-the core's active streams. A hit on a line of a stream, a demand lookup that
-finds one of its lines pending, a candidate of the stream returned as late
-by the arbiter and a late advance of the stream each clear that stream's
-count, and they outweigh an unmatched miss in the same cycle. A stream is
-killed when its mismatch count reaches ``kill_threshold`` (0 disables the
-rule), when a history line it waits for is answered as stale or failed or
-carries the wrong tag (section 5.2.1), when it reaches an empty slot in a
-complete line, and by maintenance. A partial or not-yet-written answer does
-not kill the stream (section 5.4).
+the core's active streams. A hit on a line of a stream, a demand
+lookup that finds one of its lines pending and a late advance of the stream
+each clear that stream's count, and they outweigh an unmatched miss in the
+same cycle. A stream is killed when its mismatch count reaches
+``kill_threshold`` (0 disables the rule), when a history line it waits for is
+answered as stale or failed or carries the wrong tag (section 5.2.1), when it
+reaches an empty slot in a complete line, and by maintenance. A partial or
+not-yet-written answer does not kill the stream (section 5.4).
 A killed stream's queue is emptied in its kill cycle, and from the next
 cycle the stream takes part in no match, so a miss on one of its addresses
 is matched against the other streams only and can be a trigger. A lookup
@@ -562,10 +560,8 @@ raises the mismatch count and can be a trigger:
 - The line was snooped, evicted or poisoned. These events name no address,
   so the stream cannot tell the miss from any other.
 - The arbiter took the address in cycle o (section 5.2.2) and the lookup was
-  handshaked in cycle o or later. The address has left the queue. The
-  candidate is then dropped by the demand rule and returned as late, which
-  clears the mismatch count again, unless the miss has already killed the
-  stream.
+  handshaked in cycle o or later. The address has left the queue, and the
+  candidate is then dropped by the demand rule and returned as dropped.
 - Lookups arrived out of program order, which only the retire port
   guarantees. A lookup ahead of the walk is a late advance that detaches
   the lines of the lookups it overtook, and a lookup of an address it
@@ -611,8 +607,7 @@ for and every request of it not yet presented to the combiner.
 
 The outcomes of an accepted answer are listed below. A confirmation is a hit
 on a line of the stream, a demand lookup that finds one of its lines pending,
-a candidate of the stream returned as late by the arbiter, or a late
-advance.
+or a late advance.
 
 .. list-table::
    :header-rows: 1
@@ -670,11 +665,6 @@ dropped, when any of the following holds:
 
 A lookup handshaked in cycle o-1 or earlier finds the address still queued,
 so it advances the stream late and the request is still sent.
-
-An ordinary candidate that is dropped by the demand rule alone is returned
-to its stream as late instead, because its core's demand reached the line
-before the request. A candidate that also meets another drop condition is
-returned as dropped, and so is every dropped first successor.
 
 A candidate of a stream that is killed, or whose context is allocated to a
 new stream, in cycle n leaves the arbiter from wherever it waits without an
@@ -886,7 +876,7 @@ meet on one address or resource.
    * - Lookup and an address taken by the arbiter
      - A lookup handshaked in the take cycle or later matches nothing and
        raises the mismatch count. The candidate is dropped by the demand rule
-       and returned as late, which clears the count (section 5.2.2).
+       (section 5.2.2).
    * - Invalidate-all and a request at the LLC
      - The request stays in the in-flight table until its response arrives,
        and its fill is discarded. A candidate for the line meanwhile, of any

@@ -67,7 +67,6 @@ module dpf_pfq
   pf_cand_t      [NumLlcPorts-1:0]                  slot;
   core_id_t      [NumLlcPorts-1:0]                  slot_core;
   logic          [NumLlcPorts-1:0]                  slot_hold;
-  logic          [NumLlcPorts-1:0]                  slot_demand;
   logic          [NumLlcPorts-1:0]                  issue_valid_d;
   pfq_issue_t    [NumLlcPorts-1:0]                  issue_d;
   logic          [NumLlcPorts-1:0]                  issue_valid;
@@ -122,11 +121,9 @@ module dpf_pfq
     .port_room_i    (port_room),
     .inflight_room_i(inflight_room),
     .slot_hold_i    (slot_hold),
-    .lookup_i       (lookup_i),
     .slot_valid_o   (slot_valid),
     .slot_o         (slot),
-    .slot_core_o    (slot_core),
-    .slot_demand_o  (slot_demand)
+    .slot_core_o    (slot_core)
   );
 
   // ==========================================================================
@@ -149,7 +146,6 @@ module dpf_pfq
     .slot_valid_i   (slot_valid),
     .slot_i         (slot),
     .slot_core_i    (slot_core),
-    .slot_demand_i  (slot_demand),
     .slot_hold_o    (slot_hold),
     .realloc_i      (realloc_i),
     .kill_i         (kill_i),

@@ -15,7 +15,6 @@ module dpf_pfq_issue
   input  logic            [     NumLlcPorts-1:0]                 slot_valid_i,
   input  pf_cand_t        [     NumLlcPorts-1:0]                 slot_i,
   input  core_id_t        [     NumLlcPorts-1:0]                 slot_core_i,
-  input  logic            [     NumLlcPorts-1:0]                 slot_demand_i,
   output logic            [     NumLlcPorts-1:0]                 slot_hold_o,
   input  stream_realloc_t [StreamAllocLanes-1:0]                 realloc_i,
   input  logic            [  Cfg.NumStreams-1:0]                 kill_i,
@@ -61,7 +60,6 @@ module dpf_pfq_issue
   pfq_issue_t    [NumLlcPorts-1:0] issue_q;
   core_vec_t                       cand_drop_valid_q;
   drop_t         [   NumCores-1:0] cand_drop_q;
-  core_vec_t                       cand_late_q;
   logic          [  TrigLanes-1:0] head_drop_valid_q;
   drop_t         [  TrigLanes-1:0] head_drop_q;
   pfq_core_cnt_t [   NumCores-1:0] filt_cnt_q;
@@ -202,13 +200,13 @@ module dpf_pfq_issue
     // Drop rules for the two slots, then the equal-line rule in port order
     slot_drop[0]   = slot_check[0] &&
                      (filter_hit_i[0] || inflight_hit_i[0] || slot_probe[0] || query_demand[0] ||
-                      slot_demand_i[0] || slot_eq_head[0]);
+                      slot_eq_head[0]);
     slot_select[0] = slot_check[0] && !slot_drop[0];
     slot_twin[0] = slot_eq_head[0];
     slot_twin[1] = slot_eq_head[1] || (slot_select[0] && (slot_i[0].addr == slot_i[1].addr));
     slot_drop[1]   = slot_check[1] &&
                      (filter_hit_i[1] || inflight_hit_i[1] || slot_probe[1] || query_demand[1] ||
-                      slot_demand_i[1] || slot_twin[1]);
+                      slot_twin[1]);
     slot_select[1] = slot_check[1] && !slot_drop[1];
   end
 
@@ -324,22 +322,17 @@ module dpf_pfq_issue
   // Registers
   // ==========================================================================
 
-  // An ordinary candidate dropped by the demand rule alone goes back as late,
-  // because its core's demand reached the line first
   core_vec_t                cand_drop_valid_d;
   drop_t     [NumCores-1:0] cand_drop_d;
-  core_vec_t                cand_late_d;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
       cand_drop_valid_d[c] = 1'b0;
       cand_drop_d[c]       = '0;
-      cand_late_d[c]       = 1'b0;
       for (int unsigned p = 0; p < NumLlcPorts; p++) begin
         if (slot_drop[p] && (slot_core_i[p] == core_id_t'(c))) begin
           cand_drop_valid_d[c] = 1'b1;
           cand_drop_d[c]       = '{stream: slot_i[p].stream, gen: slot_i[p].gen};
-          cand_late_d[c]       = check_reason[TrigLanes+p] == ReasonDemand;
         end
       end
     end
@@ -367,7 +360,6 @@ module dpf_pfq_issue
     for (int unsigned c = 0; c < NumCores; c++) begin
       miss_addr_q[c] <= lookup_i[c].addr;
       cand_drop_q[c] <= cand_drop_d[c];
-      cand_late_q[c] <= cand_late_d[c];
     end
     issue_q <= issue_d;
     for (int unsigned l = 0; l < TrigLanes; l++) begin
@@ -395,7 +387,7 @@ module dpf_pfq_issue
     for (int unsigned c = 0; c < NumCores; c++) begin
       cand_drop_o[c] = '{
           valid: cand_drop_valid_q[c],
-          kind: cand_late_q[c] ? EvLate : EvDropped,
+          kind: EvDropped,
           stream: cand_drop_q[c].stream,
           gen: cand_drop_q[c].gen
       };
@@ -423,13 +415,6 @@ module dpf_pfq_issue
         issue_valid_q[p] && (issue_q[p].core == core_id_t'(c)) |->
           !($past(raw_lookup[c]) && ($past(lookup_req_i[c].addr) == issue_q[p].addr)) && !($past(lookup_i[c].valid) && ($past(lookup_i[c].addr) == issue_q[p].addr)))
       else $error("dpf_pfq_issue: request for a line of a recent lookup");
-
-      // A miss on the line while the candidate waited stops its request
-      a_wait_miss_dropped :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        slot_check[p] && slot_demand_i[p] && (slot_core_i[p] == core_id_t'(c)) |=>
-          !issue_valid_q[p] && cand_drop_valid_q[c])
-      else $error("dpf_pfq_issue: request for a line missed while its candidate waited");
     end
   end
 

@@ -17,11 +17,9 @@ module dpf_pfq_sel
   input  logic            [     NumLlcPorts-1:0]                  port_room_i,
   input  logic            [                 1:0]                  inflight_room_i,
   input  logic            [     NumLlcPorts-1:0]                  slot_hold_i,
-  input  pbuf_lookup_t    [    Cfg.NumCores-1:0]                  lookup_i,
   output logic            [     NumLlcPorts-1:0]                  slot_valid_o,
   output pf_cand_t        [     NumLlcPorts-1:0]                  slot_o,
-  output core_id_t        [     NumLlcPorts-1:0]                  slot_core_o,
-  output logic            [     NumLlcPorts-1:0]                  slot_demand_o
+  output core_id_t        [     NumLlcPorts-1:0]                  slot_core_o
 );
 
   // ==========================================================================
@@ -48,16 +46,13 @@ module dpf_pfq_sel
 
   core_vec_t                        main_valid_q;
   pf_cand_t  [        NumCores-1:0] main_q;
-  core_vec_t                        main_demand_q;
   core_vec_t                        skid_valid_q;
   pf_cand_t  [        NumCores-1:0] skid_q;
-  core_vec_t                        skid_demand_q;
   core_vec_t                        ready_q;
   core_vec_t                        rr_mask_q;
   logic      [     NumLlcPorts-1:0] slot_valid_q;
   pf_cand_t  [     NumLlcPorts-1:0] slot_q;
   core_id_t  [     NumLlcPorts-1:0] slot_core_q;
-  logic      [     NumLlcPorts-1:0] slot_demand_q;
 
   // ==========================================================================
   // Reallocation and kill
@@ -94,34 +89,6 @@ module dpf_pfq_sel
           main_kill[c] = main_kill[c] || (realloc_i[k].stream == main_q[c].stream);
           skid_kill[c] = skid_kill[c] || (realloc_i[k].stream == skid_q[c].stream);
           take_kill[c] = take_kill[c] || (realloc_i[k].stream == cand_i[c].stream);
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Demand misses while waiting
-  // ==========================================================================
-
-  // lookup_i reports the lookup handshaked in the cycle before, so a miss
-  // seen here was handshaked no earlier than the take of any candidate
-  // already in a register. Each register compares with its own core only.
-  core_vec_t                   miss;
-  core_vec_t                   main_seen;
-  core_vec_t                   skid_seen;
-  logic      [NumLlcPorts-1:0] slot_seen;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumCores; c++) begin
-      miss[c]      = lookup_i[c].valid && !lookup_i[c].hit;
-      main_seen[c] = main_demand_q[c] || (miss[c] && (lookup_i[c].addr == main_q[c].addr));
-      skid_seen[c] = skid_demand_q[c] || (miss[c] && (lookup_i[c].addr == skid_q[c].addr));
-    end
-    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-      slot_seen[p] = slot_demand_q[p];
-      for (int unsigned c = 0; c < NumCores; c++) begin
-        if (slot_core_q[p] == core_id_t'(c)) begin
-          slot_seen[p] = slot_demand_q[p] || (miss[c] && (lookup_i[c].addr == slot_q[p].addr));
         end
       end
     end
@@ -167,7 +134,6 @@ module dpf_pfq_sel
   pf_cand_t  [NumLlcPorts-1:0] win_cand;
   core_id_t  [NumLlcPorts-1:0] win_core;
   logic      [NumLlcPorts-1:0] win_kill;
-  logic      [NumLlcPorts-1:0] win_demand;
   logic      [NumLlcPorts-1:0] take;
   core_vec_t                   taken;
   core_vec_t                   rr_last;
@@ -175,16 +141,14 @@ module dpf_pfq_sel
   always_comb begin
     taken = '0;
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-      win_cand[p]   = '0;
-      win_core[p]   = '0;
-      win_kill[p]   = 1'b0;
-      win_demand[p] = 1'b0;
+      win_cand[p] = '0;
+      win_core[p] = '0;
+      win_kill[p] = 1'b0;
       for (int unsigned c = 0; c < NumCores; c++) begin
         if (win[p][c]) begin
-          win_cand[p]   = main_q[c];
-          win_core[p]   = core_id_t'(c);
-          win_kill[p]   = main_kill[c];
-          win_demand[p] = main_seen[c];
+          win_cand[p] = main_q[c];
+          win_core[p] = core_id_t'(c);
+          win_kill[p] = main_kill[c];
         end
       end
       take[p] = win_valid[p] && !win_kill[p] && !(slot_valid_q[p] && slot_hold_i[p]);
@@ -240,24 +204,6 @@ module dpf_pfq_sel
     end
   end
 
-  // A candidate taken in this cycle starts unmarked, because the lookup seen
-  // now was handshaked before its take
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      main_demand_q <= '0;
-      skid_demand_q <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NumCores; c++) begin
-        if (!main_valid_q[c] || leave[c]) begin
-          main_demand_q[c] <= keep[c] && skid_seen[c];
-        end else begin
-          main_demand_q[c] <= main_seen[c];
-          skid_demand_q[c] <= skid_valid_q[c] ? skid_seen[c] : 1'b0;
-        end
-      end
-    end
-  end
-
   // Priority moves past the last winner taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -273,12 +219,10 @@ module dpf_pfq_sel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_valid_q  <= '0;
-      slot_demand_q <= '0;
+      slot_valid_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-        slot_valid_q[p]  <= take[p] || (slot_valid_q[p] && slot_hold_i[p]);
-        slot_demand_q[p] <= take[p] ? win_demand[p] : slot_seen[p];
+        slot_valid_q[p] <= take[p] || (slot_valid_q[p] && slot_hold_i[p]);
       end
     end
   end
@@ -292,11 +236,10 @@ module dpf_pfq_sel
     end
   end
 
-  assign cand_ready_o  = ready_q;
-  assign slot_valid_o  = slot_valid_q;
-  assign slot_o        = slot_q;
-  assign slot_core_o   = slot_core_q;
-  assign slot_demand_o = slot_demand_q;
+  assign cand_ready_o = ready_q;
+  assign slot_valid_o = slot_valid_q;
+  assign slot_o       = slot_q;
+  assign slot_core_o  = slot_core_q;
 
 `ifndef SYNTHESIS
   // ==========================================================================

@@ -172,7 +172,6 @@ module tb_pfq_env
     int who;
     int stream;
     int gen;
-    bit late;
   } drop_log_t;
 
   issue_log_t issue_log         [       $];
@@ -336,11 +335,6 @@ module tb_pfq_env
   int         m_rr_next;
   bit         m_miss_valid  [NumCores];
   line_addr_t m_miss_addr   [NumCores];
-  int         m_main_take   [NumCores];
-  int         m_skid_take   [NumCores];
-  int         m_slot_take   [       2];
-  int         m_miss_cyc    [NumCores] [$];
-  line_addr_t m_miss_line   [NumCores] [$];
   bit         m_iss_valid   [       2];
   line_addr_t m_iss_addr    [       2];
   int         m_iss_core    [       2];
@@ -352,7 +346,6 @@ module tb_pfq_env
   int         m_cdrop_stream[NumCores];
   int         m_filt        [NumCores] [FiltReasons];
   int         m_cdrop_gen   [NumCores];
-  pf_event_e  m_cdrop_kind  [NumCores];
   bit         m_hdrop_valid [       2];
   int         m_hdrop_stream[       2];
   int         m_hdrop_gen   [       2];
@@ -447,18 +440,6 @@ module tb_pfq_env
            (m_miss_valid[core] && m_miss_addr[core] == addr);
   endfunction
 
-  // Demand rule of an ordinary candidate taken in cycle take and checked
-  // now: a lookup of its line that missed in a cycle from take to now-2
-  function automatic bit m_wait_demand(int core, int take, line_addr_t addr);
-    for (int i = 0; i < m_miss_cyc[core].size(); i++) begin
-      if (m_miss_cyc[core][i] >= take && m_miss_cyc[core][i] <= cyc - 2 &&
-          m_miss_line[core][i] == addr) begin
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
   // A reallocation or a kill names the stream of an ordinary candidate
   function automatic bit m_realloc(stream_id_t stream);
     for (int k = 0; k < StreamAllocLanes; k++) begin
@@ -485,8 +466,6 @@ module tb_pfq_env
       m_ready[c]       = 0;
       m_miss_valid[c]  = 0;
       m_cdrop_valid[c] = 0;
-      m_miss_cyc[c].delete();
-      m_miss_line[c].delete();
       for (int r = 0; r < FiltReasons; r++) m_filt[c][r] = 0;
     end
     for (int e = 0; e < Entries; e++) begin
@@ -553,7 +532,6 @@ module tb_pfq_env
     bit         slot_kill      [       2];
     bit         slot_hold      [       2];
     bit         slot_drop      [       2];
-    bit         slot_late      [       2];
     bit         slot_select    [       2];
     bit         port_open      [       2];
     bit         one_ok;
@@ -623,20 +601,17 @@ module tb_pfq_env
                        (head_issue[p] || (head_issue[0] && int'(head[0].core) == core) ||
                         (head_issue[1] && int'(head[1].core) == core));
       slot_drop[p] = 0;
-      slot_late[p] = 0;
       slot_select[p] = 0;
       if (m_slot_valid[p] && !slot_kill[p] && !slot_hold[p]) begin
         line_addr_t addr;
         addr = m_slot[p].addr;
         slot_drop[p] = m_flt_hit(core, addr) || m_inflight_hit(addr) || pb_probe(core, addr) ||
-            m_demand(core, addr) || m_wait_demand(core, m_slot_take[p], addr) ||
-            (head_select[0] && head[0].addr == addr) ||
+            m_demand(core, addr) || (head_select[0] && head[0].addr == addr) ||
             (head_select[1] && head[1].addr == addr) ||
             (p == 1 && slot_select[0] && m_slot[0].addr == addr);
         slot_select[p] = !slot_drop[p];
         if (slot_drop[p]) begin
-          int reason;
-          reason = m_filt_reason(
+          filt_next[core][m_filt_reason(
               m_inflight_hit(
                   addr
               )||(head_select[0]&&head[0].addr==addr)||(head_select[1]&&head[1].addr==addr)||
@@ -646,9 +621,7 @@ module tb_pfq_env
               ),
               m_flt_hit(
                   core, addr)
-          );
-          filt_next[core][reason]++;
-          slot_late[p] = reason == FiltDemand;
+          )]++;
         end
         if (debug) begin
           $display(
@@ -792,7 +765,6 @@ module tb_pfq_env
         m_cdrop_valid[m_slot_core[p]]  = 1;
         m_cdrop_stream[m_slot_core[p]] = int'(m_slot[p].stream);
         m_cdrop_gen[m_slot_core[p]]    = int'(m_slot[p].gen);
-        m_cdrop_kind[m_slot_core[p]]   = slot_late[p] ? EvLate : EvDropped;
       end
       if (take[p]) begin
         leave[win[p]] = 1;
@@ -827,7 +799,6 @@ module tb_pfq_env
       next_slot_valid[p] = take[p] || (m_slot_valid[p] && slot_hold[p]);
       next_slot[p]       = take[p] ? m_main[win[p]] : m_slot[p];
       next_slot_core[p]  = take[p] ? win[p] : m_slot_core[p];
-      m_slot_take[p]     = take[p] ? m_main_take[win[p]] : m_slot_take[p];
     end
     m_slot_valid = next_slot_valid;
     m_slot       = next_slot;
@@ -842,19 +813,14 @@ module tb_pfq_env
       if (!m_main_valid[c] || leave[c]) begin
         if (keep) begin
           m_main[c]       = m_skid[c];
-          m_main_take[c]  = m_skid_take[c];
           m_main_valid[c] = 1;
         end else begin
           m_main[c]       = cand[c];
-          m_main_take[c]  = cyc;
           m_main_valid[c] = accept;
         end
         m_skid_valid[c] = 0;
       end else begin
-        if (accept) begin
-          m_skid[c]      = cand[c];
-          m_skid_take[c] = cyc;
-        end
+        if (accept) m_skid[c] = cand[c];
         m_skid_valid[c] = keep || accept;
       end
       m_ready[c] = !m_skid_valid[c];
@@ -869,28 +835,6 @@ module tb_pfq_env
     for (int c = 0; c < NumCores; c++) begin
       m_miss_valid[c] = lookup[c].valid && !lookup[c].hit;
       m_miss_addr[c]  = lookup[c].addr;
-    end
-
-    // Missing lookups by handshake cycle, kept while a candidate of the core
-    // taken no later could still be checked
-    for (int c = 0; c < NumCores; c++) begin
-      int oldest;
-      if (lookup[c].valid && !lookup[c].hit) begin
-        m_miss_cyc[c].push_back(cyc - 1);
-        m_miss_line[c].push_back(lookup[c].addr);
-      end
-      oldest = cyc + 1;
-      if (m_main_valid[c] && m_main_take[c] < oldest) oldest = m_main_take[c];
-      if (m_skid_valid[c] && m_skid_take[c] < oldest) oldest = m_skid_take[c];
-      for (int p = 0; p < 2; p++) begin
-        if (m_slot_valid[p] && m_slot_core[p] == c && m_slot_take[p] < oldest) begin
-          oldest = m_slot_take[p];
-        end
-      end
-      while (m_miss_cyc[c].size() != 0 && m_miss_cyc[c][0] < oldest) begin
-        void'(m_miss_cyc[c].pop_front());
-        void'(m_miss_line[c].pop_front());
-      end
     end
   endfunction
 
@@ -938,7 +882,7 @@ module tb_pfq_env
       if (cand_drop[c].valid !== m_cdrop_valid[c]) begin
         fail($sformatf(
              "cand_drop[%0d].valid %0b, model %0b", c, cand_drop[c].valid, m_cdrop_valid[c]));
-      end else if (m_cdrop_valid[c] && (cand_drop[c].kind != m_cdrop_kind[c] ||
+      end else if (m_cdrop_valid[c] && (cand_drop[c].kind != EvDropped ||
                    int'(cand_drop[c].stream) != m_cdrop_stream[c] ||
                    int'(cand_drop[c].gen) != m_cdrop_gen[c])) begin
         fail($sformatf("cand_drop[%0d] fields differ from the model", c));
@@ -1360,14 +1304,14 @@ module tb_pfq_env
     for (int c = 0; c < NumCores; c++) begin
       if (cand_drop[c].valid === 1'b1) begin
         drop_log.push_back('{cyc: cyc, head: 0, who: c, stream: int'(cand_drop[c].stream),
-                           gen: int'(cand_drop[c].gen), late: cand_drop[c].kind == EvLate});
+                           gen: int'(cand_drop[c].gen)});
         n_cand_drop++;
       end
     end
     for (int l = 0; l < 2; l++) begin
       if (head_drop[l].valid === 1'b1) begin
         drop_log.push_back('{cyc: cyc, head: 1, who: l, stream: int'(head_drop[l].stream),
-                           gen: int'(head_drop[l].gen), late: head_drop[l].kind == EvLate});
+                           gen: int'(head_drop[l].gen)});
         n_head_drop++;
       end
     end
@@ -1559,18 +1503,6 @@ module tb_pfq_env
     foreach (drop_log[i]) begin
       if (drop_log[i].head == is_head && drop_log[i].who == who && drop_log[i].stream == stream &&
           drop_log[i].cyc >= from_cyc)
-        n++;
-    end
-    return n;
-  endfunction
-
-  // Drops returned as late
-  function automatic int count_late(bit is_head, int who, int stream, int from_cyc = 0);
-    int n;
-    n = 0;
-    foreach (drop_log[i]) begin
-      if (drop_log[i].head == is_head && drop_log[i].who == who && drop_log[i].stream == stream &&
-          drop_log[i].cyc >= from_cyc && drop_log[i].late)
         n++;
     end
     return n;
@@ -1854,18 +1786,6 @@ module tb_pfq_env
     expect_true(count_dropped(0, c0, 41, t) == 1 && count_issued(c0, 40'hA000, t) == 0,
                 "filter drops a recently issued line");
     expect_true(filt_moved(c0, FiltRecent, 1), "filter drop counted as recent");
-    expect_true(count_late(0, c0, 41, t) == 0, "filter drop returned as late");
-
-    // Recent and demand: returned as dropped, counted once as recent
-    t = cyc;
-    mark_filt();
-    offer(c0, 40'hA000, 60);
-    run(1);
-    look_queue[c0].push_back('{addr: 40'hA000, hit: 1'b0});
-    settle();
-    expect_true(count_dropped(0, c0, 60, t) == 1 && count_late(0, c0, 60, t) == 0,
-                "recent and demand drop not returned as dropped");
-    expect_true(filt_moved(c0, FiltRecent, 1), "recent and demand drop counted once as recent");
 
     // In-flight: another core's request still outstanding
     llc_hold = '{1, 1};
@@ -2029,8 +1949,6 @@ module tb_pfq_env
       if (k <= 2) begin
         expect_true(count_issued(c1, addr, t) == 0 && count_dropped(0, c1, stream, t) == 1,
                     $sformatf("ordinary dropped by a lookup at r-%0d", k));
-        expect_true(count_late(0, c1, stream, t) == 1,
-                    $sformatf("demand drop after a lookup at r-%0d not returned as late", k));
       end else if (k == 4) begin
         expect_true(issue_cycle(c1, addr, t) == r, "ordinary requested in r after a lookup at r-4");
       end else begin
@@ -2377,7 +2295,6 @@ module tb_pfq_env
     expect_true(count_issued(c1, 40'hF400, t) == 0, "line requested after its core missed on it");
     expect_true(count_dropped(0, c1, 40, t) == 1 && filt_moved(c1, FiltDemand, 1),
                 "candidate not dropped under the demand rule");
-    expect_true(count_late(0, c1, 40, t) == 1, "demand drop not returned as late");
   endtask
 
   // Review finding R10: the filter is keyed by core and line

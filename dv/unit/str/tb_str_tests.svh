@@ -1682,9 +1682,8 @@ task automatic test_p10_snooped_ahead();
 endtask
 
 // A lookup seen in the cycle after the arbiter took its address finds the
-// address gone from the queue, so it is a mismatch and a trigger. The demand
-// drop that follows returns the line as late, which clears the mismatch
-// count, so two more unrelated misses at kill threshold 3 leave the stream.
+// address gone from the queue, so it is a mismatch and a trigger. The drop
+// that follows returns the line as dropped.
 task automatic test_p9_taken_lookup();
   line_addr_t q    [$];
   idx_entry_t e;
@@ -1692,10 +1691,8 @@ task automatic test_p9_taken_lookup();
   int         late;
   int         trigs;
   int         mism;
-  int         depth;
 
-  cfg.kill_threshold = 4'd3;
-  cand_ready_pct     = 0;
+  cand_ready_pct = 0;
   run_addrs(270, 36, q);
   record_run(0, 2700, q, 0, e);
   start_stream(1, e, s);
@@ -1715,18 +1712,9 @@ task automatic test_p9_taken_lookup();
         "lookup of a taken address: late %0d, triggers %0d, expected 0 and 1", late, trigs));
   check(model.m_mism[s] == mism + 1, "lookup of a taken address did not raise the mismatch count");
   check(int'(dut.ahead[s]) == 1, "run-ahead count of the taken address");
-  depth = int'(dut.depth[s]);
-  send_event(1, LaneCandDrop, EvLate, s, dut.gen[s]);
+  send_event(1, LaneCandDrop, EvDropped, s, dut.gen[s]);
   tick(3);
   check(int'(dut.ahead[s]) == 0 && int'(dut.issued[s]) == 0, "drop did not end the taken line");
-  check(int'(dut.depth[s]) == depth + 1, $sformatf(
-        "depth %0d after the late drop, expected %0d", dut.depth[s], depth + 1));
-  check(model.m_mism[s] == 0, "late drop did not clear the mismatch count");
-  for (int i = 0; i < 2; i++) begin
-    do_lookup(1, la_of(9100 + i));
-    tick(4);
-  end
-  check(dut.active[s], "stream killed after its mismatch count was cleared by the late drop");
 
   cand_ready_pct = 100;
   auto_events    = 1;
