@@ -32,6 +32,13 @@ line gives the test, what it shows and the reason.
        out of the RAM macros) and doubles the queue multiplexers, so the
        queues stay at 16. No depth removes drops entirely, because nothing
        bounds how many sampled updates the hash puts on one array.
+   * - unit/pfq/p13_wait_lookup
+     - Review finding P13. An ordinary candidate waits in the arbiter for a
+       buffer line, and its core misses on the line while it waits. Section
+       5.2.2 of the interface specification drops it under the demand rule,
+       but the arbiter compares lookups with a candidate only in cycles r-3
+       to r-1 of its request, so the line is requested after the core
+       fetched it itself.
    * - top/0/accept_scan (make accept)
      - Accuracy. The 16-core range-scan trace, passed through each core's L1
        model (section 13.1 of the interface specification), in hinted mode
@@ -203,8 +210,8 @@ fixed.
        enable of each index array drives its 27 RAM macros from one gate
        until layout buffers it (882 ps in the per-unit run).
    * - Stream policy
-     - Findings P6, P7, P9, P10, P12 and P16 of the reviews of the run-ahead
-       policy are not fixed (see the design review table), and section 5.2
+     - Findings P6, P7, P9, P10, P12, P16 and part of P13 of the reviews of
+       the run-ahead policy are not fixed (see the design review table), and section 5.2
        of the interface specification states their outcomes. P6 is a
        consequence of the rule that no line has two prefetches in flight. A
        shared fill of one read for both cores was measured on the range-scan
@@ -219,7 +226,13 @@ fixed.
        misses on lines snooped ahead of the demand count towards the kill.
        P12 lets lookups out of program order detach lines and turn removed
        addresses into triggers, bounded by the held count at twice the
-       lookahead.
+       lookahead. P13 leaves a waiting candidate unchecked against its
+       core's misses (unit/pfq/p13_wait_lookup). A fix of P13 and P9 was
+       built and passed the unit tests, but it stopped top/0/r5_latency from
+       bringing the in-flight table near full (peak 98 of 128, at least 112
+       needed at the bursts), because the arbiter no longer requested lines
+       that the core had already missed. A stronger stimulus for that test
+       was not found in time, so the fix was left out.
    * - Detached lines
      - A late advance sets the run-ahead count to zero while the events of
        the detached lines still arrive and lower it again. The stream engine now keeps an exact
