@@ -1592,8 +1592,7 @@ stream on, rather than starting one, is credited in the same way.
 The figures of the range-scan run at seed 702 are listed below. The first
 two rows are ``make accept`` with the lookahead left to the throttle, with
 and without the L1, and the others are ``make curve`` with the lookahead
-pinned, measured before the arbiter returned demand-rule drops as late
-(section 5.2.2). Causes are shares of all issued prefetches, so accuracy and the
+pinned. Causes are shares of all issued prefetches, so accuracy and the
 causes add up to 100%. The last column adds the lines evicted before use,
 at most 1.3%.
 
@@ -1611,22 +1610,22 @@ at most 1.3%.
      - Off path or evicted
    * - Every load, no L1
      - Throttle, mean 6.3
-     - 78.6%
-     - 68.7%
-     - 8.1%
-     - 14.9%
-     - 6.4%
-     - 0.8%
-     - 1.1%
+     - 77.4%
+     - 67.9%
+     - 8.9%
+     - 15.6%
+     - 5.8%
+     - 0.9%
+     - 0.9%
    * - L1 misses
-     - Throttle, mean 7.0
-     - 75.8%
-     - 65.9%
-     - 7.1%
-     - 18.3%
-     - 5.9%
-     - 1.5%
-     - 1.3%
+     - Throttle, mean 7.1
+     - 76.7%
+     - 67.3%
+     - 7.5%
+     - 16.8%
+     - 5.6%
+     - 1.4%
+     - 1.4%
    * - L1 misses
      - 1
      - 39.6%
