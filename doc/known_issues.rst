@@ -82,23 +82,24 @@ line gives the test, what it shows and the reason.
        IDs at peak. It left top/0/r5_latency failing and was withdrawn
        (design review, section 9). This is the second attempt at the figure.
    * - make synth
-     - The whole default build has not been timed as one block with the
-       stream engine in it. Mapped with one module per context, ``dpf_str``
-       was stopped at the 5,400-second wall-time limit after 1,577 seconds
-       of processor time on a machine loaded by other runs. With its 64
-       contexts mapped once as a sub-unit it maps in 1,098 processor
-       seconds, but it was not buffered and linked in the same run. Without
-       it, the linked block (index cache included, which now maps in about
-       4.5 processor minutes) meets 2.5 ns by 101.6 ps with no failing
-       endpoint, on paths inside the combiner's write-queue order logic (71
-       stages) and the index arrays. Timed alone against the port budgets,
-       ``dpf_hwc`` missed by 42.4 ps at 14 endpoints on the record selector
-       (``maint_i.inv_all`` to ``rec_ready_o``). The selector now ranks the
-       cores in logarithmic depth (proved equal to the old one by a SAT
-       miter at 4, 8 and 16 cores), but the block has not been synthesized
-       again since. The stream engine's paths, which missed by 370.4 ps in
-       an earlier run, are therefore untimed. This is the second attempt at
-       the clock.
+     - The whole default build, linked as one block and timed at the slow
+       corner without placement or wire parasitics, misses 2.5 ns by
+       583.3 ps at 97,151 of 359,142 endpoints. The failing endpoints lie in
+       three units. In ``dpf_pfq`` (4,723 failing, worst -583.3 ps) every
+       worst path starts at one flop of ``dpf_str``, runs through an
+       eight-level buffer tree (590 ps), a serial chain of 16 five-input AND
+       gates (820 ps), a fan-out to the 64 contexts and a context's offer,
+       into the arbiter's selection stage (950 ps). In ``dpf_str`` (92,076
+       failing, nearly every flop of the contexts, worst -322.5 ps) the same
+       chain fans out to the context state. In ``dpf_pbuf`` 352 endpoints
+       fail by up to 121.3 ps, and these paths were not analysed. The
+       stream engine's choice was cut into two registered stages and the
+       admission and write-queue paths were fixed, but the chain and the
+       arbiter's combinational take of an offer remain. The index cache now
+       maps as sub-units (arrays and update queues mapped once) in about 4.5
+       processor minutes and meets timing with +160.7 ps, and the combiner
+       meets it with +227.8 ps. This is the second attempt at the clock, so
+       the miss is listed here.
 
    * - make gls
      - The synthesized netlist of build 1 (1,430,344 ASAP7 cells with
