@@ -1592,7 +1592,7 @@ stream on, rather than starting one, is credited in the same way.
 The figures of the range-scan run at seed 702 are listed below. The first
 two rows are ``make accept`` with the lookahead left to the throttle, with
 and without the L1, and the others are ``make curve`` with the lookahead
-pinned. Causes are shares of all issued prefetches, so accuracy and the
+pinned, measured on an earlier revision. Causes are shares of all issued prefetches, so accuracy and the
 causes add up to 100%. The last column adds the lines evicted before use,
 at most 1.3%.
 
@@ -1609,23 +1609,23 @@ at most 1.3%.
      - Behind core
      - Off path or evicted
    * - Every load, no L1
-     - Throttle, mean 6.3
-     - 77.4%
-     - 67.9%
-     - 8.9%
-     - 15.6%
-     - 5.8%
-     - 0.9%
-     - 0.9%
-   * - L1 misses
-     - Throttle, mean 7.1
-     - 76.7%
+     - Throttle, mean 6.2
+     - 77.5%
      - 67.3%
-     - 7.5%
-     - 16.8%
-     - 5.6%
+     - 8.8%
+     - 15.7%
+     - 6.0%
+     - 0.9%
+     - 1.3%
+   * - L1 misses
+     - Throttle, mean 6.9
+     - 75.7%
+     - 66.4%
+     - 7.6%
+     - 17.4%
+     - 5.4%
      - 1.4%
-     - 1.4%
+     - 1.8%
    * - L1 misses
      - 1
      - 39.6%

@@ -42,20 +42,27 @@ line gives the test, what it shows and the reason.
    * - top/0/accept_scan (make accept)
      - Accuracy. The 16-core range-scan trace, passed through each core's L1
        model (section 13.1 of the interface specification), in hinted mode
-       at 1/4 sampling (seed 702) covered 76.7% of recurring misses against
-       70% and reached 67.3% accuracy against 75%. No pinned lookahead
-       reaches the target (``make curve``), the best being 68.0% at
-       lookahead 6 with 75.1% coverage, and the throttle as shipped holds
-       the lookahead between 4 and 8. Most of the loss is streams that run
-       past the end of a recorded scan (14.7% of issued lines at lookahead
-       6), then late lines (9.6%). Of the unused lines, 1,207 of 2,490 were
-       nine or more lines into a stream started or advanced by a later leaf.
-       Three policy attempts before the trace change gave 67.1%, 65.2% and
-       67.9%. Reaching 75% probably needs a scan-boundary mark in the
-       history or a choice among several pointers.
+       at 1/4 sampling (seed 702) covers 75.7% of recurring misses against
+       70% and reaches 66.4% accuracy against 75%. The largest loss is
+       streams that run past the end of the current scan (17.4% of issued
+       lines), then late lines (7.6%) and lines issued while another core
+       held them or had them in flight (5.4%). No pinned lookahead reached
+       the target on an earlier revision (``make curve``), the best being
+       68.0% at lookahead 6 with 75.1% coverage, and the throttle holds the
+       lookahead between 4 and 8. Three policy attempts before the trace
+       change gave 67.1%, 65.2% and 67.9%, and the L1 filter gave 67.3%. The
+       second attempt after it, a shared fill of one read for two cores
+       (finding P6), was measured first and would have lowered accuracy, so
+       it was not built (design review, section 7). Dropping every candidate
+       whose line another core holds or has in flight would reach at most
+       71.2% and take coverage below 70%. Reaching 75% probably needs a
+       scan-boundary mark in the history or a choice among several
+       pointers. The report's split of unused lines also lists 21.6% of
+       issued lines as held by the model at the end, which overlaps the
+       causes above and is not understood.
    * - top/0/accept_scan_unfiltered (make accept)
      - The same trace with every load at the ports, kept to show the change
-       of trace. 77.4% coverage and 67.9% accuracy (seed 702).
+       of trace. 77.5% coverage and 67.3% accuracy (seed 702).
    * - top/0/saturation (make accept) and top/0/saturation_short
      - Target two prefetch issues and four records per cycle with no drop
        other than sampling decisions. The recurring trace (every core
@@ -208,9 +215,9 @@ fixed.
        of the interface specification states their outcomes. P6 is a
        consequence of the rule that no line has two prefetches in flight. A
        shared fill of one read for both cores was measured on the range-scan
-       trace (``make accept``, line accept_scan). Of 468 candidates dropped
-       for another core's read, 117 would have been hit, so accuracy would
-       fall from 66.5% to 65.7% while coverage rose from 76.2% to 78.0%. It
+       trace (``make accept``, line accept_scan). In that run, of 468
+       candidates dropped for another core's read, 117 would have been hit,
+       so accuracy would fall from 66.5% to 65.7% while coverage rose from 76.2% to 78.0%. It
        was not built (design review, section 7). P7 and P16 let a stream
        that has left the demand's path issue two lines beyond its depth for
        each detached line the demand finds, and one for each line taken
