@@ -272,19 +272,20 @@ fixed.
    * - CI run time
      - CI runs test, lint, elab, coverage, formal and mutants in one make with
        one job per core (``CI_JOBS`` overrides it). A clean-clone run of this
-       revision with an empty HOME and eight jobs took 30 minutes and 153 CPU
-       minutes, while another CI run shared the machine, so about 77 minutes
-       on two cores. A run of the revision before this one's new tests, with
-       three jobs and less load, took 113.5 CPU minutes, so 57 to 60 minutes
-       on two cores. The two-hour limit holds, but the hour that CI must fit
-       is met only narrowly or not at all, and the half hour it aims at is
-       missed. The largest items are the mutant builds (about 25 CPU
-       minutes), the top-level tests at builds 0 and 2, the four top-level
-       builds (6 to 8 minutes each at -O0, since -O1 did not finish one
-       generated file in 10 minutes) and the combiner's bounded proof. No
-       test was shortened, because every top-level test stops soon after its
-       case and about half of each build-0 and build-2 test is the
-       invalidate-all that clears the table.
+       revision with an empty HOME and eight jobs took 29 minutes and 182
+       CPU minutes (user 10,365 s and system 548 s), so about 91 minutes on
+       two cores. The two-hour limit holds, but the hour that CI must fit is
+       missed, and so is the half hour it aims at. The growth since the
+       revision before (153 CPU minutes) is the new top-level tests of the
+       specification, the register test with a long read latency and the
+       unit testbench of the index at one context per core. The largest
+       items are the mutant builds (about 25 CPU minutes), the top-level
+       tests at builds 0 and 2, the four top-level builds (6 to 8 minutes
+       each at -O0, since -O1 did not finish one generated file in 10
+       minutes) and the combiner's bounded proof. No test was shortened,
+       because every top-level test stops soon after its case and about half
+       of each build-0 and build-2 test is the invalidate-all that clears
+       the table.
    * - Stream engine area
      - Each stream keeps three history lines (36 addresses) in flops, sized
        for an AXI read latency of 80 cycles, which about doubles a context
