@@ -626,13 +626,13 @@ module dpf_idx
   end
 
   if (Spc < 2) begin : g_single_context
-    a_start_alone :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start_o.valid |-> !(trig_rsp_o[0].valid && trig_rsp_o[0].hit &&
-                          trig_rsp_o[0].core == start_o.core) &&
-                        !(trig_rsp_o[1].valid && trig_rsp_o[1].hit &&
-                          trig_rsp_o[1].core == start_o.core))
-    else $error("dpf_idx: start sent beside an index hit of its single-context core");
+    for (genvar l = 0; l < TrigLanes; l++) begin : g_start_alone
+      a_start_alone :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        start_o.valid |-> !(trig_rsp_o[l].valid && trig_rsp_o[l].hit &&
+                            trig_rsp_o[l].core == start_o.core))
+      else $error("dpf_idx: start sent beside an index hit of its single-context core");
+    end
   end
 
   a_walk_clear :
