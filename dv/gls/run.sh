@@ -64,16 +64,45 @@ if grep -q -- '= -1;' "$out/fields/tb_gls_fields.svh"; then
 fi
 
 # ----------------------------------------------------------------------------
+# Top-level tests on the netlist in Verilator
+# ----------------------------------------------------------------------------
+
+mkdir -p "$out/top"
+: > "$out/top/tests.txt"
+for test in $tests; do
+  awk -v b="$build" -v t="$test" '$1 == b && $2 == t {$1 = ""; print}' dv/top/tests.txt >> "$out/top/tests.txt"
+  grep -q "^ *$test " "$out/top/tests.txt" || fail "$test is not a build $build test in dv/top/tests.txt"
+done
+
+begin=$SECONDS
+if verilate "$vcmd" tb_top "$out/top/obj" rtl/dpf_pkg.sv -f dv/top/files.f dv/gls/dpf_top.sv \
+     "$netlist" "${cell_models[@]}" "${macro_models[@]}" --top-module tb_top -GBuild="$build" +define+DPF_GATE_LEVEL \
+     > "$out/top/build.log" 2>&1; then
+  echo "gls: Verilator build [$verilate_time, $((SECONDS - begin)) s]"
+  "$(dirname "$0")/../run_list.sh" "$out/top/tests.txt" "$out/top/obj/tb_top" "$out/top" "$rflags" gls/top \
+    || status=1
+else
+  tail -40 "$out/top/build.log"
+  echo "FAIL gls/top: Verilator build of the netlist failed [$((SECONDS - begin)) s]"
+  status=1
+fi
+
+# ----------------------------------------------------------------------------
 # Reset from unknown state in Icarus
 # ----------------------------------------------------------------------------
 
 # Icarus cannot honour some specify paths of the flop models, which hold no
-# function, so those warnings are left out of a failing build's log
+# function, so those warnings are left out of a failing build's log. The
+# compile is held to GLS_ICARUS_MB of memory, because it takes about 15 kB per
+# cell instance and would otherwise push the layout runs out of memory.
 mkdir -p "$out/icarus"
+limit_mb=${GLS_ICARUS_MB:-12000}
 begin=$SECONDS
-if iverilog -g2012 -o "$out/icarus/tb_gls.vvp" -I "$out/fields" -s tb_gls \
-   "${cell_models[@]}" dv/gls/tb_gls.sv "$netlist" "${macro_models[@]}" > "$out/icarus/build.log" 2>&1; then
-  echo "gls: Icarus build [$((SECONDS - begin)) s]"
+if (ulimit -v $((limit_mb * 1024))
+    /usr/bin/time -f "%M" -o "$out/icarus/build.peak" iverilog -g2012 -o "$out/icarus/tb_gls.vvp" \
+      -I "$out/fields" -s tb_gls "${cell_models[@]}" dv/gls/tb_gls.sv "$netlist" "${macro_models[@]}" \
+      > "$out/icarus/build.log" 2>&1); then
+  echo "gls: Icarus build [$((SECONDS - begin)) s, $(($(tail -1 "$out/icarus/build.peak") / 1024)) MB peak]"
   start=$(child_cpu)
   begin=$SECONDS
   timeout "${GLS_TIMEOUT:-7200}" vvp -n "$out/icarus/tb_gls.vvp" > "$out/icarus/run.log" 2>&1
@@ -88,29 +117,8 @@ if iverilog -g2012 -o "$out/icarus/tb_gls.vvp" -I "$out/fields" -s tb_gls \
   fi
 else
   grep -v "sorry: ifnone" "$out/icarus/build.log" | tail -20
-  echo "FAIL gls/reset_known: Icarus build failed [$((SECONDS - begin)) s]"
+  echo "FAIL gls/reset_known: Icarus build failed within $limit_mb MB [$((SECONDS - begin)) s]"
   status=1
 fi
-
-# ----------------------------------------------------------------------------
-# Top-level tests on the netlist in Verilator
-# ----------------------------------------------------------------------------
-
-mkdir -p "$out/top"
-: > "$out/top/tests.txt"
-for test in $tests; do
-  awk -v b="$build" -v t="$test" '$1 == b && $2 == t {$1 = ""; print}' dv/top/tests.txt >> "$out/top/tests.txt"
-  grep -q "^ *$test " "$out/top/tests.txt" || fail "$test is not a build $build test in dv/top/tests.txt"
-done
-
-begin=$SECONDS
-if ! verilate "$vcmd" tb_top "$out/top/obj" rtl/dpf_pkg.sv -f dv/top/files.f dv/gls/dpf_top.sv \
-     "$netlist" "${cell_models[@]}" "${macro_models[@]}" --top-module tb_top -GBuild="$build" +define+DPF_GATE_LEVEL \
-     > "$out/top/build.log" 2>&1; then
-  tail -40 "$out/top/build.log"; fail "Verilator build of the netlist failed"
-fi
-echo "gls: Verilator build [$verilate_time, $((SECONDS - begin)) s]"
-"$(dirname "$0")/../run_list.sh" "$out/top/tests.txt" "$out/top/obj/tb_top" "$out/top" "$rflags" gls/top \
-  || status=1
 
 exit $status
