@@ -19,7 +19,7 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 set input_delay_max  [expr {0.20 * $clk_period}]
 
 # An input changes no earlier than a neighbour's flop can switch and its wire
-# carry the change at the fast corner, taken as 50 ps after the edge.
+# carry the change at the fast corner, taken as 50 ps after its clock.
 set input_delay_min  [expr {0.02 * $clk_period}]
 
 # An output feeds the input logic of the receiving unit and its setup, over
@@ -31,12 +31,18 @@ set output_delay_max [expr {0.20 * $clk_period}]
 # The negative value turns the allowance into a hold requirement.
 set output_delay_min [expr {-0.02 * $clk_period}]
 
+# The flops on both sides of a port hang from the block's one clock tree, so
+# the port delays are referred to the clock at one of this design's own
+# flops. Once a unit's tree is built in layout, a neighbour's launch and
+# capture then come one insertion delay after the edge, at each corner,
+# as its own flops do. With ideal clocks the reference adds nothing.
 set data_inputs [all_inputs -no_clocks]
+set clock_ref   [lindex [all_registers -clock_pins] 0]
 
-set_input_delay  -clock clk -max $input_delay_max  $data_inputs
-set_input_delay  -clock clk -min $input_delay_min  $data_inputs
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+set_input_delay  -clock clk -reference_pin $clock_ref -max $input_delay_max  $data_inputs
+set_input_delay  -clock clk -reference_pin $clock_ref -min $input_delay_min  $data_inputs
+set_output_delay -clock clk -reference_pin $clock_ref -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -reference_pin $clock_ref -min $output_delay_min [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Reset
