@@ -141,9 +141,9 @@ Each core c has three request ports and one response port, listed below. The
 
 The lookup, retire and hint ports never stall. Their ``ready`` outputs are low
 while the block is in reset and for the three cycles after (section 7), and
-high in every other cycle. Every lookup handshaked in cycle t is answered in cycle t+2 with
-``lookup_rsp_o.valid`` high, whether it hits or misses. ``valid`` is high in no
-other cycle. On a miss ``data`` is don't-care.
+high in every other cycle. Every lookup handshaked in cycle t is answered in
+cycle t+2 with ``lookup_rsp_o.valid`` high, whether it hits or misses.
+``valid`` is high in no other cycle. On a miss ``data`` is don't-care.
 
 3.3 Snoop port
 --------------
@@ -164,7 +164,8 @@ The home node sends invalidating snoops on the port listed below.
    * - snoop_ready_o
      - out
      - 1
-     - Same rule as the core ports: low only in reset and the cycle after.
+     - Accepted when high. Low in reset and for the three cycles after it
+       (section 7), like the core ports, and high in every other cycle.
    * - snoop_ack_o
      - out
      - 1
@@ -213,10 +214,28 @@ dropped.
 3.5 AXI4 metadata manager
 -------------------------
 
-The block is an AXI4 manager with a 256-bit data bus and 46-bit addresses. It
-uses the channels and fields listed below. It drives ``size`` = 5 (32 bytes),
-``burst`` = INCR, ``cache`` = 0011 and ``prot`` = 000, and all write strobes
-high. It never uses locked or exclusive access.
+The block is an AXI4 manager with a 256-bit data bus and 46-bit addresses,
+on the two ports listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - axi_req_o
+     - out
+     - axi_req_t
+     - aw_valid, aw, w_valid, w, b_ready, ar_valid, ar, r_ready.
+   * - axi_rsp_i
+     - in
+     - axi_rsp_t
+     - aw_ready, w_ready, b_valid, b, ar_ready, r_valid, r.
+
+It drives ``size`` = 5 (32 bytes), ``burst`` = INCR, ``cache`` = 0011 and
+``prot`` = 000, and all write strobes high. It never uses locked or exclusive
+access. The channels and fields it uses are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -391,7 +410,7 @@ on-chip set comes from buckets that share the set's bits.
 5.1 Recording
 -------------
 
-A retire of core c is recorded when prefetching is initialized (section 8),
+A retire of core c is recorded when prefetching is initialized (section 7),
 ``CTRL.enable`` and ``CORE_CTRL.rec_enable`` are set, the core is not drained,
 and its mode is *always*, or *hinted* with a hint depth above zero. The hint
 depth is a nesting counter, incremented by a begin hint (saturating at 255)
@@ -786,10 +805,10 @@ outstanding at reset, as ARESETn does on AXI, while memory contents are kept.
 No transfer is outstanding across a reset.
 
 While ``rst_ni`` is low, and for three cycles after it is released (the
-synchronizer and one registered cycle), no ready output is high, ``llc_req_o`` and the AXI
-``valid`` outputs are low, and ``snoop_ack_o``, ``lookup_rsp_o.valid`` and
-``irq_o`` are low. The first cycle in which ``lookup_ready_o`` is high
-accepts a transfer.
+synchronizer and one registered cycle), no ready output is high,
+``llc_req_o`` and the AXI ``valid`` outputs are low, and ``snoop_ack_o``,
+``lookup_rsp_o.valid`` and ``irq_o`` are low. The first cycle in which
+``lookup_ready_o`` is high accepts a transfer.
 
 After reset, recording and prefetching stay off until software has
 programmed the rings and the table and an invalidate-all has completed
@@ -1230,10 +1249,10 @@ HIST_STARVED counts cycles, not streams. A cycle is counted once when any
 stream of the core is active, holds no queued address, has a history read in
 progress (from the cycle the read is queued until its answer returns to the
 stream), and whose counts would let it offer an address (section 5.2). A
-stream held by its counts is not starved. A new stream whose first confirmation comes before
-its first history line is answered is counted from that confirmation until
-the answer, and a stream that trails its core is counted whenever its queue
-runs dry before its next line is answered.
+stream held by its counts is not starved. A new stream whose first
+confirmation comes before its first history line is answered is counted
+from that confirmation until the answer, and a stream that trails its core
+is counted whenever its queue runs dry before its next line is answered.
 
 A history read of a ring is in progress from the cycle the stream engine
 queues it until its answer returns to the stream, whether it waits in the
@@ -1590,11 +1609,11 @@ stream on, rather than starting one, is credited in the same way.
 -----------------------
 
 The figures of the range-scan run at seed 702 are listed below. The first
-two rows are ``make accept`` with the lookahead left to the throttle, with
-and without the L1, and the others are ``make curve`` with the lookahead
-pinned, measured on an earlier revision. Causes are shares of all issued prefetches, so accuracy and the
-causes add up to 100%. The last column adds the lines evicted before use,
-at most 1.3%.
+two rows are ``make accept`` with the lookahead left to the throttle, without
+and with the L1, and the others are ``make curve`` with the lookahead
+pinned, measured on an earlier revision. Causes are shares of all issued
+prefetches, so accuracy and the causes add up to 100%. The last column adds
+the lines evicted before use, at most 1.3%.
 
 .. list-table::
    :header-rows: 1
@@ -1691,10 +1710,10 @@ at most 1.3%.
      - 2.6%
 
 The L1 removes 3,333 of the 11,173 loads of the run (30%), and the block
-issues 7,616 prefetches on the trace of misses against 11,400 on the trace
+issues 7,633 prefetches on the trace of misses against 11,400 on the trace
 of every load. Accuracy is highest with the lookahead pinned at 6, and no
 pinned lookahead reaches the 75% target. The throttle holds the lookahead
-between 4 and 8 (mean 7.1, sampled from CORE_STATUS), near that point.
+between 4 and 8 (mean 6.9, sampled from CORE_STATUS), near that point.
 Overrun beyond the end of a scan is the largest loss at every lookahead
 from 4 up, and late lines are the largest below 4.
 
