@@ -36,9 +36,9 @@ table says so and the case is in the known-issues list.
        line is free. Each pending line keeps its in-flight index, and a fill
        carrying another index is discarded.
      - unit/pbuf/r1_lookup_m1, r1_lookup_0, r1_lookup_p1, r1_snoop_m1,
-       r1_snoop_0, r1_snoop_p1, and the buffer assertion that a fill writes
-       only a line holding its own in-flight index. Pipeline Murphi model
-       (``make model``).
+       r1_snoop_0, r1_snoop_p1, and the buffer assertion ``a_fill_own_index``
+       that a fill writes only a line holding its own in-flight index.
+       Pipeline Murphi model (``make model``).
    * - R2
      - Core 0 fetched L itself, a stream prefetches L into the buffer, core 0
        upgrades L without a snoop to its own buffer, writes and evicts it,
@@ -71,9 +71,11 @@ table says so and the case is in the known-issues list.
      - LRU ages in flops, so a lookup is one read. Each bank is two 1RW
        arrays, eight accesses per cycle. Saturation held at 1/4 sampling, and
        1/2 fits.
-     - unit/idx/saturation_quarter passes with no drop.
-       unit/idx/saturation_half fails with 2 drops in 200,102 and is a known
-       issue.
+     - unit/idx/saturation_quarter passes with no drop in 100,109 sampled
+       updates. unit/idx/saturation_half fails with 1 drop in 200,102 (seed
+       28, ``make test``) and is a known issue. At the top level UPD_DROPPED,
+       like every drop counter, stays unchanged over the window of
+       top/0/saturation_short at 1/4 sampling (known issues).
    * - R5
      - Three index-hit triggers in one cycle, two triggers in one bank, or a
        core triggering in consecutive cycles with its bank all pending. The
@@ -85,9 +87,15 @@ table says so and the case is in the known-issues list.
        Ordinary issue leaves one non-pending line per bank and four in-flight
        entries. Refused triggers are counted and reported beside the latency
        maximum.
-     - unit/idx/conflict, unit/pfq/rsv_grant, unit/pfq/head_latency,
-       top/0/r5_latency, which fails on its own premise under the run-ahead
-       policy and is a known issue.
+     - unit/idx/conflict, unit/pfq/rsv_grant, unit/pfq/head_latency, and
+       top/0/r5_latency (four hits in two cycles, a same-bank pair and one
+       core triggering in three consecutive cycles at lookahead 16, with the
+       in-flight table near full). It reports the latency maximum beside the
+       index hits and REFUSED. Refused index-resident triggers are counted
+       per core only (known issues, latency figure). On this revision (seed
+       502, ``make test``) the maximum was 6 cycles over 1,588 index-hit
+       samples, with at least 116 of 128 prefetches in flight at the burst
+       lookups and 176 triggers refused.
    * - R6
      - A dependent 40-leaf chain at 60-cycle LLC latency. Late, evicted,
        snooped or dropped prefetches never return to the stream, so its count
@@ -102,7 +110,7 @@ table says so and the case is in the known-issues list.
        cycle against 0.33 needed. The write queue fills and records drop.
      - Major
      - A burst carries every complete queued line of an aligned four-line
-       group. 64-line write queue.
+       group. 64-line write queue, enlarged to 112 lines by the fix of D4.
      - unit/hwc/saturation_b60, saturation_b60_c16, saturation_b120,
        saturation_b120_c16.
    * - R8
@@ -113,7 +121,8 @@ table says so and the case is in the known-issues list.
      - The flush match is applied for its whole length at update writes,
        fill installs, lookup hits and stream allocation.
      - unit/idx/flush, unit/str/maint, unit/str/head, unit/ifl/flush,
-       top/1/r8_flush, flush_asid, flush_vmid, flush_both, flush_fill.
+       top/1/r8_flush, flush_asid, flush_vmid, flush_both, flush_fill, and
+       the stream engine's ``a_no_flushed_alloc`` assertion.
    * - R9
      - After reset the sequence restarts, a new line's write fails, and a
        pointer reads the pre-reset line with the same tag. A 32-bit sequence
@@ -239,8 +248,8 @@ tested.
        array slots on average, but 8-entry update queues overflow in bursts
        and drop about 0.4% of sampled updates.
      - Major
-     - Update queues of 16 entries. 2 drops in 200,102 remain, listed as a
-       known issue.
+     - Update queues of 16 entries. Drops remain (1 in 200,102 at seed 28,
+       ``make test``), listed as a known issue.
      - unit/idx/saturation_half.
    * - D4
      - Four records per cycle at a mean B latency of 120 cycles. With 16 cores
@@ -292,7 +301,8 @@ The run-ahead policy of section 5.2 of the interface specification was
 reviewed after it was written. The findings are listed below with the same
 columns. The arbiter's second selection stage, which moved the drop checks of
 ordinary candidates one cycle later, was added after this review and is
-covered by the review of section 5.
+covered by the review of section 5 below. Other section numbers in the
+table are those of the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -367,11 +377,11 @@ covered by the review of section 5.
      - No fix. The requirements allow no line two prefetches in flight, so
        the in-flight filter stays block-wide. Listed as a known weakness
        with its effect on the overlapping range-scan trace. A shared fill
-       of one read for both cores was measured and reviewed (section 7) and
-       not built, because it lowers accuracy on that trace.
-     - accept_scan and accept_mixed report the effect (``make accept``),
-       and accept_scan counts the candidates dropped for another core's
-       read.
+       of one read for both cores was measured and reviewed (section 7 of
+       this review) and not built, because it lowers accuracy on that trace.
+     - top/0/accept_scan and top/0/accept_mixed report the effect (``make
+       accept``), and top/0/accept_scan counts the candidates dropped for
+       another core's read.
    * - P7
      - Lines issued before a late advance are hit afterwards and lower the
        run-ahead count again, so a stream can issue more than its depth of
@@ -380,7 +390,7 @@ covered by the review of section 5.
      - Not fixed. The fix of P1 does not remove it, because an event does not
        show whether its line was issued before or after the late advance.
        Section 5.2 of the interface specification states the resulting
-       bound: each detached line that the demand finds afterwards lets a
+       bound. Each detached line that the demand finds afterwards lets a
        stream off the demand's path issue up to two lines beyond its depth,
        and the held count stops every stream at twice its lookahead.
        Removing it needs the unlinking late advance proposed for P12, which
@@ -389,7 +399,7 @@ covered by the review of section 5.
        unit/str/p1_off_path (without one) and unit/str/detach_bound (the
        held count).
    * - P8
-     - The events of an allocation cycle are not specified: the head-path
+     - The events of an allocation cycle are not specified. The head-path
        request of the first successor could count as an arbiter take, and a
        queue match computed against the previous occupant could act on the
        new stream.
@@ -410,7 +420,7 @@ covered by the review of section 5.
        The demand-miss rule suppresses the request, X has left the queue, and
        the lookup matches nothing, so the correct stream takes a mismatch.
      - Minor
-     - Not fixed. Section 5.2 states the outcome: a lookup handshaked in the
+     - Not fixed. Section 5.2 states the outcome. A lookup handshaked in the
        take cycle or later matches no queue, raises the mismatch count and
        can be a trigger, and the candidate is then dropped by the demand rule
        and returned as dropped. A taken address can wait in the arbiter for
@@ -439,14 +449,16 @@ covered by the review of section 5.
 5 Review of the detaching late advance and the arbiter's second stage
 =====================================================================
 
-The run-ahead policy of section 5.2, as revised by the fixes of P1 and P5,
-was reviewed again together with the arbiter's second selection stage and
-the preference of buffer replacement for lines of reallocated streams. The
+The run-ahead policy of section 5.2 of the interface specification, as
+revised by the fixes of P1 and P5, was reviewed again together with the
+arbiter's second selection stage and the preference of buffer replacement
+for lines of reallocated streams. The
 review read the requirements and the interface specification only. Its
 findings are listed below with the same columns. P11 is fixed. P8, P15 and
 P17 to P21 are settled in the specification, and P14 was already prevented.
 P12 and P16 remain known weaknesses, and so does the part of P13 in which a
-candidate waits in the arbiter.
+candidate waits in the arbiter. Section numbers in the table are those of
+the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -484,7 +496,7 @@ candidate waits in the arbiter.
        program order, that a lookup ahead of the walk detaches the lines of
        the lookups it overtook, and that a lookup of an address it removed
        matches nothing. The held count stops the stream at twice its
-       lookahead. The proposed fix remains: a late advance would unlink the
+       lookahead. The proposed fix remains. A late advance would unlink the
        stream's issued lines and candidates as a reallocation does, and the
        addresses it removes would be kept in a short list whose matches
        count as late and as neither mismatch nor trigger. It changes the
@@ -678,9 +690,9 @@ followed by faults found while the revisions were built (T1 to T4).
        combiner proof's token and busy properties, top/1/v2_realloc,
        v2_realloc_stale, v2_realloc_held and v2_drain_move.
    * - V3
-     - A front refilled from a shared line RAM through one read port: a late
-       advance that empties the front leaves the next miss unmatched, and a
-       refill that reads the row written in the same cycle returns the old
+     - A front is refilled from a shared line RAM through one read port. A
+       late advance that empties the front leaves the next miss unmatched, and
+       a refill that reads the row written in the same cycle returns the old
        contents.
      - Major
      - No shared line RAM. Each stream keeps three lines in a 36-entry flop
@@ -696,8 +708,11 @@ followed by faults found while the revisions were built (T1 to T4).
        queue is sized for and restates the read budget. First lines go ahead
        of read-ahead in both request stages. The combiner keeps four read
        tags more than the manager's history read IDs.
-     - unit/str/v4_first_line, unit/hwc/read_budget. The manager carries the
-       budget only up to about 68 cycles (known issues).
+     - unit/str/v4_first_line (a burst of 16 triggers), unit/hwc/read_budget.
+       The saturation run with the starved-stream count at zero is
+       top/0/saturation_short, in which HIST_STARVED rises. It fails and is a
+       known issue. The manager carries the budget only up to about 68
+       cycles, a figure derived from its RTL and not measured (known issues).
    * - V5
      - Sixteen cores replaying at one miss per 4 cycles get about one issue
        per 8 cycles each, so nearly every line is late, the throttle moves
@@ -711,8 +726,8 @@ followed by faults found while the revisions were built (T1 to T4).
        reported beside them. The mixed run stays as an overload test that
        checks that every drop is counted.
      - top/0/saturation (``make accept``), top/0/saturation_short and
-       top/0/saturation_overload, unit/pfq filter counter checks. The issue
-       rate is a known issue.
+       top/0/saturation_overload, and the unit/pfq model's check of the four
+       FILT counters in every test. The issue rate is a known issue.
    * - T1
      - Timing was judged unit by unit, so paths that cross units were never
        timed end to end, and the trigger path across the stream engine, the
@@ -769,7 +784,8 @@ requirements, the interface specification and the coherence model. It was
 not built.
 
 The measurement is the accept_scan line of ``make accept`` (seed 702), run
-alone on this revision with the testbench reading the arbiter's drop checks.
+alone on an earlier revision with the testbench reading the arbiter's drop
+checks.
 The run issued 7,664 prefetches and 5,093 were hit, for 66.5% accuracy and
 76.2% coverage. The arbiter dropped 1,277 candidates as in flight
 (FILT_INFLIGHT, 39 to 150 per core) and 715 as held (FILT_HELD). Of the
@@ -788,7 +804,17 @@ and coverage rise to 79.0%. Kills avoided by the extra hits are not counted
 in these figures. The shared fill therefore cannot raise accuracy
 by a few percent, and it was not built.
 
-The cheaper changes in the buffer and the arbiter do no better on this run.
+The same line on this revision (``make accept``, seed 702) issued 7,633
+prefetches, of which 5,069 were hit (66.4% accuracy, 75.7% coverage). It
+dropped 328 candidates for another core's read. A second install would have
+been hit for 94 of them, 130 were hit in a copy that the core prefetched for
+itself later, and 104 were never looked up, so joins would lower accuracy to
+65.9% and raise coverage to 77.2%. 3,685 prefetches were issued while another
+core held the line or had it in flight, and 2,261 of them were hit (61.4%,
+against 71.1% for the others).
+
+The cheaper changes in the buffer and the arbiter do no better on the earlier
+run.
 The testbench finds 1 prefetch evicted before its lookup, so no replacement
 order can recover more than that. 3,731 prefetches were issued while another
 core held the line or had it in flight, and 2,291 of them were hit (61.4%,
@@ -925,6 +951,7 @@ of section 12 of the interface specification (``make model``).
 The faults below were found while the HIST_STARVED counter was mapped and
 while the top-level tests were extended from the interface specification
 alone. Each was a fault of the specification or of a test, not of the RTL.
+Section numbers in the table are those of the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -994,14 +1021,16 @@ alone. Each was a fault of the specification or of a test, not of the RTL.
 The saturation trace showed each core's four contexts reallocated every few
 triggers, before the first history line of any of them returned, and every
 first successor dropped by the demand rule. A trigger advance was therefore
-reviewed, built and measured: a trigger whose index entry points into the
-history that a stream of its core holds or reads moves that stream instead
-of taking a context. It raised top/0/saturation_short only from 0.095 to
-0.105 issues per cycle (seed 703) and left top/0/r5_latency failing, so it
-was withdrawn and the block does not contain it. The review of failing
-cases made before its RTL is kept below. Rows A11 to A14 were found while it
-was built. The tests and assertions named in the last column were written
-with the change and were withdrawn with it.
+reviewed, built and measured. With it, a trigger whose index entry points
+into the history that a stream of its core holds or reads moves that stream
+instead of taking a context. It raised top/0/saturation_short (``make
+test``) only from 0.095 to 0.105 issues per cycle (seed 703) and left
+top/0/r5_latency failing, so it was withdrawn and the block does not contain
+it. The review of failing cases made before its RTL is kept below. Rows A11
+to A14 were found while it was built. The tests, assertions and runs named
+in the last column were written or made with the change and were withdrawn
+with it. None of the unit/str tests named there is in the test lists, and no
+test of this revision covers these findings.
 
 .. list-table::
    :header-rows: 1
@@ -1011,7 +1040,7 @@ with the change and were withdrawn with it.
      - Failing case
      - Severity
      - Fix or reason for none
-     - Test or run
+     - Test or run of the withdrawn change
    * - A1
      - Stream 4 has three of four mismatches, and an unmatched miss reaches
        it in the cycle a trigger advances it, or a stale answer of stream 4
