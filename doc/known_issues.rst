@@ -10,8 +10,9 @@ Downpour-PF Known Issues
 ==================================
 
 Each test below is in a test list marked ``known-fail``. It runs, and its
-failure is reported without failing ``make test`` or ``make accept``. Each
-line gives the test, what it shows and the reason.
+failure is reported without failing ``make test`` or ``make accept``. The
+last two rows are sign-off targets of make that miss their requirement. Each
+line gives the test or target, what it shows and the reason.
 
 .. list-table::
    :header-rows: 1
@@ -21,11 +22,12 @@ line gives the test, what it shows and the reason.
      - Issue
    * - unit/idx/saturation_half
      - Review finding R4 at 1/2 sampling. One update and two hitting triggers
-       per cycle for 100,000 cycles drop 1 to 2 of 200,102 sampled updates
-       with 16-entry update queues per bank. The target is zero. In the drop
-       traced at seed 28, one array received 17 updates in 20 cycles while
-       triggers took it in 10 of them. A queue model of one bank gives about
-       5 drops per 100,000 cycles at 16 entries, 0.02 at 24 and 6e-5 at 32,
+       per cycle for 100,000 cycles drop 1 of 200,102 sampled updates at
+       seed 28 on this revision (``make test``, earlier revisions gave 1 to
+       2), with 16-entry update queues per bank. The target is zero. In the
+       drop traced at seed 28, one array received 17 updates in 20 cycles while
+       triggers took it in 10 of them. A queue model of one bank gives about 5
+       drops per 100,000 cycles at 16 entries, 0.02 at 24 and 6e-5 at 32,
        and at 1/4 sampling, the rate of the saturation run, about 3e-12 per
        update at 16. A 32-entry queue passed this test and a second seed, but
        it adds 27 kbit of flops (four pushes and four pops per cycle keep it
@@ -55,7 +57,8 @@ line gives the test, what it shows and the reason.
        (finding P6), was measured first and would have lowered accuracy, so
        it was not built (design review, section 7). Dropping every candidate
        whose line another core holds or has in flight would reach at most
-       71.2% and take coverage below 70%. Reaching 75% probably needs a
+       71.2% on an earlier revision (71.1% on this one) and take coverage
+       below 70%. Reaching 75% probably needs a
        scan-boundary mark in the history or a choice among several
        pointers. The report's split of unused lines also lists 21.6% of
        issued lines as held by the model at the end, which overlaps the
@@ -64,30 +67,30 @@ line gives the test, what it shows and the reason.
      - The same trace with every load at the ports, kept to show the change
        of trace. 77.5% coverage and 67.3% accuracy (seed 702).
    * - top/0/saturation (make accept) and top/0/saturation_short
-     - Target two prefetch issues and four records per cycle with no drop
-       other than sampling decisions. The recurring trace (every core
-       replays chains recorded by other cores, a lookup and a retire every 4
-       cycles per core, throttle pinned at lookahead 16 and 1/4 sampling)
-       presents 4.00 records per cycle with every drop counter unchanged over
-       the window, but issues 0.095 prefetches per cycle with no cycle of two
-       issues (top/0/saturation_short, seed 703, 1,000-cycle window). Nearly
-       every lookup becomes a trigger, each core's four contexts are
+     - Target two prefetch issues and four records per cycle with no drop other
+       than sampling decisions. The recurring trace (every core replays chains
+       recorded by other cores, a lookup and a retire every 4 cycles per core,
+       throttle pinned at lookahead 16 and 1/4 sampling) presents 4.00 records
+       per cycle with every drop counter unchanged over the window, but issues
+       0.095 prefetches per cycle with no cycle of two issues
+       (top/0/saturation_short of ``make test``, seed 703, 1,000-cycle window).
+       Nearly every lookup becomes a trigger, each core's four contexts are
        reallocated every few triggers before the first history line of any
-       returns, and FILT_DEMAND shows that the first successors are dropped
-       by the demand rule, because the core looks the successor up 4 cycles
-       after the trigger, before the first prefetch can be valid in cycle 5.
-       A stream that starts level with its core therefore never gets ahead
-       of it. HIST_STARVED rose by 4,461 over the cores (213 to 309 per core)
-       in the window while 3,702 streams started and 3,677 were killed, so
-       the test's check that it stays unchanged fails as well. A second
-       attempt let a trigger move a stream whose history holds its pointer
-       and exempted streams with nothing queued from mismatches. Stream
-       kills fell from 3,557 to 2, but the issue rate rose only to 0.105,
-       because consecutive triggers of a core point into the rings of
-       different replaying cores, so nearly every index hit still took a
-       context, and the new streams' first reads held all 24 history read
-       IDs at peak. It left top/0/r5_latency failing and was withdrawn
-       (design review, section 9). This is the second attempt at the figure.
+       returns, and FILT_DEMAND shows that the first successors are dropped by
+       the demand rule, because the core looks the successor up 4 cycles after
+       the trigger, before the first prefetch can be valid in cycle 5. A stream
+       that starts level with its core therefore never gets ahead of it.
+       HIST_STARVED rose by 4,461 over the cores (213 to 309 per core) in the
+       window while 3,702 streams started and 3,677 were killed, so the test's
+       check that it stays unchanged fails as well. A second attempt let a
+       trigger move a stream whose history holds its pointer and exempted
+       streams with nothing queued from mismatches. Stream kills fell from
+       3,557 to 2, but the issue rate rose only to 0.105, because consecutive
+       triggers of a core point into the rings of different replaying cores, so
+       nearly every index hit still took a context, and the new streams' first
+       reads held all 24 history read IDs at peak. It left top/0/r5_latency
+       failing and was withdrawn (design review, section 9). This is the second
+       attempt at the figure.
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by
@@ -122,10 +125,10 @@ line gives the test, what it shows and the reason.
        an unknown enable as low, so an unknown enable at those macros is
        not seen.
 
-2 Features not built
-====================
+2 Sign-off not complete
+=======================
 
-The following parts of the specification are not built yet.
+The following parts of the sign-off are incomplete, or carry a caveat.
 
 .. list-table::
    :header-rows: 1
@@ -150,11 +153,14 @@ The following parts of the specification are not built yet.
        bounded at depth 20 (smtbmc with bitwuzla). A local answer for the
        line of one tracked record carries the recorded address, an answer to
        a read sent after the record was taken includes it, a read outside the
-       window or for a core that is not built is stale, and no memory read of
-       the line is sent before its write burst. Not proved: the 18k-cycle
-       bound for queued updates and installs, drains, ring resets and ring
-       wraps in the combiner, the contents of answers from memory, the
-       buffer's victim order and events, and larger sizes.
+       window or for a core that is not built is stale, a read beyond the
+       open line is answered as not yet written, every answer echoes its
+       read's line slot and sequence number, the ring reports a read in
+       progress while one is open, no memory read starts while the ring is
+       held, and no memory read of the line is sent before its write burst. Not
+       proved: the 18k-cycle bound for queued updates and installs, drains,
+       ring resets and ring wraps in the combiner, the contents of answers from
+       memory, the buffer's victim order and events, and larger sizes.
    * - Layout
      - ``make pnr`` lays out build 1 one unit at a time. ``dpf_thr`` and
        ``dpf_rec`` route with no router violation and no negative slack at
@@ -168,7 +174,8 @@ The following parts of the specification are not built yet.
        out at all. Antenna rules are not checked, because the flow has no
        antenna diode cell for ASAP7.
    * - Mutants
-     - The table holds 30 live rows and 10 rows whose lines are gone. Row 19
+     - The table of ``make mutants`` holds 30 live rows and 10 rows whose
+       lines are gone. Row 19
        left the table when the combiner's close buffer was removed, and row
        38 was drawn in its place (``draw.sh``, seed name
        combiner-rework-replacement) and is killed by unit/csr/counters.
@@ -208,39 +215,41 @@ fixed.
        setup paths is run. Every prefetch buffer is linked to the netlist of
        core 0, which differs from the others only in one snoop-mask bit. The
        enable of each index array drives its 27 RAM macros from one gate
-       until layout buffers it (882 ps in the per-unit run).
+       until layout buffers it (882 ps in the per-unit timing of ``make
+       synth``).
    * - Stream policy
-     - Findings P6, P7, P9, P10, P12, P16 and part of P13 of the reviews of
-       the run-ahead policy are not fixed (see the design review table), and section 5.2
-       of the interface specification states their outcomes. P6 is a
-       consequence of the rule that no line has two prefetches in flight. A
+     - Findings P6, P7, P9, P10, P12, P16 and part of P13 of the reviews of the
+       run-ahead policy are not fixed (design review, sections 4 and 5), and
+       section 5.2 of the interface specification states their outcomes. P6 is
+       a consequence of the rule that no line has two prefetches in flight. A
        shared fill of one read for both cores was measured on the range-scan
-       trace (``make accept``, line accept_scan). In that run, of 468
-       candidates dropped for another core's read, 117 would have been hit,
-       so accuracy would fall from 66.5% to 65.7% while coverage rose from 76.2% to 78.0%. It
-       was not built (design review, section 7). P7 and P16 let a stream
-       that has left the demand's path issue two lines beyond its depth for
-       each detached line the demand finds, and one for each line taken
-       before a late advance and dropped after it. P9 makes a lookup of an
-       address the arbiter has taken a mismatch and a trigger. P10 makes
-       misses on lines snooped ahead of the demand count towards the kill.
-       P12 lets lookups out of program order detach lines and turn removed
-       addresses into triggers, bounded by the held count at twice the
-       lookahead. P13 leaves a waiting candidate unchecked against its
-       core's misses (unit/pfq/p13_wait_lookup). A fix of P13 and P9 was
-       built and passed the unit tests, but it stopped top/0/r5_latency from
-       bringing the in-flight table near full (peak 98 of 128, at least 112
-       needed at the bursts), because the arbiter no longer requested lines
-       that the core had already missed. A stronger stimulus for that test
-       was not found in time, so the fix was left out.
+       trace (``make accept``, line accept_scan) on an earlier revision. In
+       that run, of 468 candidates dropped for another core's read, 117 would
+       have been hit, so accuracy would fall from 66.5% to 65.7% while coverage
+       rose from 76.2% to 78.0%. On this revision 94 of 328 would have been
+       hit, and accuracy would fall from 66.4% to 65.9%. It was not built
+       (design review, section 7). P7 and P16 let a stream that has left the
+       demand's path issue two lines beyond its depth for each detached line
+       the demand finds, and one for each line taken before a late advance and
+       dropped after it. P9 makes a lookup of an address the arbiter has taken
+       a mismatch and a trigger. P10 makes misses on lines snooped ahead of the
+       demand count towards the kill. P12 lets lookups out of program order
+       detach lines and turn removed addresses into triggers, bounded by the
+       held count at twice the lookahead. P13 leaves a waiting candidate
+       unchecked against its core's misses (unit/pfq/p13_wait_lookup). A fix of
+       P13 and P9 was built and passed the unit tests, but it stopped
+       top/0/r5_latency from bringing the in-flight table near full (peak 98 of
+       128, at least 112 needed at the bursts), because the arbiter no longer
+       requested lines that the core had already missed. A stronger stimulus
+       for that test was not found in time, so the fix was left out.
    * - Detached lines
-     - A late advance sets the run-ahead count to zero while the events of
-       the detached lines still arrive and lower it again. The stream engine now keeps an exact
-       count of the lines each stream holds (issues less events) and offers
-       nothing while it holds twice its lookahead or more, which an
-       assertion checks, so the excess is bounded by the lookahead rather
-       than removed. Charging the events of detached lines first stalled a
-       stream whose detached lines sat in the L1 (unit/str/p1_l1_lines).
+     - A late advance sets the run-ahead count to zero while the events of the
+       detached lines still arrive and lower it again. The stream engine now
+       keeps an exact count of the lines each stream holds (issues less events)
+       and offers nothing while it holds twice its lookahead or more, which an
+       assertion checks, so the excess is bounded by the lookahead rather than
+       removed. Charging the events of detached lines first stalled a stream
+       whose detached lines sat in the L1 (unit/str/p1_l1_lines).
    * - Latency samples of unknown index state
      - Until the latency monitor changed, top/0/random, top/0/reset_mid,
        top/2/random, top/3/random and top/3/reset_mid failed on triggers
@@ -251,18 +260,21 @@ fixed.
        first successor. Each trigger was admitted and missed the index, so
        it started no stream. A stream of the core that was already running
        then requested the trigger line and, one or two cycles later, its
-       recorded successor as ordinary issues, which section 5.2 exempts
-       from the bound. In build 2 core 0, trigger 00411dac60 at cycle 12514
-       missed the index in cycle 12518, and stream 0 requested the trigger
-       line in cycle 12523 and the successor in cycle 12524. The monitor
-       still misses an array hold whose eight cycles include a retry.
+       recorded successor as ordinary issues, which section 5.2 of the
+       interface specification exempts from the bound. In build 2 core 0,
+       trigger 00411dac60 at cycle 12514 missed the index in cycle 12518, and
+       stream 0 requested the trigger line in cycle 12523 and the successor in
+       cycle 12524. The monitor still misses an array hold whose eight cycles
+       include a retry.
    * - Chain test timing
-     - Under the run-ahead policy of section 5.2 the stream requests the
+     - Under the run-ahead policy of section 5.2 of the interface
+       specification the stream requests the
        fourth chain line of e2e_chain only when the demand hits the second,
        7 cycles after that lookup, and the core looks the fourth line up 66
        cycles after it. A fill must arrive before the lookup cycle, so an
        LLC latency of 59 or 60 cycles, within the testbench's range of 40
-       to 60, leaves the line pending, and section 5.3 makes it a miss
+       to 60, leaves the line pending, and section 5.3 of the interface
+       specification makes it a miss
        counted in LATE. The test therefore requires every chain line after
        the head to be hit or found pending, and LATE of the replaying core
        to equal the lookups of pending lines that the testbench saw. With
@@ -302,9 +314,10 @@ fixed.
        straight into the queue RAM saved 26,000 cells but lost 698 ps of
        slack and dropped records at 16 cores and 120-cycle B latency.
    * - Arbiter and buffer area
-     - Each core's buffer data takes 22 fakeregfile_32x46 macros for 16 Kbit,
-       because the platform has no two-port macro under 32 rows and two
-       full-line fills per cycle need at least 23 columns of 46 bits. The
+     - Each core's buffer data takes 22 fakeregfile_32x46 macros for 16 Kbit
+       (``make synth``), because the platform has no two-port macro under 32
+       rows and two full-line fills per cycle need at least 23 columns of 46
+       bits. The
        twelfth column of each bank is kept in flops. The arbiter's candidate
        stage still looks up kills with a 64-to-1 multiplexer per candidate.
    * - History reads through the metadata manager
@@ -312,7 +325,8 @@ fixed.
        latency of about 68 cycles, against the 80 cycles the stream engine is
        sized for. This was derived from the manager's RTL, not measured
        through it. The combiner now holds four read tags more than the
-       manager's IDs, measured at 0.366 lines per cycle alone.
+       manager's IDs, measured alone at 0.366 lines per cycle by
+       unit/hwc/read_budget (``make test``).
    * - Ring-register writes
      - A ring-register write is held with PREADY low until no history read
        of the ring is in progress, which can keep APB busy for the AXI read
@@ -363,9 +377,9 @@ fixed.
        the count of such records. A drop outside the bound (a combiner
        stalled for another reason) would be reported as an error.
    * - Review finding R5 stimulus
-     - top/0/r5_latency brings 114 to 120 of 128 prefetches in flight to
-       every trigger burst by walks of one line per 7 cycles on every core,
-       which ask for more than two issues per cycle. The streams are
+     - top/0/r5_latency (``make test``) brings 114 to 120 of 128 prefetches in
+       flight to every trigger burst by walks of one line per 7 cycles on every
+       core, which ask for more than two issues per cycle. The streams are
        therefore confirmed by lines found pending, not by hits.
    * - Counter checks
      - Every top-level test compares the counters with the testbench's
