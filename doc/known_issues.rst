@@ -72,7 +72,7 @@ line gives the test or target, what it shows and the reason.
        recorded by other cores, a lookup and a retire every 4 cycles per core,
        throttle pinned at lookahead 16 and 1/4 sampling) presents 4.00 records
        per cycle with every drop counter unchanged over the window, but issues
-       0.095 prefetches per cycle with no cycle of two issues
+       0.099 prefetches per cycle (99 issues) with no cycle of two issues
        (top/0/saturation_short of ``make test``, seed 703, 1,000-cycle window).
        Nearly every lookup becomes a trigger, each core's four contexts are
        reallocated every few triggers before the first history line of any
@@ -80,17 +80,18 @@ line gives the test or target, what it shows and the reason.
        the demand rule, because the core looks the successor up 4 cycles after
        the trigger, before the first prefetch can be valid in cycle 5. A stream
        that starts level with its core therefore never gets ahead of it.
-       HIST_STARVED rose by 4,461 over the cores (213 to 309 per core) in the
+       HIST_STARVED rose by 4,461 over the cores (213 to 325 per core) in the
        window while 3,702 streams started and 3,677 were killed, so the test's
        check that it stays unchanged fails as well. A second attempt let a
        trigger move a stream whose history holds its pointer and exempted
-       streams with nothing queued from mismatches. Stream kills fell from
-       3,557 to 2, but the issue rate rose only to 0.105, because consecutive
-       triggers of a core point into the rings of different replaying cores, so
-       nearly every index hit still took a context, and the new streams' first
-       reads held all 24 history read IDs at peak. It left top/0/r5_latency
-       failing and was withdrawn (design review, section 9). This is the second
-       attempt at the figure.
+       streams with nothing queued from mismatches. On the revision it was
+       built on, stream kills fell from 3,557 to 2, but the issue rate rose
+       only from 0.095 to 0.105, because consecutive triggers of a core point
+       into the rings of different replaying cores, so nearly every index hit
+       still took a context, and the new streams' first reads held all 24
+       history read IDs at peak. It left top/0/r5_latency failing and was
+       withdrawn (design review, section 9). This is the second attempt at the
+       figure.
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by
