@@ -1026,8 +1026,9 @@ into the history that a stream of its core holds or reads moves that stream
 instead of taking a context. It raised top/0/saturation_short (``make
 test``) only from 0.095 to 0.105 issues per cycle (seed 703, on the
 revision it was built on) and left top/0/r5_latency failing, so it was
-withdrawn and the block does not contain it. The review of failing cases made before its RTL is kept below. Rows A11
-to A14 were found while it was built. The tests, assertions and runs named
+withdrawn and the block does not contain it. The review of failing cases
+made before its RTL is kept below. Rows A11 to A14 were found while it was
+built. The tests, assertions and runs named
 in the last column were written or made with the change and were withdrawn
 with it. None of the unit/str tests named there is in the test lists, and no
 test of this revision covers these findings.
