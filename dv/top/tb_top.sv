@@ -1883,6 +1883,7 @@ module tb_top
   `include "tb_top_sat.svh"
   `include "tb_top_accept.svh"
   `include "tb_top_spec.svh"
+  `include "tb_top_audit.svh"
 
   // ==========================================================================
   // Main
@@ -2301,6 +2302,56 @@ module tb_top
     if (test_selected("spec_err_walk_write")) begin
       wait (test_started);
       test_spec_err_walk(1'b1);
+      test_ended = 1'b1;
+    end
+
+  // Reset, throttle register, recording and collision tests
+  initial
+    if (test_selected("reset_hold_outputs")) begin
+      wait (test_started);
+      test_reset_hold_outputs();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("kill_threshold")) begin
+      wait (test_started);
+      test_kill_threshold();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("sample_range")) begin
+      wait (test_started);
+      test_sample_range();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("successors_at_once")) begin
+      wait (test_started);
+      test_successors_at_once();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("record_overflow")) begin
+      wait (test_started);
+      test_record_overflow();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("drain_boundary")) begin
+      wait (test_started);
+      test_drain_boundary();
+      test_ended = 1'b1;
+    end
+
+  initial
+    if (test_selected("first_successor_pair")) begin
+      wait (test_started);
+      test_first_successor_pair();
       test_ended = 1'b1;
     end
 
