@@ -1,9 +1,9 @@
 # ============================================================================
-# config.mk : OpenROAD flow settings for one unit of build 1
+# config.mk : OpenROAD flow settings for one unit or sub-unit of build 1
 # ============================================================================
 
-# PNR_TOP names the unit. Its Cfg parameter is set to the package's SmallCfg,
-# which is build 1, so the unit needs no wrapper.
+# PNR_TOP names the unit or sub-unit. Its Cfg parameter is set to the
+# package's SmallCfg, which is build 1, so it needs no wrapper.
 PNR_TOP  ?= dpf_thr
 PNR_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
@@ -17,8 +17,13 @@ export DESIGN_NICKNAME    = $(PNR_TOP)
 
 export VERILOG_FILES      = $(addprefix $(PNR_ROOT)/,$(shell cat $(PNR_ROOT)/rtl/dpf.f))
 export VERILOG_DEFINES    = -D DPF_ASAP7_RAM
-export VERILOG_TOP_PARAMS = Cfg dpf_pkg::SmallCfg
+export VERILOG_TOP_PARAMS = Cfg dpf_pkg::SmallCfg $(PNR_PARAMS_$(PNR_TOP))
 export SDC_FILE           = $(PNR_ROOT)/syn/dpf.sdc
+
+# Other parameters of a sub-unit, as its parent sets them in build 1. The
+# four stream cores differ only in their stream base, and the first is laid
+# out.
+PNR_PARAMS_dpf_str_core = Core 0
 
 # ----------------------------------------------------------------------------
 # Synthesis

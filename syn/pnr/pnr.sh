@@ -69,6 +69,23 @@ for unit in "${units[@]}"; do
   mkdir -p "$dir"
   echo "pnr: $unit started $(date -u +%H:%M), log in $dir/flow.log"
 
+  # Slang ignores a top parameter that the module lacks, so each one named in
+  # the config must be declared by the module
+  params=$(flow "$unit" print-VERILOG_TOP_PARAMS 2> /dev/null | sed -n 's/^VERILOG_TOP_PARAMS: //p')
+  source=$(cd "$root" && grep -lE "^module $unit( |\$|#|\()" $(cat rtl/dpf.f))
+  read -ra words <<< "$params"
+  missing=()
+  [ -n "$source" ] && (( ${#words[@]} )) || missing+=("module or parameters")
+  for (( i = 0; i < ${#words[@]}; i += 2 )); do
+    grep -qE "^ *parameter +.*\b${words[i]} *=" "$root/$source" 2> /dev/null || missing+=("${words[i]}")
+  done
+  if (( ${#missing[@]} )); then
+    echo "pnr: $unit does not declare ${missing[*]}"
+    failed+=("$unit")
+    rows+=("$(printf '%-18s parameters not declared' "$unit")")
+    continue
+  fi
+
   # ----------------------------------------------------------------------------
   # Flow to the final report, then the figures of both corners
   # ----------------------------------------------------------------------------
@@ -79,12 +96,12 @@ for unit in "${units[@]}"; do
   if (( rc == 124 )); then
     echo "pnr: $unit stopped at the limit of $limit s in $(stage_of "$unit")"
     failed+=("$unit")
-    rows+=("$(printf '%-10s stopped at %s s in %s' "$unit" "$limit" "$(stage_of "$unit")")")
+    rows+=("$(printf '%-18s stopped at %s s in %s' "$unit" "$limit" "$(stage_of "$unit")")")
     continue
   elif (( rc )); then
     echo "pnr: $unit failed in $(stage_of "$unit"), see $dir/flow.log"
     failed+=("$unit")
-    rows+=("$(printf '%-10s failed in %s' "$unit" "$(stage_of "$unit")")")
+    rows+=("$(printf '%-18s failed in %s' "$unit" "$(stage_of "$unit")")")
     continue
   fi
 
@@ -95,7 +112,7 @@ for unit in "${units[@]}"; do
   if [ ! -s "$summary" ] || grep -q '^\[ERROR\|^Error' "$logs/7_dpf_check.log"; then
     echo "pnr: the check of $unit failed, see $logs/7_dpf_check.log"
     failed+=("$unit")
-    rows+=("$(printf '%-10s check failed' "$unit")")
+    rows+=("$(printf '%-18s check failed' "$unit")")
     continue
   fi
 
@@ -129,7 +146,7 @@ for unit in "${units[@]}"; do
     done
   fi
 
-  rows+=("$(printf '%-10s %7s %9.0f %6s %8s %5s %8s %9s %8s %9s %8s %9s %8s %9s %7s %7s' \
+  rows+=("$(printf '%-18s %7s %9.0f %6s %8s %5s %8s %9s %8s %9s %8s %9s %8s %9s %7s %7s' \
     "$unit" "${value[Cells]}" "$(awk -v a="${value[Cell area/um2]}" -v b="${value[Macro area/um2]}" 'BEGIN {print a + b}')" \
     "${value[Macros]}" "${value[Routed nets]}" "$drc" \
     "${value[WC setup slack/ps]}" "${value[WC setup TNS/ps]}" "${value[WC hold slack/ps]}" "${value[WC hold TNS/ps]}" \
@@ -149,11 +166,11 @@ done
 # ----------------------------------------------------------------------------
 
 {
-  echo "Build 1 units, each placed and routed alone, slacks and TNS in ps, area in um2"
+  echo "Build 1 units and sub-units, each placed and routed alone, slacks and TNS in ps, area in um2"
   echo "Area is that of the cells and macros. Time is the wall seconds of the flow's steps summed,"
   echo "memory the peak of the largest step in MB."
   echo
-  printf '%-10s %7s %9s %6s %8s %5s %8s %9s %8s %9s %8s %9s %8s %9s %7s %7s\n' \
+  printf '%-18s %7s %9s %6s %8s %5s %8s %9s %8s %9s %8s %9s %8s %9s %7s %7s\n' \
     Unit Cells Area Macros Routed DRC "WC setup" "WC TNS" "WC hold" "WC TNS" \
     "BC setup" "BC TNS" "BC hold" "BC TNS" Time Memory
   printf '%s\n' "${rows[@]}"
