@@ -35,10 +35,12 @@ field() {
   awk -v key="$2" 'index($0, key "  ") == 1 {v = substr($0, length(key) + 1); sub(/^ +/, "", v); print v}' "$1"
 }
 
-# Last stage log the flow wrote, which names the stage a stopped run reached
+# Last stage log the flow wrote, which names the stage a stopped run reached.
+# The folder is listed rather than globbed, because a stopped step renames
+# its log while the flow winds down.
 stage_of() {
   local logs=$out/$1/logs/asap7/$1/base
-  ls "$logs"/[0-9]_*.log 2> /dev/null | grep -v '/7_' | sort -V | tail -1 | xargs -r basename | sed 's/\.log$//'
+  ls "$logs" 2> /dev/null | grep -E '^[0-6]_.*\.log$' | sed 's/\(\.tmp\)\?\.log$//' | sort -uV | tail -1
 }
 
 # Wall seconds summed and the largest peak memory in MB over the flow's steps.
@@ -93,15 +95,16 @@ for unit in "${units[@]}"; do
   rc=0
   timeout "$limit" bash -c "$(declare -f flow); out=$out root=$root cores=$cores; flow $unit" \
     > "$dir/flow.log" 2>&1 || rc=$?
+  stage=$(stage_of "$unit")
   if (( rc == 124 )); then
-    echo "pnr: $unit stopped at the limit of $limit s in $(stage_of "$unit")"
+    echo "pnr: $unit stopped at the limit of $limit s in ${stage:-1_synth}"
     failed+=("$unit")
-    rows+=("$(printf '%-18s stopped at %s s in %s' "$unit" "$limit" "$(stage_of "$unit")")")
+    rows+=("$(printf '%-18s stopped at %s s in %s' "$unit" "$limit" "${stage:-1_synth}")")
     continue
   elif (( rc )); then
-    echo "pnr: $unit failed in $(stage_of "$unit"), see $dir/flow.log"
+    echo "pnr: $unit failed in ${stage:-1_synth}, see $dir/flow.log"
     failed+=("$unit")
-    rows+=("$(printf '%-18s failed in %s' "$unit" "$(stage_of "$unit")")")
+    rows+=("$(printf '%-18s failed in %s' "$unit" "${stage:-1_synth}")")
     continue
   fi
 
