@@ -31,7 +31,11 @@ RUN_FLAGS   := +verilator+rand+reset+2 +verilator+quiet
 
 # The C++ of the mutant builds goes through ccache where it is installed, with
 # the cache in the build folder, so that a mutant compiles again only the files
-# that its fault changes.
+# that its fault changes. Every file includes the model's class header
+# precompiled, so a fault that changes that header (Verilator numbers its
+# temporaries afresh) compiles every file again. For that reason a top-level
+# mutant finds nothing of its test build in the cache, and that build does not
+# go through it.
 CCACHE      := $(shell command -v ccache)
 ifneq ($(CCACHE),)
 export CCACHE_DIR     := $(abspath $(BUILD)/ccache)
