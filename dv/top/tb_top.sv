@@ -61,6 +61,15 @@ module tb_top
     while (clock_run) #1 clk = ~clk;
   end
 
+  // A reset synchronizer that starts low gives the flops behind it no falling
+  // reset edge, so the simulator resets them only at the first clock edge.
+  // Assertions stay off until that edge has passed.
+  initial begin
+    $assertoff;
+    @(negedge clk);
+    $asserton;
+  end
+
   // Cycle count moves on the falling edge so every rising-edge block sees one value
   always @(negedge clk) cycle++;
 
