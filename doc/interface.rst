@@ -1611,9 +1611,9 @@ stream on, rather than starting one, is credited in the same way.
 The figures of the range-scan run at seed 702 are listed below. The first
 two rows are ``make accept`` with the lookahead left to the throttle, without
 and with the L1, and the others are ``make curve`` with the lookahead
-pinned, measured on an earlier revision. Causes are shares of all issued
+pinned. Causes are shares of all issued
 prefetches, so accuracy and the causes add up to 100%. The last column adds
-the lines evicted before use, at most 1.3%.
+the lines evicted before use.
 
 .. list-table::
    :header-rows: 1
@@ -1647,76 +1647,76 @@ the lines evicted before use, at most 1.3%.
      - 1.8%
    * - L1 misses
      - 1
-     - 39.6%
-     - 42.7%
-     - 50.7%
-     - 3.0%
+     - 37.4%
+     - 41.5%
+     - 52.3%
+     - 2.7%
      - 2.0%
      - 0.9%
-     - 0.6%
+     - 0.7%
    * - L1 misses
      - 2
-     - 57.3%
-     - 59.1%
-     - 31.0%
-     - 5.5%
-     - 2.4%
-     - 1.2%
+     - 56.8%
+     - 59.0%
+     - 30.2%
+     - 6.1%
+     - 2.7%
+     - 1.1%
      - 0.8%
    * - L1 misses
      - 4
-     - 69.2%
-     - 66.4%
-     - 15.8%
-     - 11.4%
-     - 3.7%
+     - 68.5%
+     - 65.8%
+     - 16.5%
+     - 11.3%
+     - 3.8%
      - 1.4%
      - 1.2%
    * - L1 misses
      - 6
-     - 75.1%
-     - 68.0%
-     - 9.6%
-     - 14.7%
-     - 4.5%
-     - 1.8%
-     - 1.4%
+     - 74.9%
+     - 67.6%
+     - 8.6%
+     - 15.8%
+     - 5.1%
+     - 1.6%
+     - 1.3%
    * - L1 misses
      - 8
-     - 77.1%
-     - 65.4%
-     - 6.5%
-     - 18.8%
-     - 6.3%
-     - 1.5%
-     - 1.5%
+     - 77.2%
+     - 65.6%
+     - 5.9%
+     - 19.3%
+     - 5.8%
+     - 1.6%
+     - 1.9%
    * - L1 misses
      - 12
-     - 77.8%
-     - 60.0%
-     - 5.2%
-     - 23.9%
-     - 7.0%
-     - 1.7%
-     - 2.1%
+     - 75.0%
+     - 58.7%
+     - 5.8%
+     - 23.3%
+     - 7.5%
+     - 1.5%
+     - 3.3%
    * - L1 misses
      - 16
-     - 77.1%
-     - 56.4%
-     - 5.3%
-     - 26.4%
-     - 7.8%
-     - 1.6%
-     - 2.6%
+     - 74.7%
+     - 54.4%
+     - 5.4%
+     - 25.9%
+     - 8.9%
+     - 1.7%
+     - 3.6%
 
 The L1 removes 3,333 of the 11,173 loads of the run (30%), and the block
-issues 7,633 prefetches on the trace of misses against 11,400 on the trace
+issues 7,633 prefetches on the trace of misses against 11,478 on the trace
 of every load. Accuracy is highest with the lookahead pinned at 6, and no
 pinned lookahead reaches the 75% target. The throttle holds the lookahead
 between 4 and 8 (mean 6.9, sampled from CORE_STATUS), near that point.
 Overrun beyond the end of a scan is the largest loss at every lookahead
-from 4 up, and late lines are the largest below 4.
+from 6 up, and late lines are the largest at 4 and below.
 
 The mixed trace of every generator over 16 cores (``make accept``, seed
-704, throttle as shipped) gives 72.4% coverage and 64.2% accuracy on the
-trace of L1 misses, where the L1 removes 1,920 of 19,429 loads.
+704, throttle as shipped) gives 70.0% coverage and 62.5% accuracy on the
+trace of L1 misses, where the L1 removes 2,026 of 19,379 loads.
