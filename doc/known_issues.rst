@@ -113,18 +113,23 @@ line gives the test or target, what it shows and the reason.
        the miss is listed here.
 
    * - make gls
-     - The synthesized netlist of build 1 (1,430,344 ASAP7 cells with
-       178,370 flops and 562 RAM macros, mapped in 29 minutes) was not
-       simulated. Compiling it with the ASAP7 cell models reached 10 GB in
-       Icarus and 9.4 GB in Verilator, still growing, on a machine whose
-       24 GB were shared with other runs, and both were stopped. The reset
-       check from unknown state and the top-level test on the netlist have
-       therefore not run on it, and only a small stand-in netlist showed
-       that each stage runs and can fail. The reset check holds every input
-       idle and checks only that the 32 control outputs are known for 1,000
-       cycles after reset, not their values. The register-file models treat
-       an unknown enable as low, so an unknown enable at those macros is
-       not seen.
+     - The synthesized netlist of build 1 (1,431,036 ASAP7 cells with
+       178,502 flops and 562 RAM macros, mapped in 28 minutes) was not
+       simulated, so neither the top-level test on the netlist nor the reset
+       check from unknown state has run on it. Verilator was stopped by the
+       system at 15 GB while it elaborated the netlist, both in one piece and
+       with the largest 36 sub-units (index arrays and update queues, stream
+       contexts, buffers, history reader and write queue, filter and
+       in-flight table) marked as hierarchical blocks, because it elaborates
+       the whole design before it splits it. Icarus stopped at the 12 GB that
+       ``make gls`` allows it (``GLS_ICARUS_MB``). On the layout netlist of
+       ``dpf_csr`` Icarus takes 293 MB for 17,915 cells, about 16 kB per
+       cell, which puts build 1 near 23 GB, the size of the machine. Only a
+       small stand-in netlist has shown that each stage runs and can fail.
+       The reset check holds every input idle and checks only that the 32
+       control outputs are known for 1,000 cycles after reset, not their
+       values, and the register-file models treat an unknown enable as low.
+       This is the second attempt, so the miss is listed here.
 
 2 Sign-off not complete
 =======================
@@ -299,6 +304,12 @@ fixed.
        because every top-level test stops soon after its case and about half
        of each build-0 and build-2 test is the invalidate-all that clears
        the table.
+       A top-level mutant finds none of its test build's files in ccache,
+       because Verilator numbers its temporaries afresh and every file
+       includes the model's class header precompiled. Compiling the 20
+       files of build 1 that hold the design's evaluation at -O1 cut the
+       smoke test from 11.5 to 3.2 CPU seconds for about 110 s more compile
+       time, which is not yet part of the build.
    * - Stream engine area
      - Each stream keeps three history lines (36 addresses) in flops, sized
        for an AXI read latency of 80 cycles, which about doubles a context
@@ -430,3 +441,47 @@ fixed.
    * - Flush fills dropped
      - The flush tests do not check FILLS_DROPPED for bucket fills requested
        while a table walk runs.
+   * - Seed sweep
+     - New seeds with a new random initial state each were run before the
+       release on the unit testbenches of ``dpf_pbuf`` (310 runs), ``dpf_str``
+       (71), ``dpf_pfq`` (29) and ``dpf_idx`` (2), and in 36 top-level runs of
+       build 1 and one of build 0, with no scoreboard error, hang or
+       assertion after the first clock edge. Seven of the top-level runs
+       stopped at that edge (next row). The units ``dpf_hwc``,
+       ``dpf_ifl``, ``dpf_mif``, ``dpf_csr``, ``dpf_rec`` and ``dpf_thr``
+       and top-level builds 2 and 3 were not swept. The test lists pass no
+       ``+verilator+seed``, so every listed run starts from the same drawn
+       initial state, and only the two smoke tests draw another one.
+   * - First clock edge
+     - When the reset synchronizer's output starts low, the reset at time
+       zero gives the flops behind it no falling edge, so Verilator resets
+       them only at the first clock edge, where 11 of 16 drawn initial
+       states failed ``a_quiet_in_reset`` of ``dpf_top`` or an address
+       check of ``dpf_ram_1r1w``. The top-level testbench now holds
+       assertions off until that edge has passed. Silicon holds those flops
+       in reset from time zero. The unit testbenches were not checked for
+       the same effect.
+   * - Head drop in the allocation cycle
+     - ``dpf_str`` settles a stream head that the arbiter drops in its own
+       allocation cycle, but the arbiter reports head drops a cycle later,
+       so the branch never applies in the block (a probe counted none in
+       about 4,000 heads per unit random run). The unit testbench's
+       random_headdrop test drives such drops, which the block never makes.
+       The branch is dead logic on the allocation path.
+   * - Start slot of a reallocated stream
+     - A context reallocated in the cycle that its previous stream's history
+       read is taken chooses its start slot before that take marks the slot
+       busy, so its first line can wait a whole history read latency behind
+       the old answer. A probe counted 4 to 7 such starts in about 4,000
+       allocations per unit random run of ``dpf_str``.
+   * - Top-level checks in reset
+     - The scoreboard checks no port while ``rst_ni`` is low, and only
+       top/1/reset_hold_outputs watches the ports in reset. The reference
+       model releases a drained core on any ring-register write, where the
+       specification keeps it drained until a CORE_CTRL write with
+       rec_enable set. The invalidate-all test checks that prefetching stops
+       from the second cycle after the command, and the register test checks
+       the interrupt two cycles after a status change, each a cycle later
+       than the specification allows. A top-level test that a drain kills
+       the streams reading the drained core's ring was written but not
+       landed, so only the stream engine's unit test covers it.
