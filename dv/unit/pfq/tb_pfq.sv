@@ -2,12 +2,12 @@
 // tb_pfq.sv : Prefetch arbiter unit testbench top
 // ============================================================================
 
-// The build is chosen at run time with +CFG=default or +CFG=small, and the
-// other environment stays idle.
 module tb_pfq;
 
   import dpf_pkg::*;
 
+  // One build runs, chosen by +CFG=default or +CFG=small, and the other stays
+  // idle.
   tb_pfq_env #(
     .Cfg    (DefaultCfg),
     .EnvName("default")

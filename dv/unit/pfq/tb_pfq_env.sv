@@ -19,21 +19,20 @@ module tb_pfq_env
   localparam int FltFold = FltSetBits + Cfg.FilterTagWidth;
   localparam int ClockPeriod = 10;
 
-  // Resource rules of the arbiter, from the unit specification
+  // Arbiter resource rules
   localparam int InflightSpare = 4;
   localparam int LineSpare = 1;
   localparam int CreditSpare = 1;
   localparam int MatchFold = 16;
 
-  // Filter counters of a dropped candidate, in the order the specification
-  // gives them, the first reason that holds taking the drop
+  // Drop reasons, first match counted
   localparam int FiltInflight = 0;
   localparam int FiltHeld = 1;
   localparam int FiltRecent = 2;
   localparam int FiltDemand = 3;
   localparam int FiltReasons = 4;
 
-  // Buffer line states of the model
+  // Model line states
   localparam int LineInvalid = 0;
   localparam int LinePending = 1;
   localparam int LineValid = 2;
@@ -105,7 +104,7 @@ module tb_pfq_env
     .err_cnt_o   (err_cnt)
   );
 
-  // Each core's fill carries the data bus of its port, as at the top level
+  // Fill data per port
   always_comb begin
     for (int c = 0; c < NumCores; c++) begin
       for (int p = 0; p < NumLlcPorts; p++) begin
@@ -208,7 +207,7 @@ module tb_pfq_env
     return 1'b0;
   endfunction
 
-  // Invalid line first, else the oldest valid line, never a pending one
+  // Invalid, else oldest valid line
   function automatic int pb_choose(int core, int bank);
     int best;
     best = -1;
@@ -250,7 +249,7 @@ module tb_pfq_env
     pb_count();
   endfunction
 
-  // Lines taken by the testbench to narrow a bank
+  // Lines taken to narrow banks
   function automatic void pb_block(int core, int bank, int keep_free);
     int free_now;
     free_now = 0;
@@ -375,8 +374,8 @@ module tb_pfq_env
     return (m_iss_valid[port] && m_iss_core[port] == core) ? 1 : 0;
   endfunction
 
-  // A selected ordinary candidate in its port slot owns a credit, an entry
-  // and a line of its bank until it is issued or dropped
+  // A selected ordinary candidate in its port slot owns a credit, an entry and
+  // a line of its bank until it is issued or dropped.
   function automatic int m_slots();
     return (m_slot_valid[0] ? 1 : 0) + (m_slot_valid[1] ? 1 : 0);
   endfunction
@@ -385,7 +384,7 @@ module tb_pfq_env
     return (m_slot_valid[port] && m_slot_core[port] == core) ? 1 : 0;
   endfunction
 
-  // Filter index: XOR fold of the line, core in the top four bits
+  // Filter index fold
   function automatic int m_flt_fold(int core, line_addr_t addr);
     int fold;
     fold = 0;
@@ -440,7 +439,7 @@ module tb_pfq_env
            (m_miss_valid[core] && m_miss_addr[core] == addr);
   endfunction
 
-  // A reallocation or a kill names the stream of an ordinary candidate
+  // Stream withdrawn this cycle
   function automatic bit m_realloc(stream_id_t stream);
     for (int k = 0; k < StreamAllocLanes; k++) begin
       if (realloc[k].valid && realloc[k].stream == stream) return 1;
@@ -481,7 +480,7 @@ module tb_pfq_env
     m_stray   = 0;
   endfunction
 
-  // Reservation grants of this cycle, lane 0 first
+  // Reservation grants, lane 0 first
   function automatic void m_grants();
     int taken;
     taken = 0;
@@ -505,7 +504,7 @@ module tb_pfq_env
     end
   endfunction
 
-  // Round robin from the core after the last winner
+  // Round robin after last winner
   function automatic int m_rr_pick(bit req[NumCores]);
     for (int k = 0; k < NumCores; k++) begin
       int c;
@@ -592,7 +591,7 @@ module tb_pfq_env
       end
     end
 
-    // Slots: wait behind a head of the port or of the same core, else judged
+    // Slots wait behind heads
     for (int p = 0; p < 2; p++) begin
       int core;
       core = m_slot_core[p];
@@ -632,8 +631,7 @@ module tb_pfq_env
       end
     end
 
-    // Ordinary winners into the slots, port 0 then port 1, on this cycle's
-    // resources with the slots counted as taken
+    // Ordinary winners into slots
     for (int p = 0; p < 2; p++) begin
       port_open[p] = m_credit[p] >= m_rsv_lane[p] + (m_slot_valid[p] ? 1 : 0) + CreditSpare + 1;
     end
@@ -683,7 +681,7 @@ module tb_pfq_env
       end
     end
 
-    // Responses against the table before this cycle's allocations
+    // Responses before allocations
     for (int p = 0; p < 2; p++) begin
       int id;
       id = int'(llc_rsp[p].id);
@@ -706,7 +704,7 @@ module tb_pfq_env
       end
     end
 
-    // Buffer lines of this cycle's requests
+    // Buffer lines of requests
     for (int p = 0; p < 2; p++) begin
       if (m_iss_valid[p]) begin
         m_if_line[m_iss_id[p]] = int'(alloc_line[m_iss_core[p]][p]);
@@ -718,7 +716,7 @@ module tb_pfq_env
       end
     end
 
-    // Filter: clear wins over this cycle's inserts
+    // Filter clear beats inserts
     if (maint.inv_all) begin
       for (int s = 0; s < FltSets; s++) begin
         for (int w = 0; w < FltWays; w++) begin
@@ -754,7 +752,7 @@ module tb_pfq_env
       end
     end
 
-    // Drop events, at most one slot per core
+    // Drop events, one slot per core
     m_filt = filt_next;
     for (int c = 0; c < NumCores; c++) begin
       m_cdrop_valid[c] = 0;
@@ -1045,7 +1043,7 @@ module tb_pfq_env
   // Cycle
   // ==========================================================================
 
-  // Drive this cycle's inputs from the queues and the random knobs
+  // Inputs from queues and knobs
   task automatic drive_inputs();
     maint         = '0;
     maint.inv_all = inv_all_now || ($urandom_range(999) < rnd_inv_pct);
@@ -1118,7 +1116,7 @@ module tb_pfq_env
       end
     end
 
-    // Demand lookups: the handshake now, the buffer's registered lookup next cycle
+    // Demand lookups
     port_ready = $urandom_range(99) >= rnd_stall_pct;
     for (int c = 0; c < NumCores; c++) begin
       lookup[c] = '0;
@@ -1130,7 +1128,8 @@ module tb_pfq_env
             valid_line = 1;
           end
         end
-        // A wanted hit is reported only on a valid line, as the buffer does
+
+        // Wanted hit on valid line only
         lookup[c] = '{
             valid: 1'b1,
             addr: look_reg[c].addr,
@@ -1154,7 +1153,7 @@ module tb_pfq_env
       end
     end
 
-    // Buffer free counts as registered by the buffer
+    // Registered buffer free counts
     for (int c = 0; c < NumCores; c++) begin
       for (int b = 0; b < 2; b++) begin
         pbuf_free[c][b] = pbuf_idx_t'(pb_free[c][b]);
@@ -1175,7 +1174,7 @@ module tb_pfq_env
             llc_rsp[p].poison = $urandom_range(99) < llc_poison_pct;
             llc_rsp[p].data   = line_data(e.addr, e.id);
             if (llc_credit_early) begin
-              // Credit already returned when the request was taken
+              // Credit already returned
             end else if (llc_credit_apart) begin
               llc_credit_owed[p]++;
             end else begin
@@ -1199,7 +1198,7 @@ module tb_pfq_env
     end
   endtask
 
-  // Buffer answers to this cycle's probes and allocations
+  // Buffer answers
   function automatic void pb_answer();
     for (int c = 0; c < NumCores; c++) begin
       for (int l = 0; l < PbufProbes; l++) begin
@@ -1220,9 +1219,9 @@ module tb_pfq_env
     end
   endfunction
 
-  // Buffer, LLC and log updates at the end of the cycle
+  // End-of-cycle updates
   function automatic void env_update();
-    // Lookups that hit use their line
+    // Lookup hits use lines
     for (int c = 0; c < NumCores; c++) begin
       if (lookup[c].valid && lookup[c].hit) begin
         for (int i = 0; i < 2 * BankLines; i++) begin
@@ -1233,7 +1232,7 @@ module tb_pfq_env
       end
     end
 
-    // Fills land before this cycle's allocations take lines
+    // Fills before allocations
     for (int c = 0; c < NumCores; c++) begin
       for (int b = 0; b < 2; b++) begin
         if (fill[c][b].valid === 1'b1) begin
@@ -1333,7 +1332,7 @@ module tb_pfq_env
     m_grants();
     check_comb();
 
-    // Granted triggers come back as heads two cycles later
+    // Granted triggers become heads
     for (int l = 0; l < 2; l++) begin
       if (rsv_req[l].valid) begin
         if (rsv_gnt[l]) begin
@@ -1347,7 +1346,7 @@ module tb_pfq_env
       end
     end
 
-    // The model sees the buffer as the DUT did, before this cycle's updates
+    // The model sees the buffer as the DUT did, before this cycle's updates.
     iss_head_now = m_iss_head;
     m_step();
     env_update();
@@ -1357,7 +1356,7 @@ module tb_pfq_env
     cyc++;
   endtask
 
-  // One process runs every cycle, so the cycle body is built once
+  // One process runs every cycle, so that the cycle body is built once.
   event cycle_done;
   bit   reset_pending;
   bit   reset_offer;
@@ -1377,7 +1376,7 @@ module tb_pfq_env
           end
           rst_ni = 1'b1;
 
-          // Cycle of the release: no candidate is taken
+          // Release cycle takes nothing
           if (cand_ready !== '0) fail("candidate ready in the cycle reset is released");
           reset_pending = 0;
         end
@@ -1391,7 +1390,7 @@ module tb_pfq_env
     repeat (n) @(cycle_done);
   endtask
 
-  // Let every queue, head and response drain
+  // Drain queues and responses
   task automatic settle();
     int guard;
     guard = 0;
@@ -1482,8 +1481,7 @@ module tb_pfq_env
     return n;
   endfunction
 
-  // Filter counts of one core since the last mark, and the check that only
-  // the named reason moved
+  // Filter counts since mark
   int filt_mark[NumCores][FiltReasons];
 
   function automatic void mark_filt();
@@ -1523,7 +1521,7 @@ module tb_pfq_env
     end
   endfunction
 
-  // Issue one line into a core's buffer and let it fill
+  // Fill one line
   task automatic prefill(int core, line_addr_t addr, int stream);
     offer(core, addr, stream);
     settle();
@@ -1533,13 +1531,13 @@ module tb_pfq_env
   // Tests
   // ==========================================================================
 
-  // Grants and refusals for the buffer bank, the credits and the table
+  // Resource grants and refusals
   task automatic test_rsv_grant();
     int start;
     int core;
     core = 3 % NumCores;
 
-    // Bank with one non-pending line: one grant, then refusal until released
+    // One free line in bank
     pb_block(core, 0, 1);
     pb_count();
     run(1);
@@ -1555,7 +1553,7 @@ module tb_pfq_env
     expect_true(n_grant == 2, "grant after the reservation returned");
     run(3);
 
-    // A reserved head of core takes the line, so the next trigger is refused
+    // Reserved head takes line
     trig(0, core, 1, 40'h200, 4);
     run(3);
     trig(0, core, 1, 40'h201, 5);
@@ -1566,7 +1564,7 @@ module tb_pfq_env
     pb_count();
     run(2);
 
-    // Credits: hold returns, fill port 0 with ordinaries, then reservations
+    // Credits exhausted
     llc_credit_apart = 1;
     llc_credit_hold  = '{1, 1};
     for (int i = 0; i < 200; i++) begin
@@ -1591,7 +1589,7 @@ module tb_pfq_env
     settle();
     expect_true(m_credit[0] == Credits && m_credit[1] == Credits, "every credit returned");
 
-    // In-flight table: hold responses and fill the table with ordinaries
+    // In-flight table full
     llc_hold = '{1, 1};
     for (int i = 0; i < 200; i++) begin
       offer(i % NumCores, 40'h8000 + line_addr_t'(i), 12);
@@ -1615,7 +1613,7 @@ module tb_pfq_env
     settle();
     expect_true(m_free_count() == Entries, "every entry freed");
 
-    // Table limit on lane 1 counts the grant of lane 0 in the same cycle.
+    // The table limit on lane 1 counts the grant of lane 0 in the same cycle.
     // Credits come back when the LLC takes a request, so only the table limits.
     llc_credit_early = 1;
     llc_hold         = '{1, 1};
@@ -1647,7 +1645,7 @@ module tb_pfq_env
                 "every entry and credit back");
   endtask
 
-  // A head in cycle 4 is requested in cycle 5 ahead of ordinary candidates
+  // Head ahead of ordinaries
   task automatic test_head_latency();
     int head_cyc;
     rnd_cand_pct = 100;
@@ -1662,7 +1660,8 @@ module tb_pfq_env
       expect_true(n_grant == grants + 1, "reservation granted");
       head_cyc = cyc + 1;
       run(3);
-      // llc_req of the head is checked one cycle after head_i
+
+      // Head request one cycle later
       begin
         bit found;
         found = 0;
@@ -1679,7 +1678,7 @@ module tb_pfq_env
     settle();
   endtask
 
-  // Every core keeps a candidate present, issue shares must be equal
+  // Equal issue shares
   task automatic test_rr_fair();
     int start;
     int total;
@@ -1706,7 +1705,7 @@ module tb_pfq_env
     settle();
   endtask
 
-  // One issue per port and per core, two heads of one core allowed
+  // One issue per port and core
   task automatic test_port_core();
     int c1;
     c1 = 1 % NumCores;
@@ -1719,7 +1718,7 @@ module tb_pfq_env
                 "two heads of one core issued in one cycle");
     settle();
 
-    // Head of core 0 on port 0 blocks the ordinary of core 0, not that of core 1
+    // Head blocks own core only
     trig(0, 0, 1, 40'h5100, 32);
     run(1);
     offer(0, 40'h5101, 33);
@@ -1734,7 +1733,7 @@ module tb_pfq_env
     expect_true(count_issued(0, 40'h5101) == 1 && count_issued(c1, 40'h5102) == 1,
                 "ordinaries issued after the head");
 
-    // Two ordinaries of one core go out on two cycles
+    // Same-core ordinaries serialized
     offer(2 % NumCores, 40'h5200, 35);
     offer(2 % NumCores, 40'h5201, 36);
     settle();
@@ -1750,7 +1749,7 @@ module tb_pfq_env
       expect_true(first >= 0 && second > first, "one issue per core per cycle");
     end
 
-    // An ordinary in the slot of a head's port waits one cycle
+    // Ordinary behind head waits
     settle();
     begin
       int t;
@@ -1763,7 +1762,7 @@ module tb_pfq_env
     end
   endtask
 
-  // Each drop rule on its own
+  // Drop rules one by one
   task automatic test_drops();
     int c0;
     int c1;
@@ -1773,7 +1772,7 @@ module tb_pfq_env
     c1 = 1 % NumCores;
     c2 = 2 % NumCores;
 
-    // Filter: issued, filled, used, offered again
+    // Filter hit
     prefill(c0, 40'hA000, 40);
     look_queue[c0].push_back('{addr: 40'hA000, hit: 1'b1});
     rnd_hit_pct = 100;
@@ -1787,7 +1786,7 @@ module tb_pfq_env
                 "filter drops a recently issued line");
     expect_true(filt_moved(c0, FiltRecent, 1), "filter drop counted as recent");
 
-    // In-flight: another core's request still outstanding
+    // Other core in flight
     llc_hold = '{1, 1};
     offer(c1, 40'hA101, 42);
     run(4);
@@ -1811,7 +1810,7 @@ module tb_pfq_env
                 "line in the owner's buffer dropped");
     expect_true(filt_moved(c2, FiltHeld, 1), "buffer drop counted as held");
 
-    // Held and recently prefetched: counted once, as held
+    // Held and recent, counted held
     prefill(c0, 40'hAB0B, 58);
     expect_true(pb_probe(c0, 40'hAB0B), "prefetched line held");
     mark_filt();
@@ -1823,7 +1822,7 @@ module tb_pfq_env
     settle();
     expect_true(count_issued(c1, 40'hA202, t) == 1, "line in another core's buffer issued");
 
-    // Head and ordinary on one line in one cycle
+    // Head and ordinary, one line
     t = cyc;
     mark_filt();
     trig(0, c0, 1, 40'hA303, 46);
@@ -1834,7 +1833,7 @@ module tb_pfq_env
                 "ordinary equal to the head dropped");
     expect_true(filt_moved(c1, FiltInflight, 1), "drop equal to the head counted as in flight");
 
-    // Two ordinaries on one line in one cycle: the later winner is dropped
+    // Two ordinaries, one line
     t = cyc;
     offer(c1, 40'hA404, 48);
     offer(c2, 40'hA404, 49);
@@ -1843,7 +1842,7 @@ module tb_pfq_env
                 0, c1, 48, t) + count_dropped(0, c2, 49, t) == 1,
                 "second of two equal ordinaries dropped");
 
-    // Two heads on one line: lane 1 dropped
+    // Two heads, lane 1 dropped
     t = cyc;
     trig(0, c0, 1, 40'hA505, 50);
     trig(1, c1, 1, 40'hA505, 51);
@@ -1851,7 +1850,7 @@ module tb_pfq_env
     expect_true(count_issued(c0, 40'hA505, t) == 1 && count_dropped(1, 1, 51, t) == 1,
                 "second head on one line dropped");
 
-    // Demand miss in the same cycle as the candidate is judged
+    // Same-cycle demand miss
     t = cyc;
     mark_filt();
     offer(c1, 40'hA606, 52);
@@ -1870,7 +1869,7 @@ module tb_pfq_env
     expect_true(count_dropped(0, c1, 53, t) == 1 && count_issued(c1, 40'hA707, t) == 0,
                 "demand miss of the previous cycle drops");
 
-    // Demand miss four cycles before the request does not
+    // Demand miss four cycles before
     t = cyc;
     look_queue[c1].push_back('{addr: 40'hA808, hit: 1'b0});
     run(2);
@@ -1878,7 +1877,7 @@ module tb_pfq_env
     settle();
     expect_true(count_issued(c1, 40'hA808, t) == 1, "older demand miss does not drop");
 
-    // Demand miss of another core does not drop
+    // Other core's demand miss
     t = cyc;
     offer(c1, 40'hA909, 55);
     run(1);
@@ -1886,7 +1885,7 @@ module tb_pfq_env
     settle();
     expect_true(count_issued(c1, 40'hA909, t) == 1, "demand miss of another core does not drop");
 
-    // Head dropped by the filter returns its reservation
+    // Filtered head returns reservation
     t = cyc;
     mark_filt();
     trig(0, c0, 1, 40'hA000, 56);
@@ -1895,7 +1894,7 @@ module tb_pfq_env
                 "head dropped by the filter");
     expect_true(filt_moved(c0, FiltRecent, 1), "head filter drop counted as recent");
 
-    // Head dropped by a demand miss of its core
+    // Head dropped by demand
     t = cyc;
     mark_filt();
     trig(1, c2, 1, 40'hAA0A, 57);
@@ -1957,7 +1956,7 @@ module tb_pfq_env
       end
     end
 
-    // Control without a lookup fixes the request cycle
+    // Request cycle without lookup
     settle();
     t = cyc;
     offer(c1, 40'hC010, 20);
@@ -1965,7 +1964,7 @@ module tb_pfq_env
     expect_true(issue_cycle(c1, 40'hC010, t) == t + 3,
                 "ordinary requested three cycles after the offer");
 
-    // Lookup stalled by port_ready in r-1 is no handshake there
+    // Stalled lookup is no handshake
     settle();
     t = cyc;
     offer(c1, 40'hC011, 21);
@@ -2010,74 +2009,89 @@ module tb_pfq_env
     end
   endtask
 
-  // Reallocation of a stream removes its waiting ordinary candidates
-  // silently, and a head of the same cycle belongs to the new context
+  // Withdraw stream next cycle
+  function automatic void withdraw(bit kill, int stream);
+    if (kill) kill_now = stream;
+    else realloc_now = stream;
+  endfunction
+
+  // Withdrawn candidates leave silently
+  task automatic check_withdraw(bit kill, line_addr_t base);
+    string what;
+    int    c0;
+    int    c1;
+    int    t;
+    what = kill ? "kill" : "reallocation";
+    c0   = 0;
+    c1   = 1 % NumCores;
+
+    // Waiting main and skid
+    pb_block(c0, 0, 0);
+    pb_block(c0, 1, 0);
+    pb_count();
+    t = cyc;
+    offer(c0, base, 5, 1);
+    offer(c0, base + 1, 5, 1);
+    run(4);
+    expect_true(m_main_valid[c0] && m_skid_valid[c0], {what, ": two candidates wait"});
+    withdraw(kill, 5);
+    run(1);
+    expect_true(!m_main_valid[c0] && !m_skid_valid[c0], {what, ": waiting candidates removed"});
+    pb_unblock(c0, 0);
+    pb_unblock(c0, 1);
+    pb_count();
+    settle();
+    expect_true(count_issued(c0, base, t) == 0 && count_issued(c0, base + 1, t
+                ) == 0 && count_dropped(0, c0, 5, t) == 0, {
+                what, ": old candidates neither issued nor dropped"});
+
+    // Only named stream leaves
+    pb_block(c0, 0, 0);
+    pb_block(c0, 1, 0);
+    pb_count();
+    t = cyc;
+    offer(c0, base + 'h100, 6);
+    offer(c0, base + 'h101, 7);
+    run(4);
+    withdraw(kill, 6);
+    run(1);
+    pb_unblock(c0, 0);
+    pb_unblock(c0, 1);
+    pb_count();
+    settle();
+    expect_true(count_issued(c0, base + 'h100, t) == 0 && count_dropped(0, c0, 6, t
+                ) == 0 && count_issued(c0, base + 'h101, t) == 1, {what, ": other stream kept"});
+
+    // Handshake in withdrawal cycle
+    settle();
+    t = cyc;
+    offer(c1, base + 'h200, 8);
+    withdraw(kill, 8);
+    run(1);
+    expect_true(cand_taken[c1], {what, ": candidate handshaked in the same cycle"});
+    settle();
+    expect_true(count_issued(c1, base + 'h200, t) == 0 && count_dropped(0, c1, 8, t) == 0, {
+                what, ": candidate handshaked in the same cycle dropped silently"});
+
+    // Withdrawn in port slot
+    settle();
+    t = cyc;
+    offer(c1, base + 'h250, 12);
+    run(2);
+    withdraw(kill, 12);
+    settle();
+    expect_true(count_issued(c1, base + 'h250, t) == 0 && count_dropped(0, c1, 12, t) == 0, {
+                what, ": candidate withdrawn in its slot leaves silently"});
+  endtask
+
+  // A head of the reallocation cycle belongs to the new context.
   task automatic test_realloc();
-    int c0;
     int c1;
     int t;
-    c0 = 0;
     c1 = 1 % NumCores;
+    check_withdraw(0, 40'hD000);
 
-    // Main and skid registers of stream 5 while both banks are full
-    pb_block(c0, 0, 0);
-    pb_block(c0, 1, 0);
-    pb_count();
-    t = cyc;
-    offer(c0, 40'hD000, 5, 1);
-    offer(c0, 40'hD001, 5, 1);
-    run(4);
-    expect_true(m_main_valid[c0] && m_skid_valid[c0], "two candidates wait");
-    realloc_now = 5;
-    run(1);
-    expect_true(!m_main_valid[c0] && !m_skid_valid[c0], "waiting candidates removed");
-    pb_unblock(c0, 0);
-    pb_unblock(c0, 1);
-    pb_count();
-    settle();
-    expect_true(count_issued(c0, 40'hD000, t) == 0 && count_issued(c0, 40'hD001, t
-                ) == 0 && count_dropped(0, c0, 5, t) == 0,
-                "old candidates neither issued nor dropped");
-
-    // Only the named stream leaves: main of stream 6, skid of stream 7
-    pb_block(c0, 0, 0);
-    pb_block(c0, 1, 0);
-    pb_count();
-    t = cyc;
-    offer(c0, 40'hD100, 6);
-    offer(c0, 40'hD101, 7);
-    run(4);
-    realloc_now = 6;
-    run(1);
-    pb_unblock(c0, 0);
-    pb_unblock(c0, 1);
-    pb_count();
-    settle();
-    expect_true(count_issued(c0, 40'hD100, t) == 0 && count_dropped(0, c0, 6, t
-                ) == 0 && count_issued(c0, 40'hD101, t) == 1, "other stream kept");
-
-    // Candidate handshaked in the reallocation cycle
-    settle();
-    t = cyc;
-    offer(c1, 40'hD200, 8);
-    realloc_now = 8;
-    run(1);
-    expect_true(cand_taken[c1], "candidate handshaked in the reallocation cycle");
-    settle();
-    expect_true(count_issued(c1, 40'hD200, t) == 0 && count_dropped(0, c1, 8, t) == 0,
-                "candidate handshaked with the reallocation dropped silently");
-
-    // Candidate reallocated while it waits in its port slot
-    settle();
-    t = cyc;
-    offer(c1, 40'hD250, 12);
-    run(2);
-    realloc_now = 12;
-    settle();
-    expect_true(count_issued(c1, 40'hD250, t) == 0 && count_dropped(0, c1, 12, t) == 0,
-                "candidate reallocated in its slot leaves silently");
-
-    // Head of the reallocated stream in the same cycle issues
+    // Head of new context
     settle();
     t = cyc;
     trig(0, c1, 1, 40'hD300, 9, 2);
@@ -2086,84 +2100,20 @@ module tb_pfq_env
     settle();
     expect_true(count_issued(c1, 40'hD300, t) == 1, "head of the new context issued");
 
-    // New context candidate after the reallocation issues
+    // Candidate of new context
     t = cyc;
     offer(c1, 40'hD400, 9, 3);
     settle();
     expect_true(count_issued(c1, 40'hD400, t) == 1, "candidate of the new context issued");
   endtask
 
-  // A killed stream's candidates leave wherever they wait, as for a
-  // reallocation, and the stream's other candidates are kept
+  // Kill withdraws candidates
   task automatic test_kill();
-    int c0;
-    int c1;
-    int t;
-    c0 = 0;
-    c1 = 1 % NumCores;
-
-    // Main and skid registers of stream 5 while both banks are full
-    pb_block(c0, 0, 0);
-    pb_block(c0, 1, 0);
-    pb_count();
-    t = cyc;
-    offer(c0, 40'hC000, 5, 1);
-    offer(c0, 40'hC001, 5, 1);
-    run(4);
-    expect_true(m_main_valid[c0] && m_skid_valid[c0], "two candidates wait");
-    kill_now = 5;
-    run(1);
-    expect_true(!m_main_valid[c0] && !m_skid_valid[c0],
-                "waiting candidates of the killed stream removed");
-    pb_unblock(c0, 0);
-    pb_unblock(c0, 1);
-    pb_count();
-    settle();
-    expect_true(count_issued(c0, 40'hC000, t) == 0 && count_issued(c0, 40'hC001, t
-                ) == 0 && count_dropped(0, c0, 5, t) == 0,
-                "killed candidates neither issued nor dropped");
-
-    // Only the killed stream leaves: main of stream 6, skid of stream 7
-    pb_block(c0, 0, 0);
-    pb_block(c0, 1, 0);
-    pb_count();
-    t = cyc;
-    offer(c0, 40'hC100, 6);
-    offer(c0, 40'hC101, 7);
-    run(4);
-    kill_now = 6;
-    run(1);
-    pb_unblock(c0, 0);
-    pb_unblock(c0, 1);
-    pb_count();
-    settle();
-    expect_true(count_issued(c0, 40'hC100, t) == 0 && count_dropped(0, c0, 6, t
-                ) == 0 && count_issued(c0, 40'hC101, t) == 1, "stream not killed kept");
-
-    // Candidate handshaked in the kill cycle
-    settle();
-    t = cyc;
-    offer(c1, 40'hC200, 8);
-    kill_now = 8;
-    run(1);
-    expect_true(cand_taken[c1], "candidate handshaked in the kill cycle");
-    settle();
-    expect_true(count_issued(c1, 40'hC200, t) == 0 && count_dropped(0, c1, 8, t) == 0,
-                "candidate handshaked with the kill dropped silently");
-
-    // Candidate killed while it waits in its port slot
-    settle();
-    t = cyc;
-    offer(c1, 40'hC250, 12);
-    run(2);
-    kill_now = 12;
-    settle();
-    expect_true(count_issued(c1, 40'hC250, t) == 0 && count_dropped(0, c1, 12, t) == 0,
-                "candidate killed in its slot leaves silently");
+    check_withdraw(1, 40'hC000);
   endtask
 
-  // A request stays in the in-flight table across an invalidate-all until
-  // its response arrives, so the line is not requested again meanwhile
+  // A request stays in the in-flight table across an invalidate-all until its
+  // response arrives, so the line is not requested again meanwhile.
   task automatic test_p21_inv_all_inflight();
     int c0;
     int c1;
@@ -2175,7 +2125,8 @@ module tb_pfq_env
     t           = cyc;
     offer(c0, 40'hF000, 3);
     run(5);
-    expect_true(issue_cycle(c0, 40'hF000, t) == t + 3, "first request three cycles after the offer");
+    expect_true(issue_cycle(c0, 40'hF000, t) == t + 3,
+                "first request three cycles after the offer");
     inv_all_now = 1;
     run(2);
     mark_filt();
@@ -2194,9 +2145,9 @@ module tb_pfq_env
     expect_true(count_issued(c1, 40'hF000, t) == 1, "line not requested after the response");
   endtask
 
-  // A head and an ordinary candidate for one line judged in one cycle: the
-  // head is requested and the ordinary one is dropped as in flight. An
-  // ordinary candidate without a buffer line waits and is not dropped.
+  // A head and an ordinary candidate for one line judged in one cycle: the head
+  // is requested and the ordinary one is dropped as in flight. An ordinary
+  // candidate without a buffer line waits and is not dropped.
   task automatic test_p17_head_first();
     int c0;
     int c1;
@@ -2226,7 +2177,7 @@ module tb_pfq_env
       end
     end
 
-    // No buffer line in either bank: the candidate waits without a drop
+    // No line, wait without drop
     settle();
     pb_block(c1, 0, 0);
     pb_block(c1, 1, 0);
@@ -2244,7 +2195,7 @@ module tb_pfq_env
   endtask
 
   // A candidate of a stream killed or reallocated in cycle n is requested in
-  // cycle n or earlier, or not at all and without an event
+  // cycle n or earlier, or not at all and without an event.
   task automatic test_p14_withdraw();
     int c1;
     c1 = 1 % NumCores;
@@ -2264,16 +2215,16 @@ module tb_pfq_env
         else kill_now = stream;
         settle();
         r = issue_cycle(c1, addr, t);
-        expect_true((r < 0 && count_dropped(0, c1, stream, t) == 0) || (r >= 0 && r <= t + k),
-                    $sformatf("%s in cycle o+%0d: request in %0d, o = %0d",
-                              kind ? "kill" : "reallocation", k, r, t));
+        expect_true(
+            (r < 0 && count_dropped(0, c1, stream, t) == 0) || (r >= 0 && r <= t + k), $sformatf(
+            "%s in cycle o+%0d: request in %0d, o = %0d", kind ? "kill" : "reallocation", k, r, t));
         if (k <= 2) expect_true(r < 0, $sformatf("requested after a withdrawal in o+%0d", k));
       end
     end
   endtask
 
   // A lookup of the line handshaked while the taken candidate waits for a
-  // buffer line stops its request
+  // buffer line stops its request.
   task automatic test_p13_wait_lookup();
     int c1;
     int t;
@@ -2297,14 +2248,14 @@ module tb_pfq_env
                 "candidate not dropped under the demand rule");
   endtask
 
-  // Review finding R10: the filter is keyed by core and line
+  // Filter keyed by core and line
   task automatic test_r10();
     int t;
     int c1;
     c1          = 1 % NumCores;
     rnd_hit_pct = 100;
 
-    // Lines X and Y issued in one cycle, used, then offered again
+    // Two lines used, offered again
     t           = cyc;
     trig(0, 0, 1, 40'hB000, 60);
     trig(1, 0, 1, 40'hB001, 61);
@@ -2331,7 +2282,7 @@ module tb_pfq_env
     expect_true(count_dropped(0, 0, 62, t) == 1 && count_dropped(0, 0, 63, t) == 1,
                 "X and Y both dropped on the second offer");
 
-    // The second core's scan of the same lines is not dropped
+    // Other core not dropped
     t = cyc;
     offer(c1, 40'hB000, 62);
     offer(c1, 40'hB001, 63);
@@ -2339,7 +2290,7 @@ module tb_pfq_env
     expect_true(count_issued(c1, 40'hB000, t) == 1 && count_issued(c1, 40'hB001, t) == 1,
                 "second core issues the lines the first core used");
 
-    // Two cores scanning the same leaves 100, 200 and 400 cycles apart
+    // Two cores, shared leaves
     issue_log.delete();
     for (int gap_idx = 0; gap_idx < 3; gap_idx++) begin
       int         gap;
@@ -2377,7 +2328,7 @@ module tb_pfq_env
     end
   endtask
 
-  // Table full with responses held, then released
+  // Full table released
   task automatic test_inflight_full();
     llc_hold     = '{1, 1};
     pool_size    = 1 << 20;
@@ -2399,7 +2350,7 @@ module tb_pfq_env
     expect_true(m_free_count() == Entries, "table empty after the responses");
   endtask
 
-  // Credits returned apart from the data, and late
+  // Late separate credits
   task automatic test_credit_return();
     int issued_before;
     llc_credit_apart = 1;
@@ -2432,7 +2383,8 @@ module tb_pfq_env
     run(3);
     expect_true(n_stray == start + 2, "two stray responses counted");
     expect_true(n_fill == 0, "no fill from a stray response");
-    // Same id on both ports in one cycle: the second one is stray
+
+    // Same ID on both ports
     llc_hold = '{1, 1};
     offer(0, 40'hD000, 1);
     run(5);
@@ -2446,7 +2398,7 @@ module tb_pfq_env
     expect_true(m_free_count() == Entries, "stray responses free nothing");
   endtask
 
-  // Fills reach the owner's bank of the response port with line, id and data
+  // Fills reach owner's bank
   task automatic test_fill_routing();
     pool_size      = 4096;
     rnd_cand_pct   = 60;
@@ -2465,7 +2417,7 @@ module tb_pfq_env
     expect_true(n_fill > 1000, "fills seen on every run");
   endtask
 
-  // Mixed random traffic on a small pool with maintenance
+  // Mixed random traffic
   task automatic test_random();
     int n;
     if (!$value$plusargs("CYCLES=%d", n)) n = 5000;
@@ -2483,7 +2435,7 @@ module tb_pfq_env
     llc_lat_max      = 60;
     llc_credit_apart = $urandom_range(1);
     for (int i = 0; i < n; i += 500) begin
-      // Phases of held responses and narrow banks
+      // Held responses, narrow banks
       llc_hold = '{$urandom_range(3) == 0, $urandom_range(3) == 0};
       run(250);
       llc_hold = '{0, 0};
@@ -2502,7 +2454,7 @@ module tb_pfq_env
                 "all resources back after the run");
   endtask
 
-  // Reset in mid-traffic, then traffic in the first cycle after reset
+  // Reset in mid-traffic
   task automatic test_reset();
     pool_size    = 1 << 20;
     rnd_cand_pct = 80;
@@ -2525,7 +2477,7 @@ module tb_pfq_env
 
   bit passed;
 
-  // Printed after the simulator's own finish line, so it is the last line
+  // Printed after the simulator's own finish line, so that it is the last line.
   final begin
     if (passed) $display("TEST PASSED");
   end
@@ -2543,27 +2495,27 @@ module tb_pfq_env
       knobs_idle();
       do_reset();
       case (test)
-        "rsv_grant":      test_rsv_grant();
-        "head_latency":   test_head_latency();
-        "rr_fair":        test_rr_fair();
-        "port_core":      test_port_core();
-        "drops":          test_drops();
-        "r10":            test_r10();
-        "demand_offsets": test_demand_offsets();
-        "realloc":        test_realloc();
-        "kill":           test_kill();
-        "p13_wait_lookup": test_p13_wait_lookup();
-        "p14_withdraw":   test_p14_withdraw();
-        "p17_head_first": test_p17_head_first();
+        "rsv_grant":            test_rsv_grant();
+        "head_latency":         test_head_latency();
+        "rr_fair":              test_rr_fair();
+        "port_core":            test_port_core();
+        "drops":                test_drops();
+        "r10":                  test_r10();
+        "demand_offsets":       test_demand_offsets();
+        "realloc":              test_realloc();
+        "kill":                 test_kill();
+        "p13_wait_lookup":      test_p13_wait_lookup();
+        "p14_withdraw":         test_p14_withdraw();
+        "p17_head_first":       test_p17_head_first();
         "p21_inv_all_inflight": test_p21_inv_all_inflight();
-        "inflight_full":  test_inflight_full();
-        "credit_return":  test_credit_return();
-        "stray":          test_stray();
-        "fill_routing":   test_fill_routing();
-        "random":         test_random();
-        "random_small":   test_random();
-        "reset":          test_reset();
-        default:          fail($sformatf("unknown test %s", test));
+        "inflight_full":        test_inflight_full();
+        "credit_return":        test_credit_return();
+        "stray":                test_stray();
+        "fill_routing":         test_fill_routing();
+        "random":               test_random();
+        "random_small":         test_random();
+        "reset":                test_reset();
+        default:                fail($sformatf("unknown test %s", test));
       endcase
       settle();
       if (errors != 0) begin
