@@ -10,7 +10,7 @@ module tb_hwc
 
   localparam int unsigned Watchdog = 400000;
 
-  // Build configuration with another write queue depth
+  // Deep write queue build
   function automatic dpf_cfg_t with_queue(dpf_cfg_t base, int unsigned lines);
     dpf_cfg_t cfg;
     cfg                 = base;
@@ -76,7 +76,7 @@ module tb_hwc
 
   bit passed;
 
-  // The package depth is used unless +queue_lines names the deep build
+  // Depth chosen by plusarg
   initial begin
     if (!$value$plusargs("cores=%d", cores)) cores = 4;
     if (!$value$plusargs("queue_lines=%d", queue_lines)) queue_lines = SmallCfg.WriteQueueLines;
@@ -90,7 +90,8 @@ module tb_hwc
     enable_wide_deep  = (cores == 16) && !enable_wide;
     $display("tb_hwc: write queue of %0d lines", queue_lines);
 
-    // The done flags start random in simulation and are cleared at time zero
+    // The done flags start random in simulation, so they are cleared at time
+    // zero.
     @(posedge clk);
     wait (done_small === 1'b1 || done_wide === 1'b1 || done_small_deep === 1'b1
           || done_wide_deep === 1'b1);
@@ -103,7 +104,7 @@ module tb_hwc
     $fatal(1, "watchdog: test did not finish in %0d cycles", Watchdog);
   end
 
-  // Printed after the simulator's own finish line, so it is the last line
+  // Printed after the simulator's own finish line, so that it is the last line.
   final begin
     if (passed) $display("TEST PASSED");
   end

@@ -18,7 +18,8 @@ module tb_hwc_env
 
   localparam int unsigned NumCores = Cfg.NumCores;
   localparam int unsigned FifoDepth = Cfg.RecFifoDepth;
-  // The combiner keeps four read tags more than the manager's history read IDs
+
+  // The combiner keeps four read tags more than the manager's history read IDs.
   localparam int unsigned ReadTags = Cfg.AxiReadIds - Cfg.AxiIndexReadIds + 4;
   localparam int unsigned WriteTags = 14;
   localparam longint unsigned SeqMask = (64'd1 << SeqWidth) - 1;
@@ -147,7 +148,7 @@ module tb_hwc_env
   endfunction
 
   // ==========================================================================
-  // Record sources, one 8-entry FIFO per core as in the recorder
+  // Record FIFOs per core
   // ==========================================================================
 
   rec_entry_t  src_q      [NumCores] [$];
@@ -184,7 +185,7 @@ module tb_hwc_env
   endtask
 
   // ==========================================================================
-  // Model of the open lines, updates and closed lines
+  // Line model
   // ==========================================================================
 
   u64          m_seq        [   NumCores];
@@ -253,8 +254,8 @@ module tb_hwc_env
     end
   endfunction
 
-  // Drain of core c as the contract states it: close a partial line with
-  // empty slots and forget the last two records
+  // A drain closes a partial line with empty slots and forgets the last two
+  // records.
   function automatic void model_drain_close(int unsigned c);
     if (m_count[c] != 0) begin
       model_close(c, line_of(c, m_seq[c], m_count[c], '0));
@@ -279,7 +280,7 @@ module tb_hwc_env
   endfunction
 
   // ==========================================================================
-  // Write channel slave and memory image
+  // Write slave and memory
   // ==========================================================================
 
   typedef struct {
@@ -379,7 +380,7 @@ module tb_hwc_env
     end
   endfunction
 
-  // Lines are checked and committed to memory when B is sent
+  // Lines committed at B
   function automatic void commit_burst(wburst_t b);
     for (int l = 0; l < (int'(b.req.len) + 1) / 2; l++) begin
       phys_addr_t a;
@@ -416,8 +417,8 @@ module tb_hwc_env
   int unsigned queue_full_cycles;
   int unsigned r_max_out;
 
-  // Torn read hook: the first beat is taken from memory as it is when the
-  // beat is sent, the last beat from the copy taken at acceptance
+  // Torn read hook. The first beat is taken from memory as it is when the beat
+  // is sent, and the last beat from the copy taken at acceptance.
   bit          torn_next;
 
   function automatic void accept_read(mif_req_t r);
@@ -637,7 +638,7 @@ module tb_hwc_env
       if (!rst_n) begin
         // nothing is sampled in reset
       end else begin
-        // Update candidates of last cycle's placements
+        // Last cycle's update candidates
         seen.delete();
         for (int l = 0; l < UpdLanes; l++) begin
           if (upd[l].valid) seen.push_back(upd[l]);
@@ -680,7 +681,7 @@ module tb_hwc_env
         end
         if (placed > UpdLanes) fail($sformatf("%0d records taken in one cycle", placed));
 
-        // Reads in progress per ring, from acceptance until the answer
+        // Reads in progress per ring
         begin
           logic [NumCores-1:0] busy_expected;
           busy_expected = '0;
@@ -723,7 +724,7 @@ module tb_hwc_env
           end
         end
 
-        // Write channel, W must flow once a request is accepted
+        // Write channel
         if (w_expect_valid && !wdata_valid) fail("W beat owed but wdata_valid low");
         if (wdata_valid && wdata_ready) accept_beat(wdata);
         if (wr_req_valid && wr_req_ready) accept_write(wr_req);
@@ -734,7 +735,8 @@ module tb_hwc_env
           foreach (b_wait[i]) if ((hit < 0) && (b_wait[i].req.tag == wrsp.tag)) hit = i;
           if (hit >= 0) begin
             commit_burst(b_wait[hit]);
-            // Lookup of a line of this burst in the cycle of its release
+
+            // Lookup in release cycle
             if (u_dut.u_rd.req_q.valid && u_dut.u_rd.lookup_done) begin
               phys_addr_t a;
               a = model_ring_addr(int'(u_dut.u_rd.req_q.core), u64'(u_dut.u_rd.req_q.seq));
@@ -772,6 +774,7 @@ module tb_hwc_env
   always @(posedge clk) begin
     if (enable_i) begin
       #1;
+
       // Record generation
       if (rst_n && !rec_stop) begin
         for (int c = 0; c < NumCores; c++) begin
@@ -820,7 +823,7 @@ module tb_hwc_env
         end
       end
 
-      // Read slave, one beat per cycle, tags interleaved
+      // Read slave
       rd_req_ready <= ($urandom_range(
           0, 99
       ) < ar_ready_pct) && ((r_ids == 0) || (r_out.size() < r_ids));
@@ -842,14 +845,15 @@ module tb_hwc_env
           rdata.data <= (r_out[pick].beat == 0) ? d[AxiDataWidth-1:0] : d[LineWidth-1:AxiDataWidth];
           rdata.last <= (r_out[pick].beat == 1);
           rdata.err <= r_out[pick].err;
-          // Beats already chosen this cycle must not be chosen twice
+
+          // No beat chosen twice
           r_out[pick].due = now + 1;
         end
       end
     end
   end
 
-  // Handshake of the request seen at the last edge
+  // Last edge's request handshake
   always @(posedge clk) hist_req_ready_seen <= hist_req.valid && hist_req_ready;
 
   // ==========================================================================
@@ -884,7 +888,7 @@ module tb_hwc_env
     if (!empty) fail("record sources did not empty");
   endtask
 
-  // Drain every core and wait for every closed line to be written
+  // Drain all and wait
   task automatic drain_all(input int unsigned limit);
     int unsigned waited;
     rec_stop = 1'b1;
@@ -913,7 +917,7 @@ module tb_hwc_env
       fail($sformatf("%0d lines written of %0d closed", m_written, m_closed));
   endtask
 
-  // Records until core c has closed n more lines
+  // Record until lines close
   task automatic fill_lines(input int unsigned c, input int unsigned n);
     int unsigned target;
     target = m_closed + n;
@@ -1157,7 +1161,7 @@ module tb_hwc_env
     if (m_closed < 100) fail("too few lines closed");
   endtask
 
-  // Four records per cycle in every cycle, spread evenly over the cores
+  // Four records every cycle
   task automatic run_saturation(input u64 cycles, input int unsigned b_mean);
     u64          start;
     int unsigned closed_before;
@@ -1207,7 +1211,7 @@ module tb_hwc_env
     for (int c = 0; c < NumCores; c++) rec_rate[c] = 100 * UpdLanes / NumCores;
     step(3000);
 
-    // Core 0 stops with a partial line that does not end its group
+    // Partial line on core 0
     rec_rate[0] = 0;
     while (src_q[0].size() != 0) step(1);
     while ((m_count[0] == 0) || ((m_seq[0] % 4) == 3)) begin
@@ -1228,7 +1232,7 @@ module tb_hwc_env
     model_drain_close(0);
     drain_at = now;
 
-    // The bound is taken once the line has aged
+    // Bound after aging
     while (now < drain_at + CloseSlack + QueueAgeCycles) step(1);
     aged_at = now;
     ahead = m_closed - lines_requested;
@@ -1439,7 +1443,8 @@ module tb_hwc_env
     add(OpPush, 6, 0);
     read_expect(0, 0, HistOk, 1'b0, 11, "open line with eleven records");
     add(OpNoMemory, .what("open line reads"));
-    // Reads racing the records of their own line are checked by the model
+
+    // Reads racing own records
     add(OpRandom, 3000);
     add(OpDrainAll);
   endfunction
@@ -1458,8 +1463,8 @@ module tb_hwc_env
     add(OpDrainAll);
   endfunction
 
-  // Sweep of the read against the B response that releases its line, so one
-  // offset puts the queue lookup in the cycle of the release
+  // The read is swept against the B response that releases its line, so that
+  // one offset puts the queue lookup in the cycle of the release.
   function automatic void script_release_same_cycle();
     add(OpKnob, KnobBLatency, 0);
     for (int round = 0; round < 3; round++) begin
@@ -1495,12 +1500,13 @@ module tb_hwc_env
   endfunction
 
   function automatic void script_window_tag();
-    // Young ring, current below ring lines
+    // Young ring
     add(OpFill, 2, 0);
     add(OpWaitWritten);
     read_expect(0, 0, HistOk, 1'b1, 12, "young ring, seq 0");
     read_expect(0, 3, HistUnwritten, 1'b0, -1, "young ring, seq above current");
-    // First valid seq after a ring reset
+
+    // After a ring reset
     add(OpRingReset, 0);
     add(OpMark);
     read_expect(0, 1, HistStale, 1'b0, -1, "below first valid");
@@ -1509,8 +1515,9 @@ module tb_hwc_env
     add(OpFill, 1, 0);
     add(OpWaitWritten);
     read_expect(0, 2, HistOk, 1'b1, 12, "line after the ring reset");
-    // A lost write leaves an old line, returned with its own tag for the
-    // stream to reject
+
+    // A lost write leaves an old line, returned with its own tag for the stream
+    // to reject.
     add(OpPreload, 1, 0);
     add(OpKnob, KnobBDrop, 1);
     add(OpFill, 1, 1);
@@ -1527,7 +1534,8 @@ module tb_hwc_env
     add(OpFill, 1, 0);
     add(OpWaitWritten);
     add(OpExpectBursts, 1, 0, 0, 0, .what("single line"));
-    // Four lines of a group collect behind two stalled requests
+
+    // Four-line group stalled
     add(OpKnob, KnobAwReady, 0);
     add(OpFill, 1, 1);
     add(OpFill, 1, 3);
@@ -1535,7 +1543,8 @@ module tb_hwc_env
     add(OpKnob, KnobAwReady, 100);
     add(OpWaitWritten);
     add(OpExpectBursts, 3, 0, 0, 1, .what("four-line group"));
-    // Three lines of a group behind two stalled requests
+
+    // Three-line group stalled
     add(OpKnob, KnobAwReady, 0);
     add(OpFill, 1, 0);
     add(OpFill, 1, 3);
@@ -1543,7 +1552,8 @@ module tb_hwc_env
     add(OpKnob, KnobAwReady, 100);
     add(OpWaitWritten);
     add(OpExpectBursts, 5, 0, 1, 1, .what("three-line burst"));
-    // Two lines of a group behind two stalled requests
+
+    // Two-line group stalled
     add(OpKnob, KnobAwReady, 0);
     add(OpFill, 1, 0);
     add(OpFill, 1, 3);
@@ -1551,7 +1561,8 @@ module tb_hwc_env
     add(OpKnob, KnobAwReady, 100);
     add(OpWaitWritten);
     add(OpExpectBursts, 7, 1, 1, 1, .what("two-line burst"));
-    // Lines past the group boundary start a burst of their own
+
+    // Past the group boundary
     add(OpKnob, KnobAwReady, 0);
     add(OpFill, 6, 0);
     add(OpKnob, KnobAwReady, 100);
@@ -1563,9 +1574,11 @@ module tb_hwc_env
     add(OpFill, 3, 0);
     add(OpWaitWritten);
     add(OpStep, 5);
-    // Reset with nothing outstanding, memory keeps the old lines
+
+    // Idle reset, memory kept
     add(OpReset);
-    // The new seq 0 write fails, the old seq 0 line has the same tag
+
+    // The new seq 0 write fails, and the old seq 0 line has the same tag.
     add(OpKnob, KnobBErr, 1);
     add(OpFill, 1, 0);
     add(OpWaitWritten);
@@ -1576,7 +1589,8 @@ module tb_hwc_env
     add(OpFill, 1, 0);
     add(OpWaitWritten);
     read_expect(0, 1, HistStale, 1'b0, -1, "any line of a failed ring");
-    // Re-enable, the ring starts again at the current seq
+
+    // Re-enable at current seq
     add(OpRingReset, 0);
     read_expect(0, 1, HistStale, 1'b0, -1, "below first valid after re-enable");
     add(OpFill, 1, 0);
@@ -1585,21 +1599,23 @@ module tb_hwc_env
     add(OpDrainAll);
   endfunction
 
-  // The seq counter is moved by a hierarchical deposit in the testbench
+  // The seq counter is moved by a hierarchical deposit.
   function automatic void script_r9b_seq_wrap();
     add(OpRingLog2, 6);
     add(OpFill, 1, 0);
     add(OpWaitWritten);
     read_expect(0, 0, HistOk, 1'b1, 12, "pointer line before the jump");
     add(OpDeposit, 0, u64'(1) << 32);
-    // Line 2^32 has the same tag and ring slot, and a 32-bit window would
-    // still take line 0 as one line back
+
+    // Line 2^32 has the same tag and ring slot, and a 32-bit window would still
+    // take line 0 as one line back.
     add(OpFill, 1, 0);
     add(OpWaitWritten);
     add(OpMark);
     read_expect(0, 0, HistStale, 1'b0, -1, "pointer 2^32 lines back");
     add(OpNoMemory, .what("wrapped pointer"));
-    // And again after a full ring
+
+    // Again after a full ring
     add(OpFill, 64, 0);
     add(OpWaitWritten);
     add(OpMark);
@@ -1630,7 +1646,7 @@ module tb_hwc_env
   endfunction
 
   function automatic void script_drain_inv();
-    // Partial line closed by drain, with empty slots
+    // Drain closes partial line
     add(OpPush, 5, 1);
     add(OpKnob, KnobBHold, 1);
     add(OpDrain, 1, 1);
@@ -1646,12 +1662,14 @@ module tb_hwc_env
     add(OpStep, 2);
     add(OpExpectDrain, 1, 0, .what("after drain ends"));
     read_expect(1, 0, HistOk, 1'b1, 12, "drained line from memory");
-    // Drain of a core with an empty line writes nothing
+
+    // Empty line, nothing written
     add(OpDrain, 2, 1);
     add(OpStep, 5);
     add(OpExpectDrain, 2, 1, .what("idle core"));
     add(OpDrain, 2, 0);
-    // Invalidate-all drops open lines and keeps seq
+
+    // Invalidate-all keeps seq
     add(OpPush, 5, 2);
     add(OpInvAll);
     read_expect(2, 0, HistOk, 1'b0, 0, "open line after invalidate-all");
@@ -1673,6 +1691,7 @@ module tb_hwc_env
     add(OpKnob, KnobRHold, 0);
     add(OpWaitReads);
     add(OpMemoryReads, ReadTags + 6, .what("every read went to memory"));
+
     // A read that fails
     add(OpKnob, KnobReadErrors, 1);
     add(OpKnob, KnobRErr, 1);
@@ -1698,7 +1717,8 @@ module tb_hwc_env
     add(OpWaitWritten);
     read_expect(0, 3, HistOk, 1'b1, 12, "line closed after the reads");
     read_expect(0, 2, HistOk, 1'b1, 12, "line before it");
-    // A failed ring answers stale wherever the seq lies
+
+    // Failed ring answers stale
     add(OpKnob, KnobBErr, 1);
     add(OpFill, 1, 2);
     add(OpWaitWritten);
@@ -1709,7 +1729,7 @@ module tb_hwc_env
     add(OpDrainAll);
   endfunction
 
-  // Reads in progress per ring, and a held ring answering stale
+  // Held ring answers stale
   function automatic void script_busy_hold();
     add(OpFill, 4, 1);
     add(OpWaitWritten);
@@ -1721,8 +1741,9 @@ module tb_hwc_env
     add(OpStep, 20);
     add(OpExpectBusy, 1, 1, .what("memory reads outstanding"));
     add(OpExpectBusy, 0, 0, .what("other ring"));
-    // Held: later reads of the ring are stale without memory, the reads
-    // already outstanding still complete
+
+    // Later reads of a held ring are stale without memory, and the reads
+    // already outstanding still complete.
     add(OpHold, 1, 1);
     add(OpMark);
     add(OpIssue, 1, 2);
@@ -1738,7 +1759,8 @@ module tb_hwc_env
     add(OpNoMemory, .what("reads of a held ring"));
     add(OpHold, 1, 0);
     read_expect(1, 3, HistOk, 1'b1, 12, "after the hold");
-    // Busy through the local answers as well, checked every cycle
+
+    // Busy every cycle
     add(OpRandom, 3000);
     add(OpDrainAll);
   endfunction
@@ -1746,8 +1768,9 @@ module tb_hwc_env
   task automatic run_test(input string full_name);
     string name;
     string suffix;
+
     // Suffixes name the sixteen-core and deep-queue variants of a test, for
-    // separate logs
+    // separate logs.
     name = full_name;
     if ((name.len() > 4) && (name.substr(name.len() - 4, name.len() - 1) == "_c16")) begin
       name = name.substr(0, name.len() - 5);
