@@ -2,12 +2,12 @@
 // tb_csr.sv : Register block and throttle unit testbench top
 // ============================================================================
 
-// The build is chosen at run time with +CFG=default or +CFG=small, and the
-// other environment stays idle.
 module tb_csr;
 
   import dpf_pkg::*;
 
+  // One build runs, chosen by +CFG=default or +CFG=small, and the other stays
+  // idle.
   tb_csr_env #(
     .Cfg    (DefaultCfg),
     .EnvName("default")

@@ -14,7 +14,7 @@ module tb_csr_env
   localparam int ClockPeriod = 10;
 
   // ==========================================================================
-  // Register map, written from the interface specification
+  // Register map
   // ==========================================================================
 
   localparam logic [15:0] AddrId = 16'h0000;
@@ -129,8 +129,8 @@ module tb_csr_env
     .sample_exp_o(sample_exp)
   );
 
-  // The clock stops at the end of a test, so the run ends without $finish and
-  // TEST PASSED stays the last line of the log
+  // The clock stops at the end of a test, so that the run ends without $finish
+  // and TEST PASSED stays the last line of the log.
   bit clock_run;
 
   initial begin
@@ -151,8 +151,8 @@ module tb_csr_env
   // Checking and watchdog
   // ==========================================================================
 
-  // Loop bounds add this zero, so the testbench loops around bus tasks are
-  // not unrolled and the generated model stays small
+  // Loop bounds add this zero, so that the loops around bus tasks are not
+  // unrolled and the generated model stays small.
   int          unroll_guard;
   tb_csr_model m;
   int          cycle;
@@ -176,7 +176,7 @@ module tb_csr_env
   bit flush_start_last;
   bit ring_reset_last    [NumCores];
 
-  // Pulses are counted, and a pulse longer than one cycle is an error
+  // Pulse counters
   always @(posedge clk) begin
     if (active && rst_ni) begin
       if (maint.inv_all) begin
@@ -226,13 +226,13 @@ module tb_csr_env
     mif_err_cnt     = '0;
   endtask
 
-  // Inputs change one time unit after the rising edge
+  // Inputs one unit after edge
   task automatic step(int cycles = 1);
     repeat (cycles + unroll_guard) @(posedge clk);
     #1;
   endtask
 
-  // Reset, with port_ready low in reset and in the first cycle after it
+  // Reset, port_ready held low
   task automatic reset_dut();
     #3;
     rst_ni = 1'b0;
@@ -250,12 +250,12 @@ module tb_csr_env
     if (port_ready !== 1'b1) m.fail("port_ready low in the second cycle after reset");
   endtask
 
-  // Events driven in the completing cycle of the next transfer
+  // Events for next transfer
   mif_err_t hook_err;
   bit       hook_idx_walk;
   bit       hook_ifl_walk;
 
-  // One APB transfer, with exactly one wait state expected
+  // One APB transfer, one wait state
   task automatic apb_transfer(bit write, logic [15:0] addr, logic [31:0] wdata, logic [3:0] strobe,
                               output logic [31:0] rdata, output logic slverr);
     int waits;
@@ -280,7 +280,8 @@ module tb_csr_env
         break;
       end
       step();
-      // Same-cycle events land in the cycle that completes the access
+
+      // Events land on completion
       if (waits == 1) begin
         if (hook_err.valid) err = hook_err;
         idx_walk_done = hook_idx_walk;
@@ -362,7 +363,7 @@ module tb_csr_env
     end
   endtask
 
-  // Outputs that follow the registers directly
+  // Direct register outputs
   task automatic check_outputs();
     lookahead_t  [MaxCores-1:0] lookahead_wide;
     sample_exp_t [MaxCores-1:0] sample_exp_wide;
@@ -372,6 +373,21 @@ module tb_csr_env
     sample_exp_wide[NumCores-1:0] = sample_exp;
     m.check_outputs(cfg, maint, MaxCores'(rec_active), MaxCores'(pf_active), lookahead_wide,
                     sample_exp_wide, irq, ring_reset_pulses);
+  endtask
+
+  // Drain completion of core k
+  task automatic finish_drain(int k);
+    m.model_finish();
+    step(2);
+    check_outputs();
+    csr_check(AddrMaintStatus);
+    csr_check(core_addr(k, OffCoreStatus));
+  endtask
+
+  // Clear done and interrupt
+  task automatic clear_done();
+    csr_write(AddrMaintStatus, 32'h2);
+    csr_write(AddrIrqStatus, 32'h2);
   endtask
 
   task automatic pulse_walk(bit idx, bit ifl, bit failed = 1'b0);
@@ -396,7 +412,7 @@ module tb_csr_env
     err = '0;
   endtask
 
-  // Count the driven events in the models, then let one cycle pass
+  // Model events, one cycle
   task automatic account_and_step();
     int late_total;
     for (int c = 0; c < NumCores + unroll_guard; c++) begin
@@ -439,7 +455,7 @@ module tb_csr_env
     return $urandom_range(0, (max_step > field_max) ? field_max : max_step);
   endfunction
 
-  // One cycle of random event counts, max_step bounds the wide fields
+  // Random event counts
   task automatic drive_events(int max_step);
     for (int c = 0; c < NumCores + unroll_guard; c++) begin
       rec_cnt[c] = 4'($urandom);
@@ -487,7 +503,7 @@ module tb_csr_env
   // Tests
   // ==========================================================================
 
-  // Common start: block enabled, every core recording and prefetching
+  // Block enabled, cores active
   task automatic bring_up(bit run_inv_all);
     csr_write(AddrCtrl, 32'h1);
     for (int c = 0; c < NumCores + unroll_guard; c++) begin
@@ -520,7 +536,7 @@ module tb_csr_env
   endtask
 
   // --------------------------------------------------------------------------
-  // Random writes to every register, read back against the model
+  // Random register writes
   // --------------------------------------------------------------------------
 
   task automatic test_rw_regs();
@@ -560,7 +576,8 @@ module tb_csr_env
     for (int n = 0; n < iterations + unroll_guard; n++) begin
       addr = targets[$urandom%targets.size()];
       data = $urandom;
-      // Edge values of the clamped fields
+
+      // Clamped field edges
       case ($urandom % 8)
         0:       data[4:0] = 5'($urandom_range(0, 6));
         1:       data[4:0] = 5'($urandom_range(23, 31));
@@ -643,7 +660,7 @@ module tb_csr_env
   endtask
 
   // --------------------------------------------------------------------------
-  // Invalidate-all with the walk-done pulses in every order
+  // Invalidate-all, any pulse order
   // --------------------------------------------------------------------------
 
   task automatic test_inv_all();
@@ -651,7 +668,7 @@ module tb_csr_env
     bring_up(1'b0);
     csr_write(AddrIrqEnable, 32'h2);
 
-    // Walk-done pulses with no command running do nothing
+    // Idle walk-done pulses
     pulse_walk(1'b1, 1'b1);
     step(2);
     csr_check(AddrMaintStatus);
@@ -732,7 +749,7 @@ module tb_csr_env
     csr_write(AddrMaintStatus, 32'h4);
     csr_check(AddrMaintStatus);
 
-    // Op none does nothing, also while busy
+    // Op none, also busy
     csr_write(AddrMaintCmd, 32'h0000_0f00);
     csr_check(AddrMaintStatus);
     pulse_walk(1'b1, 1'b0);
@@ -744,7 +761,7 @@ module tb_csr_env
     csr_check(AddrMaintStatus);
     check_outputs();
 
-    // Reserved ops, a masked op byte and missing cores while idle
+    // Rejected commands while idle
     csr_write(AddrMaintCmd, 32'h6);
     csr_check(AddrMaintStatus);
     csr_write(AddrMaintStatus, 32'h4);
@@ -766,7 +783,7 @@ module tb_csr_env
   endtask
 
   // --------------------------------------------------------------------------
-  // Flush by ASID, by VMID and by both
+  // Flush by ASID and VMID
   // --------------------------------------------------------------------------
 
   task automatic test_flush();
@@ -803,8 +820,7 @@ module tb_csr_env
       csr_check(AddrMaintStatus);
       m.check_eq("flush_start pulses", flush_start_pulses, base + 1);
       check_outputs();
-      csr_write(AddrMaintStatus, 32'h2);
-      csr_write(AddrIrqStatus, 32'h2);
+      clear_done();
     end
     check_all_registers();
   endtask
@@ -823,26 +839,22 @@ module tb_csr_env
       csr_write(AddrMaintCmd, OpDrain | (k << 8));
       check_outputs();
 
-      // Another core's drain-done does not end the command
+      // Other core's drain-done
       drain_done[other] = 1'b1;
       step(3);
       drain_done[other] = 1'b0;
       csr_check(AddrMaintStatus);
 
-      // Re-enabling before the drain completes does not release it
+      // Early re-enable keeps drain
       csr_write(core_addr(k, OffCoreCtrl), 32'h0000_0111);
       step();
       check_outputs();
 
       drain_done[k] = 1'b1;
       step();
-      m.model_finish();
-      step(2);
-      check_outputs();
-      csr_check(AddrMaintStatus);
-      csr_check(core_addr(k, OffCoreStatus));
+      finish_drain(k);
 
-      // Ring writes and disabling keep the core drained
+      // Ring writes keep drain
       csr_write(core_addr(k, OffRingBaseLo), $urandom);
       csr_write(core_addr(k, OffRingSize), $urandom_range(6, 24));
       csr_write(core_addr(k, OffCoreCtrl), 32'h0000_0011);
@@ -850,7 +862,7 @@ module tb_csr_env
       check_outputs();
       csr_check(core_addr(k, OffCoreStatus));
 
-      // Draining a drained core completes at once
+      // Drained core drains at once
       if (n == 2) begin
         csr_write(AddrMaintCmd, OpDrain | (k << 8));
         step(2);
@@ -860,15 +872,14 @@ module tb_csr_env
         csr_check(AddrMaintStatus);
       end
 
-      // Writing rec_enable as one releases the drain
+      // rec_enable releases drain
       csr_write(core_addr(k, OffCoreCtrl), 32'h0000_0111);
       step();
       check_outputs();
       drain_done[k] = 1'b0;
       csr_check(AddrMaintStatus);
       csr_check(core_addr(k, OffCoreStatus));
-      csr_write(AddrMaintStatus, 32'h2);
-      csr_write(AddrIrqStatus, 32'h2);
+      clear_done();
     end
 
     // Two cores drained at once
@@ -894,7 +905,7 @@ module tb_csr_env
   endtask
 
   // --------------------------------------------------------------------------
-  // Ring writes and drain against history reads in progress
+  // Ring writes during history reads
   // --------------------------------------------------------------------------
 
   // A ring-register write completes in the first access cycle after a cycle
@@ -971,12 +982,13 @@ module tb_csr_env
       k           = $urandom % NumCores;
       offset      = (n % 3 == 0) ? OffRingBaseLo : (n % 3 == 1) ? OffRingBaseHi : OffRingSize;
       busy_cycles = (n < 3) ? n : $urandom_range(0, 20);
-      // Reads of other rings never hold the write
+
+      // Other rings never hold
       for (int c = 0; c < NumCores + unroll_guard; c++) hist_busy[c] = (c != k) && ($urandom % 2);
       held_ring_write(k, offset, $urandom, busy_cycles);
       hist_busy    = '0;
 
-      // Reads and other registers of the core are not held
+      // Reads and other registers
       hist_busy[k] = 1'b1;
       csr_check(core_addr(k, offset));
       csr_write(core_addr(k, OffCoreCtrl), 32'h0000_0111);
@@ -984,7 +996,7 @@ module tb_csr_env
       hist_busy[k] = 1'b0;
     end
 
-    // Drain completes only once no read of the ring is in progress
+    // Drain waits for ring reads
     for (int n = 0; n < 3 + unroll_guard; n++) begin
       k = $urandom % NumCores;
       csr_write(AddrMaintCmd, OpDrain | (k << 8));
@@ -997,13 +1009,9 @@ module tb_csr_env
       csr_check(core_addr(k, OffCoreStatus));
       hist_busy[k] = 1'b0;
       step();
-      m.model_finish();
-      step(2);
-      check_outputs();
-      csr_check(AddrMaintStatus);
-      csr_check(core_addr(k, OffCoreStatus));
+      finish_drain(k);
 
-      // A drained core's ring stays held, and a ring write still waits
+      // Drained ring stays held
       held_ring_write(k, OffRingBaseLo, $urandom, 0);
       held_ring_write(k, OffRingSize, $urandom_range(6, 24), 5);
       if (ring_hold[k] !== 1'b1) m.fail("drained ring not held");
@@ -1013,14 +1021,13 @@ module tb_csr_env
       if (ring_hold[k] !== 1'b0) m.fail("ring still held after the drain was released");
       drain_done[k] = 1'b0;
       check_outputs();
-      csr_write(AddrMaintStatus, 32'h2);
-      csr_write(AddrIrqStatus, 32'h2);
+      clear_done();
     end
     check_all_registers();
   endtask
 
   // --------------------------------------------------------------------------
-  // Error log, overflow, recording disable and interrupt
+  // Error log and interrupt
   // --------------------------------------------------------------------------
 
   task automatic test_errors();
@@ -1038,7 +1045,7 @@ module tb_csr_env
     csr_check(core_addr(cores[0], OffCoreStatus));
     csr_check(core_addr(cores[0], OffCoreCtrl));
 
-    // Second error overflows and leaves the log
+    // Second error overflows
     inject_error(cores[1], {14'h3fff, 32'($urandom)}, 3'($urandom));
     step(2);
     check_outputs();
@@ -1055,7 +1062,7 @@ module tb_csr_env
     check_outputs();
     m.check_eq("irq with error enabled", irq, 1);
 
-    // Clearing valid lets the next error log, overflow stays
+    // Valid clear, overflow kept
     csr_write(AddrErrStatus, 32'h1);
     csr_check(AddrErrStatus);
     inject_error(cores[2], {14'h1234, 32'($urandom)}, 3'($urandom));
@@ -1085,7 +1092,7 @@ module tb_csr_env
     csr_check(AddrErrStatus);
     csr_check(AddrErrAddrLo);
 
-    // A table-walk error is logged with its source and disables no core
+    // Table-walk error disables nothing
     csr_write(AddrErrStatus, 32'h3);
     inject_error(cores[0], {14'h0abc, 32'($urandom)}, 3'(ErrIdxReadSlv), 2'd3);
     step(2);
@@ -1099,7 +1106,7 @@ module tb_csr_env
     step(2);
     csr_check(AddrErrStatus);
 
-    // Error of a core that the build does not have
+    // Error of absent core
     if (NumCores < 16) begin
       inject_error(15, 46'h3ff_0000_0040, 3'(ErrHistReadDec));
       step(2);
@@ -1122,7 +1129,7 @@ module tb_csr_env
   endtask
 
   // --------------------------------------------------------------------------
-  // Counters, one to several per cycle, and wrapping
+  // Counters and wrapping
   // --------------------------------------------------------------------------
 
   task automatic test_counters();
@@ -1134,7 +1141,7 @@ module tb_csr_env
       check_all_registers();
     end
 
-    // Late takes three per cycle from two sources
+    // Late from two sources
     for (int c = 0; c < NumCores + unroll_guard; c++) begin
       pbuf_cnt[c].late = 2'd2;
       str_cnt[c].late  = 1'b1;
@@ -1146,7 +1153,7 @@ module tb_csr_env
     step(3);
     check_all_registers();
 
-    // Starved cycles of one core in runs of 1, 2, 5 and 13 cycles, 21 in all, none elsewhere
+    // Starved runs, 21 cycles
     begin
       int          runs                               [       4] = '{1, 2, 5, 13};
       int          starved_core = $urandom % NumCores;
@@ -1170,7 +1177,7 @@ module tb_csr_env
       check_all_registers();
     end
 
-    // Preset near the top, then wrap
+    // Preset near top, wrap
     for (int c = 0; c < NumCores + unroll_guard; c++) begin
       for (int i = 0; i < CoreCnts + unroll_guard; i++) begin
         m.m_core_cnt[c][i]             = 32'hffff_ffff - 32'($urandom_range(0, 40));
@@ -1217,7 +1224,7 @@ module tb_csr_env
   endtask
 
   // --------------------------------------------------------------------------
-  // Reset in mid-traffic and an access in the first cycle after it
+  // Reset in mid-traffic
   // --------------------------------------------------------------------------
 
   task automatic test_reset_midway();
@@ -1231,7 +1238,7 @@ module tb_csr_env
       inject_error(0, 46'h40, 3'(ErrHistWriteSlv));
       repeat (30 + round + unroll_guard) drive_events(3);
 
-      // Reset in the middle of a cycle with events still driven
+      // Reset with events driven
       #3;
       rst_ni = 1'b0;
       #1;
@@ -1246,7 +1253,7 @@ module tb_csr_env
       flush_start_pulses = 0;
       m.check_eq("port_ready in the first cycle", port_ready, 0);
 
-      // Access whose setup phase is the first cycle after reset
+      // Setup right after reset
       apb_transfer(1'b0, AddrId, '0, '0, data, slverr);
       m.check_eq("ID in the first access after reset", data, 32'h4450_4631);
       m.check_eq("PSLVERR in the first access after reset", slverr, 0);
@@ -1289,7 +1296,7 @@ module tb_csr_env
   // Throttle, adaptive windows
   // --------------------------------------------------------------------------
 
-  // One cycle of throttle traffic, rates in percent
+  // Throttle traffic, one cycle
   task automatic drive_thr(int issue_rate, int used_rate, int late_rate, int evict_rate);
     clear_events();
     for (int c = 0; c < NumCores + unroll_guard; c++) begin
@@ -1365,7 +1372,7 @@ module tb_csr_env
       csr_check(core_addr($urandom % NumCores, OffCoreStatus));
     end
 
-    // Pinning again shows the register, unpinning resumes from it
+    // Pin again, then unpin
     csr_write(AddrThrottle, 32'h0405_1031);
     check_outputs();
     repeat (200 + unroll_guard) drive_thr(90, 90, 50, 0);
@@ -1383,11 +1390,11 @@ module tb_csr_env
   endtask
 
   // --------------------------------------------------------------------------
-  // Register writes that meet a hardware event in the same cycle
+  // Writes meeting hardware events
   // --------------------------------------------------------------------------
 
-  // The write takes effect first, then the event, except that an error of a
-  // core wins over a write of its rec_enable and then no ring reset pulses
+  // The write takes effect first, then the event. An error of a core wins over
+  // a write of its rec_enable, and then no ring reset pulses.
   task automatic write_with_error(logic [15:0] addr, logic [31:0] data, int core,
                                   logic [45:0] err_addr);
     int resets_before;
@@ -1408,24 +1415,24 @@ module tb_csr_env
     bring_up(1'b1);
     k = $urandom % NumCores;
 
-    // Log clear and a new error: the new error is logged
+    // Log clear and new error
     inject_error(k, 46'h100, 3'(ErrHistReadSlv));
     write_with_error(AddrErrStatus, 32'h1, (k + 1) % NumCores, 46'h200);
     csr_check(AddrErrStatus);
     csr_check(AddrErrAddrLo);
 
-    // Overflow clear and an error while valid: overflow stays set
+    // Overflow clear while valid
     write_with_error(AddrErrStatus, 32'h2, k, 46'h300);
     csr_check(AddrErrStatus);
     csr_check(AddrErrAddrLo);
 
-    // Interrupt clear and an error: the status stays set
+    // Interrupt clear and error
     csr_write(AddrIrqEnable, 32'h1);
     write_with_error(AddrIrqStatus, 32'h1, k, 46'h400);
     csr_check(AddrIrqStatus);
     m.check_eq("irq after clear with a new error", irq, 1);
 
-    // Re-enable and an error of the same core: the error wins
+    // Re-enable, same-core error
     csr_write(core_addr(k, OffCoreCtrl), 32'h0000_0111);
     step();
     check_outputs();
@@ -1435,19 +1442,19 @@ module tb_csr_env
     csr_check(core_addr(k, OffCoreCtrl));
     csr_check(core_addr(k, OffCoreStatus));
 
-    // Re-enable and an error of another core: both take effect
+    // Re-enable, other-core error
     if (NumCores > 1) begin
       write_with_error(core_addr(k, OffCoreCtrl), 32'h0000_0111, (k + 1) % NumCores, 46'h600);
       csr_check(core_addr(k, OffCoreCtrl));
     end
 
-    // A finished flush leaves done set for the clear below
+    // Flush left done
     csr_write(AddrMaintCmd, OpFlushBoth);
     step();
     pulse_walk(1'b1, 1'b1);
     m.model_finish();
 
-    // Walk-done pulses in the cycle of the command write are not counted
+    // Pulses with command write
     hook_idx_walk = 1'b1;
     hook_ifl_walk = 1'b1;
     csr_write(AddrMaintCmd, OpInvAll);
@@ -1455,7 +1462,7 @@ module tb_csr_env
     csr_check(AddrMaintStatus);
     check_outputs();
 
-    // Done clear in the cycle the command finishes: done stays set
+    // Done clear at finish
     pulse_walk(1'b1, 1'b0);
     hook_ifl_walk = 1'b1;
     csr_write(AddrMaintStatus, 32'h2);

@@ -15,7 +15,7 @@ package tb_csr_pkg;
   localparam int OpFlushBoth = 4;
   localparam int OpDrain = 5;
 
-  // Register map and throttle policy, written from the interface specification
+  // Register map and throttle policy
   class tb_csr_model;
 
     // Register state
@@ -155,7 +155,7 @@ package tb_csr_pkg;
       return result;
     endfunction
 
-    // Decoded model address: kind 0 unmapped, 1 global, 2 core register, 3 core counter, 4 global counter
+    // Decoded model address
     function void decode(logic [15:0] addr, output int kind, output int core, output int offset);
       int word;
       word   = {addr[15:2], 2'b00};
@@ -270,7 +270,7 @@ package tb_csr_pkg;
       return kind != 0;
     endfunction
 
-    // Throttle field write, the adaptive value follows the pinned one
+    // Throttle field write
     function void model_throttle(logic [31:0] value);
       m_pin_la = value[0];
       m_la     = clamp(int'(value[8:4]), 1, 16);
@@ -390,7 +390,8 @@ package tb_csr_pkg;
         m_err_kind  = kind;
         m_err_src   = src;
       end
-      // A table-walk error disables no core
+
+      // Walk error disables nothing
       if (core < num_cores && src != 2'd3) begin
         m_rec_enable[core] = 0;
         m_rec_error[core]  = 1;
@@ -403,7 +404,7 @@ package tb_csr_pkg;
       return (shift >= 7) ? 0 : 64 / (1 << shift);
     endfunction
 
-    // late_hi never falls below one line
+    // late_hi at least one
     function int late_part(int shift);
       return (window_part(shift) < 1) ? 1 : window_part(shift);
     endfunction
@@ -412,7 +413,7 @@ package tb_csr_pkg;
       return (value > 127) ? 127 : value;
     endfunction
 
-    // One cycle of throttle events of one core
+    // Throttle events of core
     function void model_thr_cycle(int c, int issued, int used, int late, int evicted);
       int sum;
       int u;
