@@ -9,7 +9,7 @@ module tb_str;
   `define STR_TB_CFG SmallCfg
 `endif
 
-  // Other shipped sizes can be selected with +define+STR_TB_CFG=<name>
+  // Other sizes via STR_TB_CFG
   localparam dpf_cfg_t Cfg = `STR_TB_CFG;
   localparam int unsigned NumCores = Cfg.NumCores;
   localparam int unsigned NumStreams = Cfg.NumStreams;
@@ -116,6 +116,7 @@ module tb_str;
   );
 
   // A head can also be dropped in its own cycle, as a combinational pfq would
+  // do.
   for (genvar l = 0; l < TrigLanes; l++) begin : g_head_drop
     always_comb begin
       head_drop[l] = head_drop_late[l];
@@ -162,7 +163,7 @@ module tb_str;
     int         lane;
   } issue_t;
 
-  // Buffer line of the coherent buffer model
+  // Buffer model line
   typedef struct {
     bit     valid;
     longint land;
@@ -212,7 +213,7 @@ module tb_str;
   int            llc_latency;
   int            ev_delivered      [ NumStreams];
 
-  // One-cycle requests from the test code
+  // One-cycle test requests
   pbuf_lookup_t  lk_req            [   NumCores];
   bit            lk_set            [   NumCores];
   stream_start_t start_req;
@@ -245,12 +246,12 @@ module tb_str;
   endfunction
 
   // ==========================================================================
-  // Monitor, at the end of each cycle
+  // End-of-cycle monitor
   // ==========================================================================
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Index model answers two cycles after the trigger
+      // Index answers after two
       for (int c = 0; c < NumCores; c++) begin
         if (trig[c].valid) begin
           trig_rsp_t r;
@@ -265,7 +266,7 @@ module tb_str;
         end
       end
 
-      // Reallocation unlinks the old lines, so their events are not sent
+      // Reallocation unlinks the old lines, so that their events are not sent.
       for (int l = 0; l < StreamAllocLanes; l++) begin
         if (realloc[l].valid) begin
           sched_t keep[$];
@@ -332,7 +333,7 @@ module tb_str;
     cyc <= cyc + 1;
   end
 
-  // Each issued line gets exactly one ending event
+  // One ending event per line
   function automatic void line_issued(int c, line_addr_t addr, int stream, gen_t gen, bit is_head,
                                       int lane);
     pf_event_t ev;
@@ -350,7 +351,7 @@ module tb_str;
       return;
     end
 
-    // A candidate taken after or while its context is replaced is unlinked
+    // A candidate taken after or while its context is replaced is unlinked.
     if (!is_head && gen != dut.gen[stream]) return;
     for (int l = 0; l < StreamAllocLanes; l++) begin
       if (!is_head && realloc[l].valid && int'(realloc[l].stream) == stream) return;
@@ -394,7 +395,7 @@ module tb_str;
   endfunction
 
   // ==========================================================================
-  // Drivers, in the middle of each cycle
+  // Mid-cycle drivers
   // ==========================================================================
 
   always @(negedge clk) begin
@@ -425,7 +426,7 @@ module tb_str;
     pbuf_lookup_t lk_now   [ NumCores];
     hist_rsp_t    hr;
 
-    // Lookups and starts from the test
+    // Test lookups and starts
     for (int c = 0; c < NumCores; c++) begin
       lk_now[c] = '0;
       if (lk_set[c]) begin
@@ -445,7 +446,7 @@ module tb_str;
     flush_start_req = 0;
     inv_all_req     = 0;
 
-    // Index responses, at most two lanes, the rest refused
+    // Index responses, two lanes
     for (int l = 0; l < TrigLanes; l++) rsp_lanes[l] = '0;
     if (idx_due.exists(cyc)) begin
       int l;
@@ -461,10 +462,10 @@ module tb_str;
     end
     for (int l = 0; l < TrigLanes; l++) trig_rsp[l] <= rsp_lanes[l];
 
-    // Coherent buffer: fills land, lookups see the lines
+    // Coherent buffer model
     if (coherent_pbuf) pbuf_cycle(lk_now);
 
-    // Events, one per lane and cycle
+    // Events per lane
     for (int c = 0; c < NumCores; c++) begin
       for (int e = 0; e < PbufEventLanes; e++) ev_pbuf[c][e] = '0;
       ev_cand[c] = '0;
@@ -506,7 +507,7 @@ module tb_str;
       head_drop_now[l]  <= (urange(0, 99) < head_drop_now_pct);
     end
 
-    // History responses, one per cycle, in any order
+    // History responses, any order
     hr = '0;
     begin
       int due_idx[$];
@@ -533,7 +534,7 @@ module tb_str;
     r.seq    = rq.seq;
     k        = hkey(int'(rq.core), rq.seq);
     if (!hmem.exists(k)) begin
-      // Beyond the newest line of the ring it is not yet written
+      // Beyond newest, not written
       r.status = (!ring_top.exists(int'(rq.core)) || rq.seq > ring_top[int'(rq.core)]) ?
           HistUnwritten : HistStale;
       return r;
@@ -548,8 +549,8 @@ module tb_str;
     return r;
   endfunction
 
-  // Buffer model for the dependent chain: lines land after the LLC latency,
-  // a hit ends the line as used and a pending match ends it as late.
+  // Dependent chain buffer model. Lines land after the LLC latency, a hit ends
+  // the line as used and a pending match ends it as late.
   function automatic void pbuf_cycle(ref pbuf_lookup_t lk_now[NumCores]);
     for (int c = 0; c < NumCores; c++) begin
       line_addr_t gone[$];
@@ -593,8 +594,8 @@ module tb_str;
       end
     end
 
-    // Selection in pfq: drop a line already held, or missed by its core in
-    // this or the previous two cycles, else send it to the LLC
+    // Selection in pfq. A line already held, or missed by its core in this or
+    // the previous two cycles, is dropped, and any other goes to the LLC.
     begin
       pfq_t keep[$];
       foreach (pfq_pending[i]) begin
@@ -631,7 +632,7 @@ module tb_str;
     end
   endfunction
 
-  // Evict every line still held by the buffer model
+  // Evict held lines
   task automatic pbuf_flush_all();
     bit left;
     do begin
@@ -684,7 +685,7 @@ module tb_str;
     if (!ring_top.exists(core) || seq > ring_top[core]) ring_top[core] = seq;
   endfunction
 
-  // Records line addresses into a ring, complete lines from memory
+  // Ring recording
   task automatic hist_write(int core, seq_t seq0, int slot0, line_addr_t addrs[$],
                             bit last_open = 0);
     seq_t sq;
@@ -713,7 +714,7 @@ module tb_str;
     if (last_open) hmem[hkey(core, sq)].from_mem = 0;
   endtask
 
-  // Open line with nothing recorded yet
+  // Empty open line
   task automatic hist_open_empty(int core, seq_t seq);
     longint k;
     note_line(core, seq);
@@ -725,7 +726,7 @@ module tb_str;
     for (int j = 0; j < SlotsPerLine; j++) hmem[k].slot[j] = EmptySlot;
   endtask
 
-  // Pads the line holding seq to twelve filled slots
+  // Pad line to twelve
   task automatic hist_close(int core, seq_t seq);
     longint k;
     k              = hkey(core, seq);
@@ -777,7 +778,7 @@ module tb_str;
   endfunction
 
   // An event can let a stream issue again, so quiet means four cycles with
-  // nothing outstanding
+  // nothing outstanding.
   task automatic wait_quiet(int max_cycles = 5000);
     int n;
     int idle;
@@ -853,42 +854,42 @@ module tb_str;
     tick(2);
 
     case (test_name)
-      "trigger":              test_trigger();
-      "alloc":                test_alloc();
-      "head":                 test_head();
-      "fill10":               test_fill(10);
-      "fill11":               test_fill(11);
-      "fill0":                test_fill(0);
-      "partial":              test_partial();
-      "lookahead":            test_lookahead();
-      "lookahead_one":        test_lookahead_one();
-      "release":              test_release();
-      "mismatch":             test_mismatch();
-      "stale":                test_hist_kill(0);
-      "tagbad":               test_hist_kill(1);
-      "histerr":              test_hist_kill(2);
-      "emptyslot":            test_empty_slot();
-      "gen":                  test_gen();
-      "maint":                test_maint();
-      "r6chain":              test_r6_chain();
-      "r6late":               test_r6_chain(2, 4, 6);
-      "r6fast":               test_r6_chain(1, 1, 1);
-      "p1_l1_lines":          test_p1_l1_lines();
-      "p1_off_path":          test_p1_off_path();
-      "p7_detached_hit":      test_p1_off_path(1);
-      "late_clears_mismatch": test_late_clears_mismatch();
-      "v1_open_line":         test_v1_open_line();
-      "v2_token":             test_v2_token();
-      "v3_late_front":        test_v3_late_front();
-      "v4_first_line":        test_v4_first_line();
-      "detach_bound":         test_detach_bound();
-      "p8_alloc_cycle":       test_p8_alloc_cycle();
-      "p9_taken_lookup":      test_p9_taken_lookup();
-      "p10_snooped_ahead":    test_p10_snooped_ahead();
-      "p18_late_once":        test_p18_late_once();
-      "p19_killed_no_match":  test_p19_killed_no_match();
+      "trigger":                test_trigger();
+      "alloc":                  test_alloc();
+      "head":                   test_head();
+      "fill10":                 test_fill(10);
+      "fill11":                 test_fill(11);
+      "fill0":                  test_fill(0);
+      "partial":                test_partial();
+      "lookahead":              test_lookahead();
+      "lookahead_one":          test_lookahead_one();
+      "release":                test_release();
+      "mismatch":               test_mismatch();
+      "stale":                  test_hist_kill(0);
+      "tagbad":                 test_hist_kill(1);
+      "histerr":                test_hist_kill(2);
+      "emptyslot":              test_empty_slot();
+      "gen":                    test_gen();
+      "maint":                  test_maint();
+      "r6chain":                test_r6_chain();
+      "r6late":                 test_r6_chain(2, 4, 6);
+      "r6fast":                 test_r6_chain(1, 1, 1);
+      "p1_l1_lines":            test_p1_l1_lines();
+      "p1_off_path":            test_p1_off_path();
+      "p7_detached_hit":        test_p1_off_path(1);
+      "late_clears_mismatch":   test_late_clears_mismatch();
+      "v1_open_line":           test_v1_open_line();
+      "v2_token":               test_v2_token();
+      "v3_late_front":          test_v3_late_front();
+      "v4_first_line":          test_v4_first_line();
+      "detach_bound":           test_detach_bound();
+      "p8_alloc_cycle":         test_p8_alloc_cycle();
+      "p9_taken_lookup":        test_p9_taken_lookup();
+      "p10_snooped_ahead":      test_p10_snooped_ahead();
+      "p18_late_once":          test_p18_late_once();
+      "p19_killed_no_match":    test_p19_killed_no_match();
       "p16_drop_after_advance": test_p16_drop_after_advance();
-      "p12_out_of_order":     test_p12_out_of_order();
+      "p12_out_of_order":       test_p12_out_of_order();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});
@@ -911,7 +912,7 @@ module tb_str;
     end
   end
 
-  // The verdict is the last line of the log
+  // Verdict printed last
   final begin
     if (passed) $display("TEST PASSED");
   end

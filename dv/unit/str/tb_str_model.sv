@@ -2,10 +2,8 @@
 // tb_str_model.sv : Cycle reference model and checker of dpf_str
 // ============================================================================
 
-// The model keeps its own stream contexts and follows the unit contract. It
-// accepts any legal context choice and any legal candidate or history request
-// order from the design, then checks every output field and the per-context
-// active flag, generation, issued count and queue against its own state.
+// The model accepts any legal context choice and any legal candidate or history
+// request order of the design.
 module tb_str_model
   import dpf_pkg::*;
 #(
@@ -82,7 +80,7 @@ module tb_str_model
   bit         m_detached [NumStreams];
   int         m_held     [NumStreams];
 
-  // Line slots of each stream, oldest first from m_ln_head
+  // Line slots, oldest first
   int         m_ln_head  [NumStreams];
   int         m_ln_out   [NumStreams];
   bit         m_ln_filled[NumStreams] [LineSlots];
@@ -91,7 +89,7 @@ module tb_str_model
   bit         m_busy     [NumStreams] [LineSlots];
   int         m_want_age [NumStreams];
 
-  // History request log, for the directed tests
+  // History request log
   typedef struct {
     longint cycle;
     int     stream;
@@ -102,7 +100,7 @@ module tb_str_model
   int                       m_staged         [NumCores];
   int                       next_id;
 
-  // Checks carried to the next cycle
+  // Checks for next cycle
   trig_req_t                exp_trig         [NumCores];
   bit                       hist_load_prev;
   bit                       hist_exp_valid;
@@ -169,7 +167,7 @@ module tb_str_model
     return (a < b) ? a : b;
   endfunction
 
-  // Run-ahead count after this cycle's issue, confirmations, refunds and late advance
+  // Next run-ahead count
   function automatic int ahead_next(int s, bit issue, int confirms, int refunds, bit advance);
     int a;
     if (advance) return 0;
@@ -177,7 +175,7 @@ module tb_str_model
     return (a < 0) ? 0 : a;
   endfunction
 
-  // Unresolved count, cleared by a late advance and never below zero
+  // Next unresolved count
   function automatic int issued_next(int s, bit issue, int releases, bit advance);
     int n;
     if (advance) return 0;
@@ -189,7 +187,7 @@ module tb_str_model
     return (base + step) % LineSlots;
   endfunction
 
-  // Room for one more line behind the queued and requested ones
+  // Room for one more line
   function automatic bit line_room(int s);
     return m_q[s].size() + SlotsPerLine * (m_ln_out[s] + 1) - m_slot[s] <= QueueDepth;
   endfunction
@@ -293,7 +291,7 @@ module tb_str_model
   end
 
   task automatic step();
-    // Decisions of this cycle, taken from the state at the start of the cycle
+    // Decisions on start state
     bit                       alloc_now       [NumStreams];
     bit                       kill_now        [NumStreams];
     int                       late_pop        [NumStreams];
@@ -363,8 +361,7 @@ module tb_str_model
         fail($sformatf("core %0d trig fields %h, model %h", c, trig_o[c].addr, exp_trig[c].addr));
     end
 
-    // History request at the port: the one taken in the previous cycle, held
-    // while not accepted, and none otherwise
+    // History request at port
     if (hist_exp_valid) begin
       if (!hist_req_o.valid || hist_req_o.stream !== hist_exp.stream || hist_req_o.gen !== hist_exp.gen ||
           hist_req_o.slot !== hist_exp.slot || hist_req_o.seq !== hist_exp.seq ||
@@ -393,7 +390,7 @@ module tb_str_model
     hist_prev      = hist_req_o;
     hist_exp_valid = 0;
 
-    // New candidates, chosen in the previous cycle
+    // New candidates
     for (int c = 0; c < NumCores; c++) begin
       if (cand_load_prev[c]) begin
         if (cand_o[c].valid) begin
@@ -430,7 +427,7 @@ module tb_str_model
       d_cnt_starved[c] += int'(cnt_o[c].starved);
     end
 
-    // Streams allowed to issue with nothing queued while a line is read
+    // Streams that may issue with nothing queued while a line is read
     for (int c = 0; c < NumCores; c++) begin
       bit starved;
       starved = 0;
@@ -449,7 +446,7 @@ module tb_str_model
     // Decisions of this cycle
     // ------------------------------------------------------------------------
 
-    // Request fields as the core stage saw them, before any allocation below
+    // Core stage request fields
     for (int s = 0; s < NumStreams; s++) begin
       snap_head[s]       = m_ln_head[s];
       snap_out[s]        = m_ln_out[s];
@@ -482,7 +479,7 @@ module tb_str_model
     end
     drain_start = maint_i.drain & ~drain_prev;
 
-    // Lookup: late advance, mismatch and trigger
+    // Lookup
     for (int c = 0; c < NumCores; c++) begin
       mism_core[c] = 0;
       late_core[c] = 0;
@@ -553,7 +550,7 @@ module tb_str_model
       end
     end
 
-    // Allocation lanes in order: trigger lanes, then the start lane
+    // Allocation lanes in order
     for (int l = 0; l < StreamAllocLanes; l++) begin
       bit         valid;
       bit         want;
@@ -678,7 +675,7 @@ module tb_str_model
             m_q[s].push_back('{e.succ1, next_id++});
           end
 
-          // The second stored successor is offered whatever the counts
+          // The second stored successor is offered whatever the counts.
           m_exempt[s]   = (sc == 2) ? m_q[s][m_q[s].size()-1].id : -1;
           m_issued[s]   = (head_issue && !dropped) ? 1 : 0;
           m_detached[s] = 0;
@@ -702,7 +699,8 @@ module tb_str_model
     end
 
     // History response registered in the previous cycle. Only the line the
-    // stream waits for is taken: stream, generation, slot and seq must match.
+    // stream waits for is taken, so stream, generation, slot and seq must
+    // match.
     push_stream     = -1;
     rsp_kill_stream = -1;
     r_match         = 0;
@@ -751,7 +749,7 @@ module tb_str_model
       end
     end
 
-    // A hit, a line found pending and a late advance clear the mismatch count
+    // Mismatch count cleared
     for (int s = 0; s < NumStreams; s++)
       on_path[s] = credit[s] || late_seen[s] || (late_pop[s] != 0);
 
@@ -774,7 +772,7 @@ module tb_str_model
       if (kill_now[s]) killed_now[c]++;
     end
 
-    // Candidate choices for the next cycle, on the state of this cycle
+    // Candidate choices
     for (int c = 0; c < NumCores; c++) begin
       bit load;
       bit staged_killed;
@@ -815,9 +813,9 @@ module tb_str_model
       end
     end
 
-    // History requests taken from the core stage. A take in a cycle that
-    // cuts, kills or reallocates the stream still leaves, and only marks its
-    // slot busy.
+    // History requests taken from the core stage. A take in a cycle that cuts,
+    // kills or reallocates the stream still leaves, and only marks its slot
+    // busy.
     for (int s = 0; s < NumStreams; s++) begin
       take_now[s] = 0;
       if (!dut_take[s]) continue;
@@ -854,7 +852,7 @@ module tb_str_model
       end
     end
 
-    // A response clears the busy slot it names, whatever it carries
+    // A response clears the busy slot it names, whatever it carries.
     if (rsp_pipe.valid && int'(rsp_pipe.stream) < NumStreams && int'(rsp_pipe.slot) < LineSlots) begin
       if (!m_busy[rsp_pipe.stream][rsp_pipe.slot])
         fail(
@@ -864,7 +862,7 @@ module tb_str_model
       m_busy[rsp_pipe.stream][rsp_pipe.slot] = 0;
     end
 
-    // A stream that may read must be served
+    // Readable stream is served
     for (int s = 0; s < NumStreams; s++) begin
       if (hist_eligible(s) && !alloc_now[s] && !kill_now[s] && !take_now[s]) begin
         m_want_age[s]++;
@@ -881,7 +879,8 @@ module tb_str_model
       int c;
       c = core_of(s);
       if (alloc_now[s]) continue;
-      // Only events of detached lines may outnumber the lines issued
+
+      // Only events of detached lines may outnumber the lines issued.
       if (!m_detached[s] && m_issued[s] + int'(inc[s]) - rel[s] < 0)
         fail($sformatf("stream %0d issued count below zero", s));
       if (late_pop[s] == 0 && m_issued[s] + int'(inc[s]) - rel[s] < 0)
@@ -889,7 +888,7 @@ module tb_str_model
       m_issued[s] = issued_next(s, inc[s], rel[s], late_pop[s] != 0);
       if (late_pop[s] != 0) m_detached[s] = 1;
 
-      // Every line ends in one event, so the lines held are exact
+      // Every line ends in one event, so the lines held are exact.
       m_held[s] = m_held[s] + int'(inc[s]) - rel[s];
       if (m_held[s] < 0) fail($sformatf("stream %0d holds fewer than zero lines", s));
       if (m_held[s] > HeldMax) fail($sformatf("stream %0d holds %0d lines", s, m_held[s]));
@@ -932,8 +931,8 @@ module tb_str_model
         cut        = (s == push_stream) && (r_unwritten || !push_complete || push_end);
         apply      = stored || (keep && r_dist == 0);
 
-        // A later line waits for the older ones, a partial one is kept only
-        // as the oldest
+        // A later line waits for the older ones, and a partial one is kept only
+        // as the oldest.
         if (keep && r_dist != 0) begin
           int slot;
           slot                 = int'(rsp_pipe.slot);
@@ -943,7 +942,7 @@ module tb_str_model
           foreach (push_list[j]) m_ln_data[s][slot].push_back(push_list[j].addr);
         end
 
-        // One line joins the queue per cycle, in order
+        // One line joins per cycle
         if (apply) begin
           line_addr_t data    [$];
           bit         ends;

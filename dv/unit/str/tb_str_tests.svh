@@ -6,14 +6,22 @@
 // Shared steps
 // ==========================================================================
 
-// Addresses of one recorded run, distinct per run
+// Run addresses
 function automatic void run_addrs(int run, int n, ref line_addr_t q[$]);
   q.delete();
   for (int i = 0; i < n; i++)
   q.push_back(line_addr_t'(40'h20_0000_0000 + 40'(run) * 40'h10_0000 + 40'(i) * 40'h40));
 endfunction
 
-// Trigger a stream through the lookup path, return its context
+// Free flow, then drain
+task automatic release_and_drain(int cycles);
+  cand_ready_pct = 100;
+  auto_events    = 1;
+  tick(cycles);
+  wait_quiet();
+endtask
+
+// Trigger through lookup
 task automatic trigger_stream(int c, idx_entry_t e, output int stream);
   int prior;
   prior           = alloc_log.size();
@@ -41,7 +49,7 @@ task automatic start_stream(int c, idx_entry_t e, output int stream);
   end
 endtask
 
-// Record a run into ring r from (seq, 0) and return an entry pointing at slot p
+// Record run into ring
 task automatic record_run(int ring, seq_t seq, line_addr_t q[$], int p, output idx_entry_t e);
   hist_write(ring, seq, 0, q);
   e = make_entry(q[p], ring, seq + seq_t'(p / SlotsPerLine), p % SlotsPerLine, q[p+1], q[p+2]);
@@ -90,8 +98,7 @@ task automatic test_trigger();
   pf_active[1] = 1'b1;
   tick(3);
 
-  // A stream with a queue that does not drain: both stored successors, then
-  // slots 3 to 11 of line 50 and all of line 51, read at once
+  // Stream with a full queue
   cand_ready_pct = 0;
   run_addrs(1, 24, q);
   hist_write(2, 50, 0, q);
@@ -100,7 +107,7 @@ task automatic test_trigger();
   tick(30);
   check(int'(dut.qcount[s]) == 23, $sformatf("queue holds %0d, expected 23", dut.qcount[s]));
 
-  // Queued address at position two: late, no trigger
+  // Second queued: late
   do_lookup(2, q[3]);
   tick();
   check(!trig[2].valid, "queued address triggered");
@@ -109,27 +116,24 @@ task automatic test_trigger();
   check(int'(dut.qcount[s]) == 20, $sformatf("late advance left %0d queued", dut.qcount[s]));
   check(dut.front[s][0] == q[4], "late advance front");
 
-  // Queued but beyond the first four: trigger
+  // Beyond first four: trigger
   do_lookup(2, q[9]);
   tick();
   check(trig[2].valid, "address beyond the first four did not trigger");
 
-  // Hit on the front: nothing moves
+  // Front hit
   do_lookup(2, q[4], 1'b1, 1'b0);
   tick(2);
   check(int'(dut.qcount[s]) == 20, "buffer hit moved the queue");
 
-  // Pending on the front: late advance without a mismatch
+  // Front pending: late advance
   do_lookup(2, q[4], 1'b0, 1'b1);
   tick();
   check(!trig[2].valid, "pending queued line triggered");
   tick();
   check(int'(dut.qcount[s]) == 19, "pending match did not advance");
-  t              = cyc;
-  cand_ready_pct = 100;
-  auto_events    = 1;
-  tick(100);
-  wait_quiet();
+  t = cyc;
+  release_and_drain(100);
 endtask
 
 // ==========================================================================
@@ -157,7 +161,7 @@ task automatic test_alloc();
     seen[s[i]] = 1;
   end
 
-  // Credit all but the second, which becomes the oldest
+  // Second stream made oldest
   send_event(1, 0, EvUsed, s[0], dut.gen[s[0]]);
   tick();
   send_event(1, 0, EvUsed, s[3], dut.gen[s[3]]);
@@ -167,11 +171,11 @@ task automatic test_alloc();
   trigger_stream(1, e[4], s[4]);
   check(s[4] == s[1], $sformatf("replacement took %0d, oldest credit is %0d", s[4], s[1]));
 
-  // Next oldest is the first stream
+  // First stream next
   trigger_stream(1, e[5], s[5]);
   check(s[5] == s[0], $sformatf("replacement took %0d, expected %0d", s[5], s[0]));
 
-  // Two lanes and a start on one core in one cycle take three contexts
+  // Three contexts in one cycle
   r       = '0;
   r.valid = 1'b1;
   r.hit   = 1'b1;
@@ -196,10 +200,7 @@ task automatic test_alloc();
       check(alloc_log[prior].cycle == alloc_log[prior+2].cycle, "lanes not in one cycle");
     end
   end
-  cand_ready_pct = 100;
-  auto_events    = 1;
-  tick(200);
-  wait_quiet();
+  release_and_drain(200);
 endtask
 
 // ==========================================================================
@@ -228,7 +229,7 @@ task automatic test_head();
   tick(5);
   check(head_count == prior, "index miss issued a head");
 
-  // Flush of the entry's ASID blocks the stream
+  // Matching ASID flush blocks
   e.addr            = q[5];
   idx_map[e.addr]   = e;
   mt.flush          = 1'b1;
@@ -239,7 +240,7 @@ task automatic test_head();
   tick(5);
   check(alloc_log.size() == prior, "stream allocated under a matching flush");
 
-  // Flush of another ASID does not
+  // Other ASID flush
   mt.flush_asid = e.asid + 1'b1;
   prior         = head_count;
   do_lookup(1, e.addr);
@@ -247,7 +248,7 @@ task automatic test_head();
   check(head_count == prior + 1, "non-matching flush blocked the head");
   mt    = '0;
 
-  // Prefetching turned off between trigger and allocation
+  // Prefetching turned off
   prior = alloc_log.size();
   do_lookup(2, e.addr);
   tick(2);
@@ -256,7 +257,7 @@ task automatic test_head();
   check(alloc_log.size() == prior, "stream allocated while prefetching is off");
   pf_active[2] = 1'b1;
 
-  // No successor: context taken, nothing issued
+  // No successor
   e.succ_count = 2'd0;
   e.addr       = q[7];
   prior        = head_count;
@@ -274,7 +275,7 @@ task automatic test_head();
 endtask
 
 // ==========================================================================
-// Queue fill across a line boundary
+// Queue fill across lines
 // ==========================================================================
 
 task automatic test_fill(int p);
@@ -294,7 +295,7 @@ task automatic test_fill(int p);
   check(issued_log[issued_log.size()-1].addr == q[p+1], "head is not the first successor");
   tick(1200);
 
-  // Every later address in order, then the stream waits on the empty open line
+  // Wait on empty open line
   for (int i = p + 2; i < 36; i++) want.push_back(q[i]);
   expect_list("ordinary candidates", cand_log[s], want);
   check(dut.active[s], "stream ended on an open line");
@@ -322,21 +323,21 @@ task automatic test_partial();
   trigger_stream(0, e, s);
   tick(40);
 
-  // The open line and two lines not yet written, asked for at once
+  // Open and unwritten lines
   reads = hist_req_count;
   check(reads == 3, $sformatf("%0d history reads, expected 3", reads));
   want = '{q[2]};
   expect_list("second successor only", cand_log[s], want);
   check(dut.active[s], "stream killed by a line not yet written");
 
-  // The line grows, but no read before a confirmation
+  // No read before confirmation
   k = hkey(0, 300);
   for (int i = 5; i < 8; i++) hmem[k].slot[i] = q[i];
   hmem[k].filled = 8;
   tick(60);
   check(hist_req_count == reads, "partial line read again without a confirmation");
 
-  // A line found late confirms the stream, which reads on from slot 5
+  // Late line confirms
   send_event(0, 0, EvLate, s, dut.gen[s]);
   tick(30);
   check(hist_req_count > reads, "no read after a late line");
@@ -353,7 +354,7 @@ task automatic test_partial();
   want = '{q[2], q[3], q[4], q[5], q[6]};
   expect_list("after the first credit", cand_log[s], want);
 
-  // Line completes, next line open with two slots
+  // Line completes
   for (int i = 8; i < 12; i++) hmem[k].slot[i] = q[i];
   hmem[k].filled = 12;
   part           = '{q[12], q[13]};
@@ -386,7 +387,7 @@ task automatic test_lookahead();
   int         s;
   int         n;
 
-  // Two stored successors at once, then a wait for a confirmation
+  // Both successors, then wait
   lookahead[0] = 5'd3;
   run_addrs(50, 48, q);
   record_run(0, 500, q, 0, e);
@@ -397,14 +398,14 @@ task automatic test_lookahead();
   check(issued_of(s) == 2, "issued count before a confirmation");
   check(int'(dut.depth[s]) == 2, $sformatf("depth %0d at allocation, expected 2", dut.depth[s]));
 
-  // A hit returns one and deepens by one, the lookahead of 3 binds
+  // Hit deepens to lookahead
   send_event(0, 0, EvUsed, s, dut.gen[s]);
   tick(10);
   check(cand_log[s].size() == 3, $sformatf(
         "%0d candidates after one hit, expected 3", cand_log[s].size()));
   check(issued_of(s) == 3, "issued count at lookahead 3");
 
-  // Evicted and snooped lines resolve but do not confirm
+  // Evictions and snoops
   send_event(0, 2, EvEvicted, s, dut.gen[s]);
   send_event(0, 1, EvSnooped, s, dut.gen[s]);
   tick(10);
@@ -419,7 +420,7 @@ task automatic test_lookahead();
   tick(20);
   check(cand_log[s].size() == 4, "a higher lookahead alone let the stream run ahead");
 
-  // A late advance restarts the run-ahead count
+  // Late advance restarts count
   n = cand_log[s].size();
   do_lookup(0, dut.front[s][0]);
   tick(20);
@@ -428,7 +429,7 @@ task automatic test_lookahead();
   check(int'(dut.depth[s]) == 4, $sformatf(
         "depth %0d after a late advance, expected 4", dut.depth[s]));
 
-  // Hits deepen the stream up to the lookahead of 16
+  // Deepen to 16
   for (int i = 0; i < 12; i++) begin
     send_event(0, 0, EvUsed, s, dut.gen[s]);
     tick(6);
@@ -438,7 +439,7 @@ task automatic test_lookahead();
         ));
   check(issued_of(s) == 16, $sformatf("issued %0d at lookahead 16", issued_of(s)));
 
-  // Lower the limit: nothing issues until below it
+  // Lowered limit
   lookahead[0] = 5'd2;
   n            = cand_log[s].size();
   for (int i = 0; i < 14; i++) begin
@@ -458,14 +459,14 @@ task automatic test_lookahead();
 endtask
 
 // At lookahead 1 the second stored successor goes before any event of the
-// first, then the stream waits until both are resolved and confirmed
+// first, then the stream waits until both are resolved and confirmed.
 task automatic test_lookahead_one();
   line_addr_t q [$];
   idx_entry_t e;
   int         s;
   int         t;
 
-  // Index hit: the first successor is the head, the second is queued
+  // Index hit start
   lookahead[0] = 5'd1;
   lookahead[1] = 5'd1;
   run_addrs(60, 48, q);
@@ -487,7 +488,7 @@ task automatic test_lookahead_one();
         "%0d candidates after two hits, expected 2", cand_log[s].size()));
   if (cand_log[s].size() > 1) check(cand_log[s][1] == q[3], "third address out of order");
 
-  // Bucket start: both successors are queued, the second is exempt
+  // Bucket start
   run_addrs(61, 48, q);
   record_run(1, 610, q, 0, e);
   start_stream(1, e, t);
@@ -508,7 +509,7 @@ task automatic test_lookahead_one();
 endtask
 
 // ==========================================================================
-// Releases bring every count to zero
+// Releases zero the counts
 // ==========================================================================
 
 task automatic test_release();
@@ -562,7 +563,7 @@ task automatic test_mismatch();
   tick(2);
   check(dut.active[s], "credit did not clear the mismatch count");
 
-  // Hits and pending lines are no mismatch
+  // Hits and pending lines
   do_lookup(1, la_of(1004), 1'b1, 1'b0);
   tick(2);
   do_lookup(1, la_of(1005), 1'b0, 1'b1);
@@ -582,17 +583,14 @@ task automatic test_mismatch();
   end
   check(dut.active[t], "killed with threshold zero");
 
-  // Another core's misses do not count
+  // Other core's misses
   cfg.kill_threshold = 4'd2;
   for (int i = 0; i < 4; i++) begin
     do_lookup(2, la_of(3000 + i));
     tick(2);
   end
   check(dut.active[t], "another core's misses killed the stream");
-  cand_ready_pct = 100;
-  auto_events    = 1;
-  tick(300);
-  wait_quiet();
+  release_and_drain(300);
 endtask
 
 // ==========================================================================
@@ -624,7 +622,7 @@ task automatic test_hist_kill(int kind);
     check(cand_log[s][i] == q[i+2], "candidate order prior the bad line");
   end
 
-  // A tag mismatch on an open-line answer is not checked
+  // Open-line tag not checked
   if (kind == 1) begin
     int t;
     hmem[k].from_mem = 0;
@@ -638,7 +636,7 @@ task automatic test_hist_kill(int kind);
 endtask
 
 // ==========================================================================
-// Empty slot in a complete line
+// Empty slot
 // ==========================================================================
 
 task automatic test_empty_slot();
@@ -663,7 +661,7 @@ task automatic test_empty_slot();
   check(cand_log[s].size() == 17, $sformatf("%0d candidates, expected 17", cand_log[s].size()));
   check(!dut.active[s], "stream not killed at the empty slot");
 
-  // Lines 900 and 901 and the read-ahead of 902, all asked for at allocation
+  // Reads at allocation
   check(hist_req_count == reads + 3, $sformatf(
         "%0d history reads, expected 3", hist_req_count - reads));
   wait_quiet();
@@ -688,14 +686,14 @@ task automatic test_gen();
   for (int i = 0; i < 4; i++) trigger_stream(2, e[i], s[i]);
   tick(20);
 
-  // A candidate is held, and its context is replaced
+  // Held candidate, context replaced
   old_gen = dut.gen[s[0]];
   check(cand[2].valid, "no candidate held");
   trigger_stream(2, e[4], s[4]);
   check(s[4] == s[0], "replacement did not take the oldest context");
   check(dut.gen[s[0]] == old_gen + 1'b1, "generation did not advance");
 
-  // Old events do not touch the new generation
+  // Old events ignored
   prior = issued_of(s[0]);
   send_event(2, 0, EvUsed, s[0], old_gen);
   send_event(2, 2, EvEvicted, s[0], old_gen);
@@ -703,12 +701,12 @@ task automatic test_gen();
   tick(4);
   check(issued_of(s[0]) == prior, "old generation event changed the count");
 
-  // The held candidate of the old generation is not counted either
+  // Old held candidate ignored
   cand_ready_pct = 100;
   tick(4);
   auto_events = 1;
 
-  // Old-generation credits do not refresh the replacement age
+  // Old credits ignored
   for (int i = 1; i < 4; i++) send_event(2, 0, EvUsed, s[i], dut.gen[s[i]]);
   tick(3);
   send_event(2, 0, EvUsed, s[0], old_gen);
@@ -739,7 +737,7 @@ task automatic test_maint();
   end
   tick(10);
 
-  // Flush by ASID kills the matching streams only
+  // ASID flush kills matches
   mt.flush_use_asid = 1'b1;
   mt.flush_asid     = 16'h101;
   mt.flush          = 1'b1;
@@ -751,7 +749,7 @@ task automatic test_maint();
   end
   mt          = '0;
 
-  // Drain of core 2 kills core 2 streams and streams on ring 2
+  // Drain of core 2
   mt.drain[2] = 1'b1;
   tick(2);
   for (int i = 0; i < 8; i += 2) begin
@@ -761,7 +759,7 @@ task automatic test_maint();
           "drain left stream %0d active %0b", s[i], dut.active[s[i]]));
   end
 
-  // Still draining: new streams of core 2 are allowed after the start
+  // New streams while draining
   run_addrs(130, 40, q);
   record_run(0, 1300, q, 0, e);
   trigger_stream(2, e, s[0]);
@@ -769,7 +767,7 @@ task automatic test_maint();
   check(dut.active[s[0]], "stream refused during a drain level");
   mt.drain[2]  = 1'b0;
 
-  // Prefetch disable kills the core's streams
+  // Prefetch disable kills
   pf_active[2] = 1'b0;
   tick(2);
   check(!dut.active[s[0]], "prefetch disable left a stream");
@@ -787,7 +785,7 @@ task automatic test_maint();
 endtask
 
 // ==========================================================================
-// Dependent 40-leaf chain at 60-cycle LLC latency
+// Dependent 40-leaf chain
 // ==========================================================================
 
 task automatic test_r6_chain(int la = 8, int hit_wait = 12, int late_wait = 20);
@@ -812,7 +810,7 @@ task automatic test_r6_chain(int la = 8, int hit_wait = 12, int late_wait = 20);
   started0        = model.m_cnt_started[1];
   killed0         = model.m_cnt_killed[1];
 
-  // The core walks the chain, one leaf after the previous one returned
+  // Core walks the chain
   for (int i = 0; i < 40; i++) begin
     int wait_cycles;
     do_lookup(1, q[i]);
@@ -834,7 +832,7 @@ task automatic test_r6_chain(int la = 8, int hit_wait = 12, int late_wait = 20);
   check(model.m_cnt_killed[1] == killed0, "a stream was killed");
   check(model.m_cnt_started[1] - started0 == 1, "duplicate stream started");
 
-  // Unused lines are evicted until the stream has nothing left to issue
+  // Evict until idle
   for (int round = 0; round < 100 && (dut.qcount[s] != 0 || issued_of(s) != 0); round++) begin
     pbuf_flush_all();
     tick(30);
@@ -854,10 +852,10 @@ task automatic test_r6_chain(int la = 8, int hit_wait = 12, int late_wait = 20);
 endtask
 
 // ==========================================================================
-// Lines detached by a late advance
+// Detached lines
 // ==========================================================================
 
-// Lines of stream s in the buffer model, valid or pending
+// Held lines of stream
 function automatic int held_lines(int c, int s);
   int n;
   n = 0;
@@ -890,7 +888,7 @@ task automatic test_p1_l1_lines();
   check(held_lines(0, s) == 2, $sformatf(
         "%0d stored successors held in the buffer, expected 2", held_lines(0, s)));
 
-  // The first miss behind the L1 lines is late, every later one must hit
+  // First miss late, then hits
   hits = 0;
   late = 0;
   for (int i = 3; i < 30; i++) begin
@@ -906,7 +904,7 @@ task automatic test_p1_l1_lines();
         "%0d hits and %0d pending lines in the walk of 26 lines after the advance", hits, late));
   check(dut.active[s], "walked stream was killed");
 
-  // Evictions of the detached lines arrive after newer lines were issued
+  // Late detached evictions
   pbuf_flush_all();
   tick(30);
   check(dut.active[s], "stream killed by the evictions");
@@ -941,7 +939,7 @@ task automatic test_p1_off_path(bit find_detached = 0);
   record_run(0, 1600, q, 0, e);
   trigger_stream(0, e, s);
 
-  // Six hits: the depth rises from 2 to 8
+  // Depth rises to 8
   hits = 0;
   for (int i = 1; i <= 6; i++) begin
     tick(40);
@@ -954,7 +952,7 @@ task automatic test_p1_off_path(bit find_detached = 0);
   check(held_lines(0, s) == 8, $sformatf(
         "%0d unconfirmed lines at depth 8, expected 8", held_lines(0, s)));
 
-  // The demand skips to the second queued address, then leaves the path
+  // Skip, then leave path
   depth = 2 + hits + 1;
   extra = 0;
   do_lookup(0, dut.front[s][1]);
@@ -980,7 +978,7 @@ task automatic test_p1_off_path(bit find_detached = 0);
   check(lines == depth + extra, $sformatf(
         "%0d lines issued after the stream left the path, expected %0d", lines, depth + extra));
 
-  // Evictions end lines but confirm nothing
+  // Evictions confirm nothing
   pbuf_flush_all();
   tick(200);
   lines = 0;
@@ -1020,7 +1018,7 @@ task automatic test_late_clears_mismatch();
   trigger_stream(0, e, s);
   late0     = model.m_cnt_late[0];
 
-  // Walk with an unrelated miss between each two path misses
+  // Walk with unrelated misses
   hits      = 0;
   pending   = 0;
   unrelated = 0;
@@ -1051,7 +1049,7 @@ task automatic test_late_clears_mismatch();
         "last path miss of the walk confirmed nothing");
   check(dut.active[s], "stream killed by unrelated misses of a late walk");
 
-  // Skips ahead on the path advance the stream late between unrelated misses
+  // Skips ahead on path
   tick(100);
   late1 = model.m_cnt_late[0];
   for (int i = 0; i < 4; i++) begin
@@ -1068,7 +1066,7 @@ task automatic test_late_clears_mismatch();
   check(dut.active[s], "stream killed by unrelated misses between late advances");
   check(model.n_kills_mismatch == 0, "a stream was killed on its mismatch count");
 
-  // Unrelated misses with no confirmation between them
+  // Unrelated misses only
   tick(100);
   kills0 = model.n_kills_mismatch;
   for (int i = 0; i < 3; i++) begin
@@ -1096,7 +1094,7 @@ endtask
 // Random traffic
 // ==========================================================================
 
-// Lookup address: often one of the first queued addresses of the core
+// Lookup address
 function automatic line_addr_t random_addr(int c, ref line_addr_t pool[$]);
   int pick;
   int s;
@@ -1126,7 +1124,7 @@ task automatic test_random();
   ev_lat_max         = 80;
   cfg.kill_threshold = 4'(urange(0, 6));
 
-  // Recorded runs on every ring, some ending in open or closed lines
+  // Recorded runs, every ring
   runs               = 24;
   for (int r = 0; r < runs; r++) begin
     line_addr_t q    [$];
@@ -1161,7 +1159,7 @@ task automatic test_random();
     end
     foreach (q[i]) pool.push_back(q[i]);
 
-    // Some lines answer stale, with a wrong tag or with an error
+    // Stale, wrong tag, error
     if (urange(0, 5) == 0) begin
       longint k;
       k = hkey(ring, 2000 + 10 * r + urange(0, (len - 1) / SlotsPerLine));
@@ -1262,7 +1260,7 @@ task automatic test_v1_open_line();
   check(model.n_kills_hist == 0, "history kill at an open line");
   check(model.n_unwritten > unwritten0, "no read answered as not yet written");
 
-  // Close both lines and open the next ones
+  // Close lines, open next
   k = hkey(0, 701);
   for (int i = 16; i < 24; i++) hmem[k].slot[i-12] = q[i];
   hmem[k].filled   = SlotsPerLine;
@@ -1315,7 +1313,7 @@ task automatic test_v2_token();
   trigger_stream(3, e, s);
   old_gen = dut.gen[s];
 
-  // Hold back the answer of line 801
+  // Hold answer of 801
   tick(12);
   held = 0;
   foreach (hpend[i]) begin
@@ -1328,7 +1326,7 @@ task automatic test_v2_token();
   tick(30);
   check(!dut.active[s], "stream survived a stale first line");
 
-  // Same context, another VMID and ring
+  // Other VMID and ring
   ignored0 = model.n_ignored;
   seen0    = cand_log[s].size();
   run_addrs(191, 36, r);
@@ -1382,10 +1380,7 @@ task automatic test_v3_late_front();
         "%0d late advances, expected 2", model.m_cnt_late[2] - late0));
   check(model.m_cnt_trig[2] == trig0, "miss on the next address triggered");
   check(dut.front[s][0] == q[6], "front after the two advances");
-  cand_ready_pct = 100;
-  auto_events    = 1;
-  tick(200);
-  wait_quiet();
+  release_and_drain(200);
 endtask
 
 // ==========================================================================
@@ -1465,7 +1460,7 @@ task automatic test_detach_bound();
   check(lines == 8, $sformatf("%0d lines held after four late advances, expected 8", lines));
   check(int'(dut.held[s]) == 8, $sformatf("held count %0d, expected 8", dut.held[s]));
 
-  // Four evictions free room for four more
+  // Evictions free room
   for (int i = 0; i < 4; i++) send_event(0, 2, EvEvicted, s, dut.gen[s]);
   tick(20);
   lines = 0;
@@ -1478,10 +1473,10 @@ task automatic test_detach_bound();
 endtask
 
 // ==========================================================================
-// Policy rules of the allocation cycle, late counting, kills and snoops
+// Allocation cycle rules
 // ==========================================================================
 
-// Late counter and triggers of one core over the next n cycles
+// Late and triggers ahead
 task automatic watch_lookup(int c, int n, output int late, output int trigs);
   late  = 0;
   trigs = 0;
@@ -1492,11 +1487,11 @@ task automatic watch_lookup(int c, int n, output int late, output int trigs);
   end
 endtask
 
-// A miss that is third in the queues of two streams advances both and adds
-// one to the core's late count
+// A miss that is third in the queues of two streams advances both and adds one
+// to the core's late count.
 task automatic test_p18_late_once();
-  line_addr_t qa   [$];
-  line_addr_t qb   [$];
+  line_addr_t qa    [$];
+  line_addr_t qb    [$];
   idx_entry_t e;
   int         sa;
   int         sb;
@@ -1522,16 +1517,13 @@ task automatic test_p18_late_once();
   check(dut.front[sa][0] == qa[4], "first stream not advanced past the shared address");
   check(dut.front[sb][0] == qb[4], "second stream not advanced past the shared address");
 
-  cand_ready_pct = 100;
-  auto_events    = 1;
-  tick(300);
-  wait_quiet();
+  release_and_drain(300);
 endtask
 
 // A stream killed by a flush still matches a lookup seen in its kill cycle.
 // From the next cycle on its addresses match nothing and are triggers.
 task automatic test_p19_killed_no_match();
-  line_addr_t q    [$];
+  line_addr_t q     [$];
   idx_entry_t e;
   int         s;
   int         late;
@@ -1566,20 +1558,17 @@ task automatic test_p19_killed_no_match();
           trigs
           ));
   end
-  mt             = '0;
-  cand_ready_pct = 100;
-  auto_events    = 1;
-  tick(100);
-  wait_quiet();
+  mt = '0;
+  release_and_drain(100);
 endtask
 
 // In the allocation cycle the new stream takes the allocation row alone.
 // A lookup matches the old occupant's queue, and the old occupant's events
 // and take are not counted for the new stream.
 task automatic test_p8_alloc_cycle();
-  line_addr_t q    [$];
+  line_addr_t q         [$];
   idx_entry_t e;
-  int         s    [4];
+  int         s         [4];
   int         t;
   int         late;
   int         trigs;
@@ -1587,7 +1576,7 @@ task automatic test_p8_alloc_cycle();
   gen_t       old_gen;
   line_addr_t old_front;
 
-  // A head counts once, as the allocation row says
+  // Head counted once
   cand_ready_pct = 0;
   run_addrs(250, 36, q);
   record_run(0, 2500, q, 0, e);
@@ -1599,7 +1588,7 @@ task automatic test_p8_alloc_cycle();
         dut.issued[t]
         ));
 
-  // Every context of core 0 busy, two lines issued by each
+  // Core 0 contexts busy
   cand_ready_pct = 100;
   for (int i = 0; i < 4; i++) begin
     run_addrs(251 + i, 36, q);
@@ -1611,11 +1600,11 @@ task automatic test_p8_alloc_cycle();
   tick(4);
   for (int i = 0; i < 4; i++) begin
     check(int'(dut.issued[s[i]]) == 2, $sformatf(
-          "stream %0d holds %0d lines before the reallocation, expected 2", s[i], dut.issued[s[i]]));
+          "stream %0d holds %0d lines before the reallocation, expected 2", s[i], dut.issued[s[i]]
+          ));
   end
 
-  // Start, lookup of the oldest stream's third queued address and a hit of
-  // one of its lines in one cycle
+  // Start, lookup and hit
   old_gen   = dut.gen[s[0]];
   old_front = dut.front[s[0]][2];
   run_addrs(255, 36, q);
@@ -1628,8 +1617,12 @@ task automatic test_p8_alloc_cycle();
   check(alloc_log.size() == prior + 1 && alloc_log[prior].stream == s[0],
         "start did not take the oldest context");
   check(int'(dut.ahead[s[0]]) == 0 && int'(dut.issued[s[0]]) == 0 && int'(dut.depth[s[0]]) == 2,
-        $sformatf("new stream run-ahead %0d, unresolved %0d, depth %0d, expected 0, 0, 2",
-                  dut.ahead[s[0]], dut.issued[s[0]], dut.depth[s[0]]));
+        $sformatf(
+        "new stream run-ahead %0d, unresolved %0d, depth %0d, expected 0, 0, 2",
+        dut.ahead[s[0]],
+        dut.issued[s[0]],
+        dut.depth[s[0]]
+        ));
   check(int'(dut.qcount[s[0]]) == 2 && dut.front[s[0]][0] == q[1],
         "new stream queue is not its two stored successors");
   late  = int'(cnt[0].late);
@@ -1640,16 +1633,13 @@ task automatic test_p8_alloc_cycle();
         trigs
         ));
 
-  cand_ready_pct = 100;
-  auto_events    = 1;
-  tick(300);
-  wait_quiet();
+  release_and_drain(300);
 endtask
 
-// Lines snooped ahead of the demand: each later miss on them matches
-// nothing, so the misses count as mismatches and kill the stream
+// Lines snooped ahead of the demand match nothing, so the later misses count as
+// mismatches and kill the stream.
 task automatic test_p10_snooped_ahead();
-  line_addr_t q    [$];
+  line_addr_t q     [$];
   idx_entry_t e;
   int         s;
   int         late;
@@ -1685,7 +1675,7 @@ endtask
 // address gone from the queue, so it is a mismatch and a trigger. The drop
 // that follows returns the line as dropped.
 task automatic test_p9_taken_lookup();
-  line_addr_t q    [$];
+  line_addr_t q     [$];
   idx_entry_t e;
   int         s;
   int         late;
@@ -1716,14 +1706,11 @@ task automatic test_p9_taken_lookup();
   tick(3);
   check(int'(dut.ahead[s]) == 0 && int'(dut.issued[s]) == 0, "drop did not end the taken line");
 
-  cand_ready_pct = 100;
-  auto_events    = 1;
-  tick(300);
-  wait_quiet();
+  release_and_drain(300);
 endtask
 
-// Lines taken before a late advance and dropped after it each lower the
-// run-ahead count, so the stream issues one line beyond its depth for each
+// Lines taken before a late advance and dropped after it each lower the run-
+// ahead count, so the stream issues one line beyond its depth for each.
 function automatic int taken_since(int s, longint from);
   int n;
   n = 0;
@@ -1732,7 +1719,7 @@ function automatic int taken_since(int s, longint from);
 endfunction
 
 task automatic test_p16_drop_after_advance();
-  line_addr_t q       [$];
+  line_addr_t q        [$];
   idx_entry_t e;
   int         s;
   int         lines;
@@ -1746,17 +1733,17 @@ task automatic test_p16_drop_after_advance();
   tick(30);
   check(cand_log[s].size() == 2, "new stream did not take its two stored successors");
 
-  // Late advance over the first two queued addresses, depth 3
+  // Late advance, depth 3
   do_lookup(2, q[4]);
   tick();
   advanced = cyc;
   tick(30);
   lines = taken_since(s, advanced);
-  check(int'(dut.depth[s]) == 3, $sformatf("depth %0d after the late advance, expected 3",
-                                           dut.depth[s]));
+  check(int'(dut.depth[s]) == 3, $sformatf(
+        "depth %0d after the late advance, expected 3", dut.depth[s]));
   check(lines == 3, $sformatf("%0d lines after the late advance, expected the depth 3", lines));
 
-  // Both stored successors dropped after the advance
+  // Successors dropped after advance
   send_event(2, LaneCandDrop, EvDropped, s, dut.gen[s]);
   tick();
   send_event(2, LaneCandDrop, EvDropped, s, dut.gen[s]);
@@ -1771,13 +1758,7 @@ task automatic test_p16_drop_after_advance();
   wait_quiet();
 endtask
 
-// Lookups out of program order at lookahead 4. A lookup ahead of the walk
-// advances the stream late over addresses not yet looked up. The lookups it
-// overtook then find their lines pending and let the stream run further, and
-// a lookup of an address it removed matches nothing. Off the path the stream
-// issues at most its depth plus two lines per detached line found, and it
-// never holds eight lines or more.
-// Ticks while keeping the largest held count of a stream
+// Largest held count while ticking
 task automatic tick_held(int n, int s, ref int most);
   repeat (n) begin
     tick();
@@ -1785,8 +1766,14 @@ task automatic tick_held(int n, int s, ref int most);
   end
 endtask
 
+// Lookups out of program order at lookahead 4. A lookup ahead of the walk
+// advances the stream late over addresses not yet looked up. The lookups it
+// overtook then find their lines pending and let the stream run further, and
+// a lookup of an address it removed matches nothing. Off the path the stream
+// issues at most its depth plus two lines per detached line found, and it
+// never holds eight lines or more.
 task automatic test_p12_out_of_order();
-  line_addr_t q       [$];
+  line_addr_t q        [$];
   idx_entry_t e;
   int         s;
   int         lines;
@@ -1804,10 +1791,10 @@ task automatic test_p12_out_of_order();
   tick(30);
   send_event(1, 0, EvUsed, s, dut.gen[s]);
   tick(30);
-  check(cand_log[s].size() == 4, $sformatf("%0d lines before the lookups, expected 4",
-                                           cand_log[s].size()));
+  check(cand_log[s].size() == 4, $sformatf(
+        "%0d lines before the lookups, expected 4", cand_log[s].size()));
 
-  // The lookup of the sixth address comes before those of the second to fifth
+  // Sixth lookup first
   check(dut.front[s][1] == q[6], "sixth address not second in the queue");
   do_lookup(1, q[6]);
   tick();
@@ -1828,8 +1815,8 @@ task automatic test_p12_out_of_order();
   lines = taken_since(s, advanced);
   check(lines <= depth + 2 * 3, $sformatf(
         "%0d lines after the early lookup, bound %0d", lines, depth + 2 * 3));
-  check(lines > depth, $sformatf("%0d lines after the early lookup, at most the depth %0d", lines,
-                                 depth));
+  check(lines > depth, $sformatf(
+        "%0d lines after the early lookup, at most the depth %0d", lines, depth));
   check(most < 8, $sformatf("stream held %0d lines at lookahead 4", most));
 
   auto_events = 1;
