@@ -2,12 +2,9 @@
 -- pbuf_join.m : Shared fill of one LLC read for two cores
 -- ============================================================================
 
--- Three cores, each with an L1 and a one-line buffer, one memory line and one
--- other agent that takes ownership and stores. One core's prefetch read is in
--- flight, and one other core may join it. The home node keeps a sharer bit
--- per core, sets it when it serves a read, clears it only with a snoop, and
--- snoops the buffers and then the L1s of its sharers before it grants the
--- other agent ownership.
+-- Sharer bits are set when a read is served and cleared only by a snoop. The
+-- home node snoops the buffers of its sharers, then their L1s, before it grants
+-- ownership.
 
 const
   CoreCount  : 3;
@@ -34,7 +31,7 @@ type
 
   home_busy_t : enum { HomeIdle, HomeSnoopBuffers, HomeSnoopL1s };
 
-  -- The prefetch read as the block and the home node see it
+  -- Prefetch read in flight
   read_t : record
     out       : boolean;
     core      : core_t;
@@ -144,7 +141,7 @@ end;
 -- ============================================================================
 
 ruleset c : core_t do
-  -- One read of the line in flight, for a core whose buffer lacks the line
+  -- Read for a buffer miss
   rule "prefetch read"
     !rd.out & !fill.valid & buf[c].state = BufInvalid
   ==>
@@ -155,7 +152,7 @@ ruleset c : core_t do
     undefine buf[c].value;
   end;
 
-  -- Another core's candidate for the line joins the read until its fill lands
+  -- Join until the fill lands
   rule "join read"
     rd.out & rd.core != c & !rd.has_join & buf[c].state = BufInvalid
   ==>
@@ -191,7 +188,7 @@ begin
   snoop_ack := true;
 end;
 
--- Each install keeps its own line state, and the joiner's needs the join
+-- The joiner's line is installed only if the home node took the join.
 rule "buffers take fill"
   fill.valid
 ==>
@@ -277,7 +274,7 @@ ruleset c : core_t do
     undefine l1_data_v[c];
   end;
 
-  -- A line still installing from a buffer hit is removed as well
+  -- Installing line removed too
   rule "L1 takes invalidation"
     l1_inv[c]
   ==>
@@ -315,14 +312,14 @@ end;
 -- Home node
 -- ============================================================================
 
--- A new transaction starts only when the L1s have taken the replies of the
--- previous ones, which stands for the requesters' completion messages
+-- A new transaction starts only after the L1s have taken the replies of the
+-- previous ones. This stands for the requesters' completion messages.
 function home_free() : boolean;
 begin
   return busy = HomeIdle & forall c : core_t do !l1_data[c] end;
 end;
 
--- A join that arrives before the read is served adds its core to the read
+-- Early join added to read
 rule "home takes join"
   rd.join_sent
 ==>

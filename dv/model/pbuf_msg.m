@@ -2,10 +2,7 @@
 -- pbuf_msg.m : Buffer, L1 and home node message model
 -- ============================================================================
 
--- One core with its L1 and a two-entry prefetch buffer, two memory lines and
--- one other agent that takes ownership and stores. The home node serves one
--- transaction per memory line at a time and follows the home node contract
--- of the architecture (section 8).
+-- The home node serves one transaction per memory line at a time.
 
 const
   LineCount  : 2;
@@ -25,7 +22,7 @@ type
     value : value_t;
   end;
 
-  -- L1 states, with the transients of a read, an upgrade and a hit install
+  -- L1 states and transients
   l1_state_t : enum { L1I, L1IS, L1IM, L1SM, L1Install, L1S, L1M };
 
   l1_line_t : record
@@ -264,7 +261,7 @@ end;
 -- ============================================================================
 
 ruleset a : line_t do
-  -- L1 miss looks the buffer up first
+  -- Buffer lookup on L1 miss
   rule "core load misses L1"
     l1[a].state = L1I & l1_req[a] = ReqNone
   ==>
@@ -321,7 +318,7 @@ ruleset a : line_t do
     l1_invalid(a);
   end;
 
-  -- Writeback is taken by the home node in the same step
+  -- Writeback taken at once
   rule "L1 writes back owned line"
     l1[a].state = L1M & home[a].busy = HomeIdle & to_l1[a].kind = ToL1None
   ==>
@@ -412,8 +409,8 @@ end;
 -- Home node
 -- ============================================================================
 
--- A new transaction starts only when the previous one's message to the L1
--- has been consumed, which stands for the requester's completion message.
+-- A new transaction starts only after the previous one's message to the L1 has
+-- been consumed. This stands for the requester's completion message.
 function home_free(a : line_t) : boolean;
 begin
   return home[a].busy = HomeIdle & to_l1[a].kind = ToL1None &
@@ -472,7 +469,7 @@ ruleset a : line_t do
     l1_req[a] := ReqNone;
   end;
 
-  -- The core's own upgrade snoops its buffer first
+  -- Own upgrade snoops buffer
   rule "home serves core ownership"
     home_free(a) & l1_req[a] = ReqGetM
   ==>

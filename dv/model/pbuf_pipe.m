@@ -2,14 +2,11 @@
 -- pbuf_pipe.m : Prefetch buffer pipeline model, cycle by cycle
 -- ============================================================================
 
--- One bank of the buffer with its tag flops, the registered lookup, snoop and
--- answer stages, the prefetch queue's in-flight entries and fill register,
--- and a home node that snoops before every store. The rule "cycle" is one
--- clock edge, and a read is served between edges. The new owner stores in
--- the cycle its acknowledge arrives, the earliest the contract allows.
--- Data is held as a flag that says whether a copy still equals memory: a
--- store clears it on every copy of its address, which stands for any number
--- of distinct values.
+-- The rule "cycle" is one clock edge, and a read is served between edges. The
+-- new owner stores in the cycle its acknowledge arrives, the earliest the
+-- contract allows. Data is held as a flag that says whether a copy still equals
+-- memory, and a store clears it on every copy of its address. This stands for
+-- any number of distinct values.
 
 const
   LineCount  : 2;
@@ -188,7 +185,7 @@ end;
 -- Home node
 -- ============================================================================
 
--- A read is served only outside an ownership transaction on its line
+-- Reads wait for ownership transactions
 ruleset e : id_t do
   rule "home serves prefetch read"
     inflight[e].state = EntryRequested & home[inflight[e].addr] = HomeIdle
@@ -225,7 +222,7 @@ ruleset lookup : in_addr_t; snoop : in_addr_t; alloc : in_addr_t;
     i            : line_t;
     e            : id_t;
   begin
-    -- answer and acknowledge of this cycle
+    -- Answer and acknowledge
     if answer_q.valid & answer_q.hit then
       if !answer_q.fresh then
         error "lookup hit returns a stale value";
@@ -259,7 +256,7 @@ ruleset lookup : in_addr_t; snoop : in_addr_t; alloc : in_addr_t;
                          buf[j].addr = snoop_q.addr;
     end;
 
-    -- victim: invalid, else oldest unmatched valid, else matched valid
+    -- Victim choice
     found := false;
     undefine victim;
     if alloc != 0 then
@@ -410,7 +407,7 @@ ruleset lookup : in_addr_t; snoop : in_addr_t; alloc : in_addr_t;
       lookup_q.addr := lookup - 1;
     end;
 
-    -- a snoop covers every line allocated up to its handshake cycle
+    -- A snoop covers every line allocated up to its handshake cycle.
     if snoop = 0 then
       clear_stage(snoop_q);
     else
