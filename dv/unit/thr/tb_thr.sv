@@ -52,7 +52,7 @@ module tb_thr;
   end
 
   // ==========================================================================
-  // Reference model of the window rules
+  // Window rule model
   // ==========================================================================
 
   typedef struct {
@@ -113,7 +113,20 @@ module tb_thr;
     return n;
   endfunction
 
-  // Events of the window first, then exactly 64 issues, then a check
+  // Outputs against model after settling
+  task automatic check_model(string what);
+    repeat (8) @(posedge clk);
+    #1;
+    for (int c = 0; c < NumCores; c++) begin
+      if (int'(lookahead[c]) != m_lookahead[c] || int'(sample_exp[c]) != m_sample_exp[c]) begin
+        $display("ERROR %s: core %0d lookahead %0d sample_exp %0d, model %0d %0d", what, c,
+                 lookahead[c], sample_exp[c], m_lookahead[c], m_sample_exp[c]);
+        errors++;
+      end
+    end
+  endtask
+
+  // Events, 64 issues, check
   task automatic run_window(window_t w[NumCores], string what);
     window_t left   [NumCores];
     bit      busy;
@@ -146,15 +159,7 @@ module tb_thr;
     issued = '0;
 
     for (int c = 0; c < NumCores; c++) model_window(c, w[c]);
-    repeat (8) @(posedge clk);
-    #1;
-    for (int c = 0; c < NumCores; c++) begin
-      if (int'(lookahead[c]) != m_lookahead[c] || int'(sample_exp[c]) != m_sample_exp[c]) begin
-        $display("ERROR %s: core %0d lookahead %0d sample_exp %0d, model %0d %0d", what, c,
-                 lookahead[c], sample_exp[c], m_lookahead[c], m_sample_exp[c]);
-        errors++;
-      end
-    end
+    check_model(what);
   endtask
 
   function automatic window_t make_window(int used, int late_pbuf, int late_str, int evicted);
@@ -166,17 +171,20 @@ module tb_thr;
     return w;
   endfunction
 
+  // One window on every core
+  task automatic run_even_window(int used, int late_pbuf, int late_str, int evicted, string what);
+    window_t w[NumCores];
+    for (int c = 0; c < NumCores; c++) w[c] = make_window(used, late_pbuf, late_str, evicted);
+    run_window(w, what);
+  endtask
+
   // ==========================================================================
   // Tests
   // ==========================================================================
 
-  // Windows whose lines are all found late raise the lookahead
+  // Late windows raise
   task automatic test_late_raise();
-    window_t w[NumCores];
-    for (int i = 0; i < 4; i++) begin
-      for (int c = 0; c < NumCores; c++) w[c] = make_window(0, 48, 16, 0);
-      run_window(w, $sformatf("all-late window %0d", i));
-    end
+    for (int i = 0; i < 4; i++) run_even_window(0, 48, 16, 0, $sformatf("all-late window %0d", i));
     if (m_lookahead[0] != 12) begin
       $display("ERROR late_raise: model lookahead %0d after four late windows, expected 12",
                m_lookahead[0]);
@@ -184,40 +192,33 @@ module tb_thr;
     end
   endtask
 
-  // Windows of mostly unused lines lower the lookahead, late lines count as used
+  // Unused windows lower
   task automatic test_unused_lower();
-    window_t w[NumCores];
-    for (int i = 0; i < 4; i++) begin
-      for (int c = 0; c < NumCores; c++) w[c] = make_window(10, 4, 1, 0);
-      run_window(w, $sformatf("unused window %0d", i));
-    end
+    for (int i = 0; i < 4; i++) run_even_window(10, 4, 1, 0, $sformatf("unused window %0d", i));
     if (m_lookahead[0] != 4 || m_sample_exp[0] != 6) begin
       $display("ERROR unused_lower: model %0d %0d after four unused windows, expected 4 6",
                m_lookahead[0], m_sample_exp[0]);
       errors++;
     end
 
-    // Used and late together at used_lo: no fall
-    for (int c = 0; c < NumCores; c++) w[c] = make_window(20, 10, 2, 0);
-    run_window(w, "used and late at used_lo");
+    // Used plus late at used_lo
+    run_even_window(20, 10, 2, 0, "used and late at used_lo");
     if (m_lookahead[0] != 4) begin
       $display("ERROR unused_lower: lookahead fell with used plus late at used_lo");
       errors++;
     end
   endtask
 
-  // Shifts of 7 and more keep late_hi at one, so a window without evicted
-  // lines can raise the lookahead and a single evicted line lowers it
+  // Shifts of 7 and more keep late_hi at one, so a window without evicted lines
+  // can raise the lookahead and a single evicted line lowers it.
   task automatic test_late_hi_clamp();
-    window_t w[NumCores];
+    string at;
     for (int shift = 6; shift <= 15; shift += 3) begin
       cfg.late_hi_shift = 4'(shift);
-      for (int c = 0; c < NumCores; c++) w[c] = make_window(50, 2, 0, 0);
-      run_window(w, $sformatf("late window at late_hi_shift %0d", shift));
-      for (int c = 0; c < NumCores; c++) w[c] = make_window(50, 0, 0, 0);
-      run_window(w, $sformatf("window without late lines at late_hi_shift %0d", shift));
-      for (int c = 0; c < NumCores; c++) w[c] = make_window(50, 8, 0, 1);
-      run_window(w, $sformatf("window with one evicted line at late_hi_shift %0d", shift));
+      at                = $sformatf(" at late_hi_shift %0d", shift);
+      run_even_window(50, 2, 0, 0, {"late window", at});
+      run_even_window(50, 0, 0, 0, {"window without late lines", at});
+      run_even_window(50, 8, 0, 1, {"window with one evicted line", at});
     end
     if (m_lookahead[0] != 8 || int'(lookahead[0]) != 8) begin
       $display("ERROR late_hi_clamp: lookahead %0d, model %0d, expected 8", lookahead[0],
@@ -226,7 +227,7 @@ module tb_thr;
     end
   endtask
 
-  // Random windows and thresholds, one pattern per core
+  // Random windows and thresholds
   task automatic test_random();
     window_t w[NumCores];
     for (int i = 0; i < 200; i++) begin
@@ -256,7 +257,7 @@ module tb_thr;
     end
   endtask
 
-  // One cycle of issues and events, the same on every core
+  // Same step on every core
   task automatic drive_cycle(int issues, int used);
     for (int c = 0; c < NumCores; c++) begin
       issued[c].issued = 2'(issues);
@@ -266,18 +267,6 @@ module tb_thr;
     #1;
     issued   = '0;
     pbuf_cnt = '0;
-  endtask
-
-  task automatic check_model(string what);
-    repeat (8) @(posedge clk);
-    #1;
-    for (int c = 0; c < NumCores; c++) begin
-      if (int'(lookahead[c]) != m_lookahead[c] || int'(sample_exp[c]) != m_sample_exp[c]) begin
-        $display("ERROR %s: core %0d lookahead %0d sample_exp %0d, model %0d %0d", what, c,
-                 lookahead[c], sample_exp[c], m_lookahead[c], m_sample_exp[c]);
-        errors++;
-      end
-    end
   endtask
 
   // Events of the cycle in which the 64th issue is counted belong to the
@@ -295,7 +284,7 @@ module tb_thr;
     for (int c = 0; c < NumCores; c++) model_window(c, make_window(32, 0, 0, 0));
     check_model("window with two hits in the cycle after the previous one closed");
 
-    // A closing step of two from 63 carries one issue into the next window
+    // A closing step of two from 63 carries one issue into the next window.
     drive_cycle(1, 0);
     for (int i = 0; i < 31; i++) drive_cycle(2, 0);
     drive_cycle(2, 2);
@@ -349,10 +338,10 @@ module tb_thr;
     end
 
     case (test)
-      "late_raise":    test_late_raise();
-      "unused_lower":  test_unused_lower();
-      "random":        test_random();
-      "late_hi_clamp": test_late_hi_clamp();
+      "late_raise":        test_late_raise();
+      "unused_lower":      test_unused_lower();
+      "random":            test_random();
+      "late_hi_clamp":     test_late_hi_clamp();
       "p20_closing_cycle": test_p20_closing_cycle();
       default: begin
         $display("ERROR unknown test %s", test);
