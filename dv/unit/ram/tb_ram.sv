@@ -90,7 +90,8 @@ module tb_ram;
     bit               expect_q;
     logic [Width-1:0] expected_q;
 
-    // Reads never meet a write of their own row, which returns unknown data
+    // Reads never meet a write of their own row, which would return unknown
+    // data.
     initial begin
       re       = 1'b0;
       we       = 1'b0;

@@ -2,8 +2,6 @@
 // tb_regfile_model.sv : Shared behaviour of the register file models
 // ============================================================================
 
-// Read data changes only on a read. A read of the row written in the same
-// cycle returns unknown data.
 module tb_regfile_model
   import dpf_ram_model_pkg::*;
 #(
@@ -35,6 +33,8 @@ module tb_regfile_model
     end
   end
 
+  // Read data changes only on a read. A read of the row written in the same
+  // cycle returns unknown data.
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= (wen_in && (waddr_in == raddr_in)) ? 'x : mem[raddr_in];

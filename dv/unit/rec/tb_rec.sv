@@ -62,11 +62,10 @@ module tb_rec;
   // Reference model
   // ==========================================================================
 
-  // The model follows the contract: a hint of cycle t counts for retires of
-  // t+1 on, duplicates are checked against the last four recorded lines
-  // before the FIFO-full check, and a full FIFO drops and counts. The record
-  // is decided one cycle after its handshake, against the FIFO as it stands
-  // in that cycle.
+  // A hint of cycle t counts for retires of t+1 on. Duplicates are checked
+  // against the last four recorded lines before the FIFO-full check, and a full
+  // FIFO drops and counts. The record is decided one cycle after its handshake,
+  // against the FIFO as it stands in that cycle.
   int unsigned model_depth;
   rec_entry_t  model_fifo       [$];
   line_addr_t  model_recent     [$];
@@ -137,7 +136,7 @@ module tb_rec;
         end
       end
 
-      // Decision for the record captured last cycle
+      // Last cycle's record decided
       next_cnt = '0;
       if (stage_valid) begin
         if (stage_gated) begin
@@ -175,7 +174,7 @@ module tb_rec;
       stage_gated = !((mode == RecAlways) || (model_depth != 0));
       stage_entry = '{addr: retire.addr, asid: retire.asid, vmid: retire.vmid};
 
-      // Hint depth, counted in every mode
+      // Hint depth, every mode
       if (hint.valid && port_ready) begin
         if (hint.is_end) begin
           if (model_depth != 0) model_depth--;
@@ -190,7 +189,7 @@ module tb_rec;
   // Stimulus helpers
   // ==========================================================================
 
-  // Drive one cycle of inputs after the clock edge
+  // Inputs after the edge
   task automatic drive(input logic rvalid, input line_addr_t addr, input logic hvalid,
                        input logic hend);
     retire.valid <= rvalid;
@@ -212,7 +211,7 @@ module tb_rec;
     idle_cycles(FifoDepth + 4);
   endtask
 
-  // Counts observed since the last call, for directed expectations
+  // Counts since last call
   int unsigned mark_records;
   int unsigned mark_gated;
   int unsigned mark_duplicates;
@@ -264,7 +263,7 @@ module tb_rec;
     for (int i = 0; i < 4; i++) drive(1'b1, line_addr_t'(200 + i), 1'b0, 1'b0);
     expect_delta("mode always", 4, 0, 0, 0);
 
-    // Hinted with depth zero, then a hint in the retire's own cycle
+    // Zero depth, same-cycle hint
     mode <= RecHinted;
     drive(1'b1, line_addr_t'(300), 1'b0, 1'b0);
     expect_delta("hinted depth 0", 0, 1, 0, 0);
@@ -272,19 +271,19 @@ module tb_rec;
     drive(1'b1, line_addr_t'(302), 1'b0, 1'b0);
     expect_delta("hint in the retire cycle", 1, 1, 0, 0);
 
-    // Nesting: two begins, one end, still open
+    // Nested hints
     drive(1'b0, '0, 1'b1, 1'b0);
     drive(1'b1, line_addr_t'(303), 1'b1, 1'b1);
     drive(1'b1, line_addr_t'(304), 1'b0, 1'b0);
     expect_delta("nested hints", 2, 0, 0, 0);
 
-    // The last end in the retire's cycle still lets that retire through
+    // Last end still passes
     drive(1'b1, line_addr_t'(305), 1'b1, 1'b1);
     drive(1'b1, line_addr_t'(306), 1'b1, 1'b1);
     drive(1'b1, line_addr_t'(307), 1'b0, 1'b0);
     expect_delta("hint ends", 1, 2, 0, 0);
 
-    // Extra ends stay at zero, and the depth is counted while mode is off
+    // Extra ends, mode off
     drive(1'b0, '0, 1'b1, 1'b1);
     drive(1'b0, '0, 1'b1, 1'b1);
     mode <= RecOff;
@@ -317,7 +316,7 @@ module tb_rec;
     drive(1'b1, line_addr_t'(5), 1'b0, 1'b0);
     expect_delta("repeat five back", 3, 0, 1, 0);
 
-    // A dropped record is not recorded, so it is no duplicate afterwards
+    // A dropped record is not recorded, so it is no duplicate afterwards.
     rec_ready <= 1'b0;
     for (int i = 0; i < FifoDepth + 1; i++) drive(1'b1, line_addr_t'(1000 + i), 1'b0, 1'b0);
     expect_delta("fill to drop", FifoDepth, 0, 0, 1);
@@ -340,7 +339,8 @@ module tb_rec;
     mark();
     for (int i = 0; i < 20; i++) drive(1'b1, line_addr_t'(5000 + i), 1'b0, 1'b0);
     expect_delta("full FIFO drops", FifoDepth, 0, 0, 20 - FifoDepth);
-    // One pop per two cycles against one retire per cycle
+
+    // Pop every second cycle
     for (int i = 0; i < 40; i++) begin
       rec_ready <= i[0];
       drive(1'b1, line_addr_t'(6000 + i), 1'b0, 1'b0);
@@ -359,13 +359,15 @@ module tb_rec;
     rec_active <= 1'b1;
     port_ready <= 1'b0;
     for (int i = 0; i < 5; i++) drive(1'b1, line_addr_t'(7100 + i), 1'b0, 1'b0);
-    // A hint without port_ready is no transfer either
+
+    // Stalled hint is no transfer
     mode <= RecHinted;
     drive(1'b0, '0, 1'b1, 1'b0);
     port_ready <= 1'b1;
     drive(1'b1, line_addr_t'(7200), 1'b0, 1'b0);
     expect_delta("port_ready low", 0, 1, 0, 0);
-    // rec_active low in hinted mode counts nothing, not even gated
+
+    // Inactive hinted mode counts nothing
     rec_active <= 1'b0;
     drive(1'b1, line_addr_t'(7201), 1'b0, 1'b0);
     expect_delta("inactive hinted", 0, 0, 0, 0);
@@ -432,7 +434,7 @@ module tb_rec;
     $finish;
   end
 
-  // Printed after the simulator's own finish line, so it is the last line
+  // Printed after the simulator's own finish line, so that it is the last line.
   final begin
     if (passed) $display("TEST PASSED");
   end
