@@ -131,7 +131,7 @@ module tb_ifl;
   );
 
   // ==========================================================================
-  // Reference model of the in-memory table
+  // In-memory table model
   // ==========================================================================
 
   typedef struct {
@@ -174,7 +174,7 @@ module tb_ifl;
   int unsigned walk_done_seen;
   int unsigned walk_failed_seen;
 
-  // Table walk model: 0 none, 1 invalidate-all, 2 flush
+  // Walk kind, 0 for none
   int unsigned walk_mode = 0;
   int unsigned walk_reads              [int unsigned];
   int unsigned walk_writes             [int unsigned];
@@ -270,7 +270,7 @@ module tb_ifl;
     u_mem.mem[(bucket_addr(bucket)>>5)+slot] = beat_data_t'(mem);
   endtask
 
-  // Every bucket of the table is written, part of the slots valid
+  // Whole table preloaded
   task automatic preload(int unsigned valid_pct);
     for (int unsigned b = 0; b < table_buckets(); b++) begin
       for (int unsigned k = 0; k < 8; k++) begin
@@ -291,7 +291,7 @@ module tb_ifl;
     return -1;
   endfunction
 
-  // Same address, else the first invalid slot, else the oldest
+  // Same address, invalid, oldest
   task automatic model_merge(idx_entry_t entry);
     int unsigned bucket;
     int          target;
@@ -336,7 +336,7 @@ module tb_ifl;
     return int'(tag[4:3]);
   endfunction
 
-  // Entry of the in-memory table cleared by the running flush walk
+  // Cleared by running flush
   function automatic bit walk_match(idx_mem_entry_t mem);
     if (!mem.valid || !(maint_q.flush_use_asid || maint_q.flush_use_vmid)) return 1'b0;
     if (maint_q.flush_use_asid && (mem.asid != maint_q.flush_asid)) return 1'b0;
@@ -344,7 +344,7 @@ module tb_ifl;
     return 1'b1;
   endfunction
 
-  // Memory against the model, whole table
+  // Whole table against model
   task automatic check_table(string what);
     for (int unsigned b = 0; b < table_buckets(); b++) begin
       for (int unsigned k = 0; k < 8; k++) begin
@@ -380,7 +380,7 @@ module tb_ifl;
     flush_start_next = 1'b0;
   endtask
 
-  // Queued for the next clock edge
+  // Queued for next edge
   task automatic send_fill(int lane, line_addr_t addr, asid_t asid, vmid_t vmid, int unsigned core,
                            bit starts);
     fill_next[lane] = '{
@@ -405,7 +405,7 @@ module tb_ifl;
     end
   endtask
 
-  // A victim that matches the running flush is discarded without a count
+  // A victim that matches the running flush is discarded without a count.
   task automatic send_victim_flushed(idx_entry_t entry);
     victim_next = '{valid: 1'b1, entry: entry};
   endtask
@@ -469,7 +469,7 @@ module tb_ifl;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      // Stimulus queued during reset is presented in the first cycle after it
+      // Stimulus queued during reset is presented in the first cycle after it.
       fill_q              <= fill_next;
       victim_q            <= victim_next;
       install_ready_q     <= 1'b0;
@@ -500,7 +500,8 @@ module tb_ifl;
       end
       if (flush_start_next) begin
         maint_q.flush = 1'b1;
-        // An install already decided may still appear, or be filtered
+
+        // An install already decided may still appear, or be filtered.
         for (int i = exp_install.size() - 1; i >= 0; i--) begin
           if (flush_match(exp_install[i].entry)) begin
             maybe_install.push_back(exp_install[i]);
@@ -514,7 +515,7 @@ module tb_ifl;
       clear_next();
       install_ready_q <= (($urandom % 100) < install_ready_pct);
 
-      // Bucket reads, one operation per bucket at a time
+      // One read per bucket
       if (rd_req_valid && rd_req_ready) begin
         int unsigned b;
         b = addr_bucket(64'(rd_req.addr));
@@ -653,12 +654,12 @@ module tb_ifl;
         end
       end
 
-      // Index write IDs in use at once
+      // Index write IDs in use
       if (axi_req.aw_valid && axi_rsp.aw_ready && (axi_req.aw.id >= 14)) idx_writes_out++;
       if (axi_rsp.b_valid && axi_req.b_ready && (axi_rsp.b.id >= 14)) idx_writes_out--;
       if (idx_writes_out > idx_writes_max) idx_writes_max = idx_writes_out;
 
-      // Write data is ready whenever mif asks for it, and W never pauses in a burst
+      // W never pauses in a burst
       if (wdata_ready && !wdata_valid) $fatal(1, "ifl: mif waited for write data");
       if (w_mid_burst && !axi_req.w_valid) $fatal(1, "W paused inside a burst");
       if (axi_req.w_valid && axi_rsp.w_ready) w_mid_burst = !axi_req.w.last;
@@ -773,7 +774,8 @@ module tb_ifl;
       step();
       wait_idle("fill");
     end
-    // Two lanes, two buckets, then one bucket
+
+    // Two lanes, then one bucket
     send_fill(0, present[0], 0, present_vmid[0], 1, 1'b1);
     send_fill(1, addr_in_bucket((bucket_of(present[0]) + 1) % table_buckets()), 0, 1, 2, 1'b1);
     step();
@@ -790,7 +792,8 @@ module tb_ifl;
     idx_entry_t entry;
     line_addr_t addr;
     preload(100);
-    // Same address in slot 3 of bucket 1
+
+    // Same address, bucket 1
     entry = chip_of(tbl[1*8+3]);
     entry = random_entry(entry.addr, entry.vmid);
     send_victim(entry, 1'b1);
@@ -798,7 +801,8 @@ module tb_ifl;
     wait_idle("merge same");
     if (u_mem.read_beat((bucket_addr(1) >> 5) + 3) != beat_data_t'(mem_of(entry, 0)))
       $fatal(1, "merge: same address not replaced in place");
-    // First invalid slot of bucket 2
+
+    // First invalid slot, bucket 2
     put_slot(2, 5, '0);
     put_slot(2, 6, '0);
     entry = random_entry(addr_in_bucket(2), 1);
@@ -807,6 +811,7 @@ module tb_ifl;
     wait_idle("merge invalid");
     if (u_mem.read_beat((bucket_addr(2) >> 5) + 5) != beat_data_t'(mem_of(entry, 0)))
       $fatal(1, "merge: first invalid slot not used");
+
     // Oldest of a full bucket
     for (int k = 0; k < 8; k++) begin
       idx_mem_entry_t mem;
@@ -821,7 +826,8 @@ module tb_ifl;
     if (u_mem.read_beat((bucket_addr(3) >> 5) + 2) != beat_data_t'(mem_of(entry, 0)))
       $fatal(1, "merge: oldest slot not replaced");
     check_table("merge directed");
-    // Random victims, one at a time
+
+    // Random victims, one by one
     for (int n = 0; n < 80; n++) begin
       int unsigned b;
       b = $urandom % table_buckets();
@@ -848,7 +854,8 @@ module tb_ifl;
     preload(100);
     u_mem.r_lat_min = 20;
     u_mem.r_lat_max = 40;
-    // Three victims on one bucket, a fill between them, another bucket alongside
+
+    // Three victims on one bucket
     first           = random_entry(addr_in_bucket(4), 1);
     send_victim(first, 1'b1);
     step();
@@ -864,7 +871,8 @@ module tb_ifl;
     step();
     wait_idle("serial");
     check_table("serial");
-    // Many victims on few buckets with short gaps
+
+    // Dense victims, few buckets
     for (int n = 0; n < 200; n++) begin
       if (live_ops() < 6) begin
         send_victim(random_entry(addr_in_bucket($urandom % 3), 1 + $urandom % 2), 1'b1);
@@ -883,7 +891,8 @@ module tb_ifl;
     u_mem.r_lat_min = 300;
     u_mem.r_lat_max = 400;
     b               = 0;
-    // Two fills a cycle, eight start and the rest find no entry
+
+    // Two fills a cycle
     for (int n = 0; n < 20; n++) begin
       send_fill(0, addr_in_bucket(b), 0, 1, 1, (n < 4));
       send_fill(1, addr_in_bucket(b + 1), 0, 1, 2, (n < 4));
@@ -912,13 +921,15 @@ module tb_ifl;
     err_en       = 1'b1;
     u_mem.err_en = 1'b1;
     preload(100);
-    // Failed reads: no install, no write
+
+    // Failed reads
     send_fill(0, tbl[13*8+2].addr, 0, tbl[13*8+2].vmid, 3, 1'b1);
     send_victim(random_entry(addr_in_bucket(14), 1), 1'b1);
     step();
     wait_idle("errors read");
     check_table("errors read");
-    // Failed writes leave the old bucket
+
+    // Failed writes keep bucket
     u_mem.err_wr_only = 1'b1;
     send_victim(random_entry(addr_in_bucket(13), 2), 1'b1);
     step();
@@ -940,7 +951,8 @@ module tb_ifl;
     int unsigned done_before;
     cfg.table_log2 = 6;
     preload(70);
-    // A fill in flight when the walk starts installs nothing
+
+    // Fill in flight at walk start
     u_mem.r_lat_min = 30;
     u_mem.r_lat_max = 30;
     send_fill(0, tbl[7*8+1].valid ? tbl[7*8+1].addr : addr_in_bucket(7), 0, tbl[7*8+1].vmid, 2,
@@ -965,7 +977,8 @@ module tb_ifl;
     check_table("walk");
     if (idx_writes_max != 2)
       $fatal(1, "walk: %0d index writes at once, 2 expected", idx_writes_max);
-    // Write errors do not stop the walk, and they are reported
+
+    // Write errors reported, walk continues
     preload(50);
     err_en            = 1'b1;
     u_mem.err_en      = 1'b1;
@@ -979,6 +992,7 @@ module tb_ifl;
     wait_idle("walk errors");
     check_table("walk errors");
     if (errors_seen != 8) $fatal(1, "walk: %0d errors, 8 expected", errors_seen);
+
     // Fills run again afterwards
     send_fill(0, addr_in_bucket(3), 0, 1, 1, 1'b1);
     step();
@@ -1017,7 +1031,7 @@ module tb_ifl;
     check_counts("flush");
   endtask
 
-  // Entries with one of two ASIDs and one of two VMIDs in random slots
+  // Two ASIDs and VMIDs preloaded
   task automatic preload_tenants(int unsigned valid_pct);
     for (int unsigned b = 0; b < table_buckets(); b++) begin
       for (int unsigned k = 0; k < 8; k++) begin
@@ -1033,7 +1047,8 @@ module tb_ifl;
     end
   endtask
 
-  // No entry of the memory matches the flush, except in buckets whose walk failed
+  // No entry of the memory matches the flush, except in buckets whose walk
+  // failed.
   task automatic check_flushed(string what, bit allow_failed);
     for (int unsigned b = 0; b < table_buckets(); b++) begin
       bit failed_bucket;
@@ -1065,7 +1080,7 @@ module tb_ifl;
     end
   endtask
 
-  // Flush walks of a small table
+  // Flush walks, small table
   task automatic test_walk_flush();
     int unsigned b0;
     int          k0;
@@ -1075,7 +1090,7 @@ module tb_ifl;
     cfg.table_log2 = 6;
     preload_tenants(60);
 
-    // A fill of a matching bucket is in flight when the walk starts
+    // Matching fill in flight
     b0         = 5 + $urandom % 8;
     k0         = $urandom % 8;
     entry      = random_entry(addr_in_bucket(b0), 1);
@@ -1092,7 +1107,7 @@ module tb_ifl;
     u_mem.r_lat_min = 1;
     u_mem.r_lat_max = 20;
 
-    // Fills are dropped during the walk, victims are written or discarded
+    // Traffic during the walk
     for (int n = 0; n < 60; n++) begin
       if (n % 3 == 0)
         send_fill(n % 2, addr_in_bucket($urandom % table_buckets()), 16'h12, 1, 1, 1'b0);
@@ -1112,7 +1127,7 @@ module tb_ifl;
     check_flushed("walk asid", 1'b0);
     if (walk_failed_seen != 0) $fatal(1, "walk asid: failure reported without an error");
 
-    // VMID walk under backpressure with an error on one beat
+    // VMID walk, backpressure, beat error
     preload_tenants(50);
     err_en             = 1'b1;
     u_mem.err_en       = 1'b1;
@@ -1137,7 +1152,7 @@ module tb_ifl;
     if (errors_seen - errors_before != 8)
       $fatal(1, "walk vmid: %0d errors, 8 expected", errors_seen - errors_before);
 
-    // Both fields, with write errors only
+    // Both fields, write errors
     preload_tenants(70);
     u_mem.err_wr_only = 1'b1;
     done_before       = walk_done_seen;
@@ -1161,12 +1176,10 @@ module tb_ifl;
     check_counts("walk flush");
   endtask
 
-  // Random fills and victims inside the limits where nothing is dropped
+  // Random traffic without drops
   task automatic test_random();
     line_addr_t pool[$];
-    cfg.table_log2 = 3;
-    preload(50);
-    for (int n = 0; n < 24; n++) pool.push_back(addr_in_bucket(n % table_buckets()));
+    random_start(pool);
     u_mem.r_lat_min    = 1;
     u_mem.r_lat_max    = 40;
     u_mem.b_lat_min    = 1;
@@ -1175,27 +1188,19 @@ module tb_ifl;
     u_mem.aw_ready_pct = 60;
     u_mem.w_ready_pct  = 60;
     install_ready_pct  = 60;
-    for (int n = 0; n < 8000; n++) begin
-      if ((live_ops() < 6) && ($urandom % 2 == 0)) begin
-        line_addr_t addr;
-        addr = pool[$urandom%pool.size()];
-        if ($urandom % 2 == 0) begin
-          send_victim(random_entry(addr, 1 + $urandom % 2), 1'b1);
-        end else if ((ops[bucket_of(
-                addr
-            )].size() == 0) && !install_hold.exists(
-                bucket_of(addr)
-            )) begin
-          send_fill($urandom % 2, addr, 0, 1 + $urandom % 2, $urandom % 4, 1'b1);
-        end
-      end
-      step();
-    end
+    random_traffic(8000, pool);
     wait_idle("random");
     check_table("random");
     check_counts("random");
     if ((installs_seen < 60) || (exp_victims_written < 250))
       $fatal(1, "random: %0d installs, %0d victims written", installs_seen, exp_victims_written);
+  endtask
+
+  // Small preloaded table and pool
+  task automatic random_start(output line_addr_t pool[$]);
+    cfg.table_log2 = 3;
+    preload(50);
+    for (int n = 0; n < 24; n++) pool.push_back(addr_in_bucket(n % table_buckets()));
   endtask
 
   task automatic random_traffic(int unsigned steps, line_addr_t pool[$]);
@@ -1217,12 +1222,10 @@ module tb_ifl;
     end
   endtask
 
-  // Reset in mid-traffic, memory kept, then work presented right after reset
+  // Reset in mid-traffic
   task automatic test_reset();
     line_addr_t pool[$];
-    cfg.table_log2 = 3;
-    preload(50);
-    for (int n = 0; n < 24; n++) pool.push_back(addr_in_bucket(n % table_buckets()));
+    random_start(pool);
     u_mem.r_lat_min = 1;
     u_mem.r_lat_max = 30;
     for (int round = 0; round < 4; round++) begin
@@ -1230,7 +1233,8 @@ module tb_ifl;
       @(negedge clk);
       rst_n = 1'b0;
       step();
-      // Each bucket holds its old or its new contents, never a mix
+
+      // Each bucket holds its old or its new contents, never a mix.
       ops.delete();
       install_hold.delete();
       exp_install.delete();
