@@ -70,7 +70,7 @@ module tb_axi_mem
   bit          rd_out        [32];
   bit          wr_out        [32];
 
-  // Previous cycle, for the stability checks
+  // Previous cycle
   logic        last_ar_valid;
   logic        last_ar_ready;
   axi_ax_t     last_ar;
@@ -87,7 +87,7 @@ module tb_axi_mem
   bit          r_stray_q;
   bit          b_stray_q;
 
-  // Stray flags of the beat on the bus, for the testbench
+  // Stray flags of the beat
   bit          r_stray_o;
   bit          b_stray_o;
 
@@ -119,7 +119,7 @@ module tb_axi_mem
       $fatal(1, "axi: %s at %h crosses 4 KB", name, ax.addr);
   endtask
 
-  // Apply the oldest write whose data is complete
+  // Oldest complete write applied
   task automatic retire_writes();
     while ((aw_wait.size() != 0) && (w_bursts.size() != 0)) begin
       aw_txn_t     aw;
@@ -175,7 +175,7 @@ module tb_axi_mem
       axi_rsp_t next;
       cycle++;
 
-      // Nothing valid in the first cycle out of reset
+      // Idle first cycle after reset
       if (!live && (req_i.ar_valid || req_i.aw_valid || req_i.w_valid)) begin
         $fatal(1, "axi: valid asserted in the first cycle after reset");
       end
@@ -210,7 +210,7 @@ module tb_axi_mem
         aw_wait.push_back('{id: req_i.aw.id, addr: 64'(req_i.aw.addr), len: req_i.aw.len});
       end
 
-      // Write data, which may run ahead of its address
+      // Write data may lead address
       if (req_i.w_valid && rsp_q.w_ready) begin
         if (req_i.w.strb != '1) $fatal(1, "axi: partial write strobe");
         w_data.push_back(req_i.w.data);
@@ -280,7 +280,7 @@ module tb_axi_mem
           int unsigned id;
           id = $urandom % 32;
           if (!rd_out[id]) begin
-            // No AR handshake in the stray cycle, so the ID stays unknown
+            // No AR handshake in the stray cycle, so the ID stays unknown.
             next.ar_ready = 1'b0;
             next.r_valid = 1'b1;
             next.r = '{id: axi_id_t'(id), data: {8{$urandom}}, resp: AxiRespOkay, last: 1'b1};

@@ -6,7 +6,7 @@ package tb_axi_pkg;
 
   typedef logic [255:0] beat_data_t;
 
-  // Error map, by 256-byte group: group 13 answers SLVERR, group 14 DECERR
+  // Error map by 256-byte group
   localparam int unsigned ErrNone = 0;
   localparam int unsigned ErrSlv = 1;
   localparam int unsigned ErrDec = 2;
@@ -22,7 +22,7 @@ package tb_axi_pkg;
     endcase
   endfunction
 
-  // Beat of an SLVERR read that carries the error, DECERR marks every beat
+  // An SLVERR read carries the error on one beat, and DECERR marks every beat.
   function automatic bit beat_has_err(int unsigned region, int unsigned beat, int unsigned len);
     if (region == ErrDec) begin
       return 1'b1;
@@ -30,7 +30,7 @@ package tb_axi_pkg;
     return (region == ErrSlv) && (beat == len / 2);
   endfunction
 
-  // Contents of a beat never written
+  // Unwritten beat contents
   function automatic beat_data_t init_beat(longint unsigned beat_addr);
     beat_data_t data;
     for (int i = 0; i < 8; i++) begin

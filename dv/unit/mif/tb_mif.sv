@@ -12,7 +12,7 @@ module tb_mif;
   localparam int Idx = 1;
   localparam longint unsigned Base = 64'h0000_1234_5000;
 
-  // Tag pools of the two clients, read tags raised by id_wait
+  // Client tag pools
   int rd_tags[NumClients] = '{24, 8};
   localparam int WrTags[NumClients] = '{14, 8};
 
@@ -178,7 +178,7 @@ module tb_mif;
     return init_beat(beat_addr);
   endfunction
 
-  // 64-byte lines touched by a request
+  // Lines touched by request
   function automatic bit lines_overlap(longint unsigned a_addr, int unsigned a_len,
                                        longint unsigned b_addr, int unsigned b_len);
     longint unsigned a_first;
@@ -192,7 +192,7 @@ module tb_mif;
     return (a_first <= b_last) && (b_first <= a_last);
   endfunction
 
-  // Error source: history, or the index tag's top bits
+  // Error source of request
   function automatic int unsigned src_of(int client, mif_tag_t tag);
     return (client == Idx) ? int'(tag[4:3]) : 0;
   endfunction
@@ -236,7 +236,7 @@ module tb_mif;
     return req;
   endfunction
 
-  // Random footprint inside one 256-byte group
+  // Random footprint in group
   task automatic random_footprint(int client, bit is_write, output longint unsigned addr,
                                   output int unsigned len);
     longint unsigned group;
@@ -264,7 +264,7 @@ module tb_mif;
     return 1'b0;
   endfunction
 
-  // A read may not race a write that mif has not yet accepted
+  // A read may not race a write that mif has not yet accepted.
   function automatic bit read_blocked(longint unsigned addr, int unsigned len);
     foreach (reqs[s]) begin
       if (reqs[s].is_write && !reqs[s].accepted && lines_overlap(
@@ -299,61 +299,45 @@ module tb_mif;
     end
   endtask
 
+  // Next scripted or random request of a client
+  task automatic start_request(int c, bit is_write);
+    bit              go;
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     rate_pct;
+    int              tag;
+    int              serial;
+    go       = 1'b0;
+    rate_pct = is_write ? wr_rate_pct : rd_rate_pct;
+    if ((script[c].size() != 0) && (script[c][0].is_write == is_write)) begin
+      addr = script[c][0].addr;
+      len  = script[c][0].len;
+      go   = 1'b1;
+    end else if ((script[c].size() == 0) && (issue_left != 0) && (($urandom % 100) < rate_pct)) begin
+      random_footprint(c, is_write, addr, len);
+      go = is_write ? !write_blocked(addr, len) : !read_blocked(addr, len);
+    end
+    if (!go) return;
+
+    tag = pick_tag(c, is_write);
+    if (tag < 0) return;
+    serial       = serial_next++;
+    reqs[serial] = new_req(c, is_write, addr, len, tag);
+    if (is_write) begin
+      wr_tag_serial[c][tag] = serial;
+      cur_wr[c]             = serial;
+    end else begin
+      rd_tag_serial[c][tag] = serial;
+      cur_rd[c]             = serial;
+    end
+    if (script[c].size() == 0) issue_left--;
+  endtask
+
   // New requests and write data
   task automatic drive_clients();
     for (int c = 0; c < NumClients; c++) begin
-      if (cur_rd[c] < 0) begin
-        bit              go;
-        longint unsigned addr;
-        int unsigned     len;
-        go = 1'b0;
-        if ((script[c].size() != 0) && !script[c][0].is_write) begin
-          addr = script[c][0].addr;
-          len  = script[c][0].len;
-          go   = 1'b1;
-        end else if ((script[c].size() == 0) && (issue_left != 0) && (($urandom % 100) < rd_rate_pct)) begin
-          random_footprint(c, 1'b0, addr, len);
-          go = !read_blocked(addr, len);
-        end
-        if (go) begin
-          int t;
-          t = pick_tag(c, 1'b0);
-          if (t >= 0) begin
-            int s;
-            s                   = serial_next++;
-            reqs[s]             = new_req(c, 1'b0, addr, len, t);
-            rd_tag_serial[c][t] = s;
-            cur_rd[c]           = s;
-            if (script[c].size() == 0) issue_left--;
-          end
-        end
-      end
-      if (cur_wr[c] < 0) begin
-        bit              go;
-        longint unsigned addr;
-        int unsigned     len;
-        go = 1'b0;
-        if ((script[c].size() != 0) && script[c][0].is_write) begin
-          addr = script[c][0].addr;
-          len  = script[c][0].len;
-          go   = 1'b1;
-        end else if ((script[c].size() == 0) && (issue_left != 0) && (($urandom % 100) < wr_rate_pct)) begin
-          random_footprint(c, 1'b1, addr, len);
-          go = !write_blocked(addr, len);
-        end
-        if (go) begin
-          int t;
-          t = pick_tag(c, 1'b1);
-          if (t >= 0) begin
-            int s;
-            s                   = serial_next++;
-            reqs[s]             = new_req(c, 1'b1, addr, len, t);
-            wr_tag_serial[c][t] = s;
-            cur_wr[c]           = s;
-            if (script[c].size() == 0) issue_left--;
-          end
-        end
-      end
+      if (cur_rd[c] < 0) start_request(c, 1'b0);
+      if (cur_wr[c] < 0) start_request(c, 1'b1);
 
       rd_valid_q[c] <= (cur_rd[c] >= 0);
       if (cur_rd[c] >= 0) begin
@@ -374,7 +358,7 @@ module tb_mif;
         };
       end
 
-      // Write data is always ready once its request is accepted
+      // Write data always ready
       wdata_valid_q[c] <= (wdata_serial[c].size() != 0);
       if (wdata_serial[c].size() != 0) begin
         wdata_q[c] <= '{
@@ -479,8 +463,9 @@ module tb_mif;
             foreach (pend_ar[c][i]) begin
               if (pend_ar[c][i] == s) held = i;
             end
+
             // A younger read of the same footprint was sent first and its AR
-            // was taken for an older one, so that older read is still unsent
+            // was taken for an older one, so that older read is still unsent.
             if (held >= 0) begin
               int unsent;
               unsent = -1;
@@ -520,12 +505,14 @@ module tb_mif;
         end
       end
 
-      // AXI address handshakes against the client order and the write table
+      // AXI address handshake checks
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
         int c;
         int s;
         c = (axi_req.ar.id < Cfg.AxiIndexReadIds) ? Idx : Hist;
-        // Reads may pass each other, so the oldest read of the same footprint is taken
+
+        // Reads may pass each other, so the oldest read of the same footprint
+        // is taken.
         s = -1;
         foreach (pend_ar[c][i]) begin
           if ((64'(axi_req.ar.addr) == reqs[pend_ar[c][i]].addr)
@@ -615,7 +602,7 @@ module tb_mif;
         wr_id_serial[axi_rsp.b.id] = -1;
       end
 
-      // Clients always have their data, so W never pauses inside a burst
+      // W never pauses in a burst
       if (w_mid_burst && !axi_req.w_valid) $fatal(1, "W paused inside a burst");
       if (axi_req.w_valid && axi_rsp.w_ready) w_mid_burst = !axi_req.w.last;
 
@@ -694,7 +681,8 @@ module tb_mif;
     int     r_same;
     int     r_other;
     longint b_at;
-    // A read behind an outstanding write waits for its B
+
+    // Read waits for write
     u_mem.b_hold = 1'b1;
     push_script(Idx, 1'b1, Base + 5 * 256, 7);
     wait_cycles(30);
@@ -708,7 +696,8 @@ module tb_mif;
     if (reqs[r_same].ax_cycle != 0) $fatal(1, "order: read issued while the write is outstanding");
     if (find_req(Hist, 1'b0, Base + 9 * 256) >= 0)
       $fatal(1, "order: other-granule read did not complete");
-    // A write behind an outstanding write waits too, a disjoint line does not
+
+    // Write waits for write
     push_script(Hist, 1'b1, Base + 5 * 256 + 192, 1);
     push_script(Idx, 1'b1, Base + 6 * 256, 7);
     wait_cycles(60);
@@ -768,7 +757,7 @@ module tb_mif;
           $fatal(1, "random: only %0d transfers", reads_ok + writes_ok);
       end
       "id_reuse": begin
-        // Long latencies run every pool dry
+        // Pools run dry
         u_mem.r_lat_min = 150;
         u_mem.r_lat_max = 300;
         u_mem.b_lat_min = 150;
@@ -793,7 +782,7 @@ module tb_mif;
         if (blocked_cycles == 0) $fatal(1, "id_reuse: no request ever waited for an ID");
       end
       "id_wait": begin
-        // More read tags than IDs and R held, so both read pools run dry
+        // Both read pools dry
         int unsigned pool  [NumClients];
         int unsigned taken [NumClients];
         int unsigned total;
@@ -809,7 +798,7 @@ module tb_mif;
         issue_left    = total;
         wait_cycles(200);
 
-        // Accepted reads hold their IDs, so each client waits at its pool size
+        // Clients wait at pool size
         for (int c = 0; c < NumClients; c++) begin
           taken[c] = 0;
           foreach (reqs[s]) begin
@@ -879,11 +868,13 @@ module tb_mif;
           @(negedge clk);
           rst_n = 1'b0;
           wait_cycles(2);
-          // Memory survives the reset, so the model takes it over
+
+          // Memory kept across reset
           shadow      = u_mem.mem;
           strays_seen = u_mem.strays_injected;
           issue_left  = 0;
-          // Requests are presented already in the first cycle after reset
+
+          // Requests right after reset
           push_script(Hist, 1'b0, Base + 64, 1);
           push_script(Idx, 1'b1, Base + 3 * 256, 7);
           wait_cycles(1);
@@ -907,7 +898,7 @@ module tb_mif;
     $finish;
   end
 
-  // Printed last, after the simulator's own finish message
+  // Printed after the simulator's own finish line, so that it is the last line.
   final begin
     if (passed) $display("TEST PASSED");
   end
