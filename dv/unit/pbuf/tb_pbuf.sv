@@ -16,7 +16,7 @@ module tb_pbuf;
   localparam int unsigned Ids = MaxInflight;
   localparam int unsigned PoolMax = 64;
 
-  // Stream contexts of the core, statically split over the cores
+  // Static context split
   localparam int unsigned OwnStreams = Cfg.NumStreams / Cfg.NumCores;
   localparam int unsigned OwnBase = CoreId * OwnStreams;
 
@@ -37,7 +37,7 @@ module tb_pbuf;
   longint unsigned watchdog_limit = 200000;
   bit              clock_run = 1'b1;
 
-  // The run ends when the clock stops, so TEST PASSED stays the last line
+  // The run ends when the clock stops, so that TEST PASSED stays the last line.
   initial begin
     while (clock_run) begin
       #5 clk_i = ~clk_i;
@@ -121,7 +121,7 @@ module tb_pbuf;
   endfunction
 
   // ==========================================================================
-  // Prefetch queue side: in-flight table and fill register
+  // Prefetch queue side
   // ==========================================================================
 
   typedef struct {
@@ -160,7 +160,7 @@ module tb_pbuf;
   line_addr_t  m_snoop_addr;
   bit          m_any_snoop;
 
-  // Expected registered outputs of the next cycle
+  // Next registered outputs
   bit          x_answer_valid;
   bit          x_answer_hit;
   line_data_t  x_answer_data;
@@ -232,7 +232,7 @@ module tb_pbuf;
     end
   endtask
 
-  // Checks the combinational outputs of this cycle, then applies the cycle
+  // Check outputs, apply cycle
   task automatic model_step();
     int          lk;
     int          sn;
@@ -250,7 +250,7 @@ module tb_pbuf;
     sn             = m_snoop_valid ? find_line(m_snoop_addr) : -1;
     lookup_snooped = (lk >= 0) && (lk == sn);
 
-    // lookup seen by the stream engine
+    // Lookup result
     hit            = (lk >= 0) && !lookup_snooped && m_state[lk] == StValid;
     if (lookup_o.valid !== m_lookup_valid) fail("lookup_o.valid");
     if (m_lookup_valid) begin
@@ -264,7 +264,7 @@ module tb_pbuf;
       end
     end
 
-    // probes: held lines and this cycle's allocations
+    // Probes
     for (int unsigned k = 0; k < PbufProbes; k++) begin
       bit expect_hit = find_line(probe_addr_i[k]) >= 0;
       for (int unsigned b = 0; b < NumLlcPorts; b++) begin
@@ -273,9 +273,9 @@ module tb_pbuf;
       if (probe_hit_o[k] !== expect_hit) fail($sformatf("probe %0d", k));
     end
 
-    // victim legality: invalid, else the oldest unmatched valid line of a
-    // reallocated stream, else the oldest unmatched valid line, else a
-    // matched valid line
+    // Victim legality, in order: invalid, the oldest unmatched valid line of a
+    // reallocated stream, the oldest unmatched valid line, a matched valid
+    // line.
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
       victim[b] = -1;
       if (alloc_i[b].valid) begin
@@ -310,7 +310,7 @@ module tb_pbuf;
       end
     end
 
-    // stream reallocation drops links before any event of this cycle
+    // A stream reallocation drops links before any event of this cycle.
     for (int unsigned k = 0; k < StreamAllocLanes; k++) begin
       if (realloc_i[k].valid) begin
         for (int unsigned i = 0; i < Lines; i++) begin
@@ -319,7 +319,7 @@ module tb_pbuf;
       end
     end
 
-    // so does a kill of one of the core's own streams
+    // So does a kill of one of the core's own streams.
     for (int unsigned i = 0; i < Lines; i++) begin
       if (own_kill(m_stream[i])) m_linked[i] = 1'b0;
     end
@@ -361,7 +361,7 @@ module tb_pbuf;
       else n_misses++;
     end
 
-    // fills of this cycle, own index only
+    // Fills, own index only
     poisons = 0;
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
       ev_poison[b]      = '0;
@@ -439,7 +439,7 @@ module tb_pbuf;
     x_ack          = m_any_snoop;
     x_valid        = 1'b1;
 
-    // handshakes of this cycle reach the tag match next cycle
+    // Handshakes reach match next cycle
     m_lookup_valid = lookup_i.valid && port_ready_i;
     m_lookup_addr  = lookup_i.addr;
     m_lookup_asid  = lookup_i.asid;
@@ -531,7 +531,7 @@ module tb_pbuf;
     for (int unsigned k = 0; k < PbufProbes; k++) probe_addr_i[k] = pool[$urandom%pool_size];
   endtask
 
-  // Applies stores whose acknowledge has been seen
+  // Acknowledged stores applied
   task automatic home_stores();
     foreach (owning[addr]) begin
       if (owning[addr] && now >= own_ack[addr]) begin
@@ -541,7 +541,7 @@ module tb_pbuf;
     end
   endtask
 
-  // One clock cycle runs in this process only, so its code exists once
+  // One clock cycle runs in this process only, so that its code exists once.
   bit tick_go = 1'b0;
   bit trace = 1'b0;
 
@@ -582,7 +582,7 @@ module tb_pbuf;
       end
     end
 
-    // home serves reads outside ownership transactions
+    // Reads outside ownership transactions
     for (int unsigned id = 0; id < Ids; id++) begin
       if (flight[id].busy && !flight[id].served && now >= flight[id].serve_at && !(owning.exists(
               flight[id].addr
@@ -595,7 +595,7 @@ module tb_pbuf;
       end
     end
 
-    // LLC responses of this cycle, registered into the fill of the next
+    // LLC responses into fill
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
       int best = -1;
       fill_next[b] = '0;
@@ -654,7 +654,7 @@ module tb_pbuf;
     return 1'b0;
   endfunction
 
-  // Prefetch request of this cycle; respond_cycle 0 lets the home choose
+  // Prefetch request. A respond_cycle of 0 lets the home node choose.
   task automatic request(int unsigned bank, line_addr_t addr, bit poison = 0,
                          longint unsigned respond_cycle = 0, int unsigned stream = 0,
                          int unsigned id = Ids);
@@ -677,7 +677,7 @@ module tb_pbuf;
     if (expect_hit >= 0) directed_answer[now+2] = expect_hit;
   endtask
 
-  // Ownership request of another agent: snoop now, store after the acknowledge
+  // Ownership request and store
   task automatic snoop_store(line_addr_t addr, bit mask_self = 1'b1);
     snoop_i.valid     = 1'b1;
     snoop_i.addr      = addr;
@@ -689,7 +689,7 @@ module tb_pbuf;
     end
   endtask
 
-  // Brings addr into the buffer as a valid line
+  // Line made valid
   function automatic bit own_kill(int unsigned stream);
     return stream >= OwnBase && stream < OwnBase + OwnStreams && kill_i[stream];
   endfunction
@@ -716,7 +716,7 @@ module tb_pbuf;
   // Directed tests
   // ==========================================================================
 
-  // Fill arrives on the LLC port at T, the snoop is handshaked at T + offset
+  // Fill at T, snoop at T + offset
   task automatic test_snoop_fill(int offset);
     line_addr_t      a = addr_of(1);
     longint unsigned start = now;
@@ -725,7 +725,8 @@ module tb_pbuf;
     request(0, a, 0, arrive, 3);
     while (now < arrive + 6) begin
       if (longint'(now) == target) snoop_store(a);
-      // tag match one cycle after the snoop is applied
+
+      // Match after snoop
       if (longint'(now) == target + 1) lookup(a, 0);
       tick();
     end
@@ -741,12 +742,14 @@ module tb_pbuf;
     line_addr_t b = addr_of(3);
     make_valid(0, a, 1);
     make_valid(1, b, 2);
+
     // same cycle: the snoop wins
     snoop_store(a);
     lookup(a, 0);
     tick();
     run(4);
-    // lookup one cycle ahead of the snoop still hits
+
+    // Earlier lookup still hits
     lookup(b, 1);
     tick();
     snoop_store(b);
@@ -761,7 +764,8 @@ module tb_pbuf;
     request(0, a, 1, now + 3, 5);
     request(1, b, 1, now + 6, 6);
     run(3);
-    // lookup makes b late, so its poison raises nothing
+
+    // The lookup makes b late, so its poison raises nothing.
     lookup(b, 0);
     run(8);
     lookup(a, 0);
@@ -778,7 +782,8 @@ module tb_pbuf;
     lookup(a, 0);
     tick();
     tick();
-    // a second lookup sees the dropped line, no second event
+
+    // Second lookup, no event
     lookup(a, 0);
     run(12);
     lookup(a, 0);
@@ -786,7 +791,7 @@ module tb_pbuf;
     expect_state(a, StInvalid);
   endtask
 
-  // Fills bank 0 with valid lines in allocation order n0, n0+1, ...
+  // Bank 0 filled in order
   task automatic fill_bank(int unsigned bank, int unsigned n0);
     for (int unsigned k = 0; k < BankLines; k++) begin
       make_valid(bank, addr_of(n0 + k), k % 4);
@@ -795,11 +800,13 @@ module tb_pbuf;
 
   task automatic test_replace();
     fill_bank(0, 10);
+
     // oldest valid goes first
     request(0, addr_of(30));
     tick();
     expect_state(addr_of(10), StInvalid);
-    // oldest is matched by a lookup this cycle, the next one goes
+
+    // Oldest hit, next evicted
     lookup(addr_of(11), 1);
     tick();
     request(0, addr_of(31));
@@ -807,10 +814,12 @@ module tb_pbuf;
     expect_state(addr_of(11), StInvalid);
     expect_state(addr_of(12), StInvalid);
     expect_state(addr_of(31), StPending);
-    // the hit freed a line, which the next request takes
+
+    // Freed line taken next
     request(0, addr_of(33));
     tick();
     expect_state(addr_of(33), StPending);
+
     // the same with a snoop
     snoop_store(addr_of(13));
     tick();
@@ -820,7 +829,8 @@ module tb_pbuf;
     expect_state(addr_of(14), StInvalid);
     expect_state(addr_of(32), StPending);
     run(12);
-    // all pending but one valid line that a lookup hits now: that line is taken
+
+    // Only non-pending line taken
     for (int unsigned k = 0; k < BankLines - 1; k++) begin
       request(0, addr_of(40 + k), 0, now + 40);
       tick();
@@ -842,7 +852,7 @@ module tb_pbuf;
     expect_state(addr_of(50), StValid);
   endtask
 
-  // Lookup or snoop on the oldest line with its tag match at alloc + offset
+  // Match at alloc + offset
   task automatic test_r1(bit use_snoop, int offset);
     line_addr_t x = addr_of(60);
     int         x_line;
@@ -850,7 +860,8 @@ module tb_pbuf;
     fill_bank(0, 60);
     x_line   = find_line(x);
     stale_id = m_infl[x_line];
-    // handshake at alloc + offset - 1
+
+    // Handshake one cycle earlier
     if (offset == -1) begin
       if (use_snoop) snoop_store(x);
       else lookup(x, 1);
@@ -876,7 +887,8 @@ module tb_pbuf;
         fail("directed: matched line taken while others were free");
     end else begin
       if (find_line(addr_of(90)) != x_line) fail("directed: victim is not the oldest line");
-      // stray fill carrying the line's previous in-flight index is discarded
+
+      // Stray fill discarded
       fill_next[0].valid    = 1'b1;
       fill_next[0].line     = pbuf_idx_t'(x_line);
       fill_next[0].inflight = inflight_idx_t'(stale_id);
@@ -893,7 +905,7 @@ module tb_pbuf;
     run(3);
   endtask
 
-  // The core upgrades a line its buffer holds: the home snoops it first
+  // Own upgrade snoops buffer
   task automatic test_own_upgrade();
     line_addr_t a = addr_of(70);
     make_valid(1, a, 2);
@@ -924,7 +936,7 @@ module tb_pbuf;
     for (int unsigned n = 80; n <= 84; n++) expect_state(addr_of(n), StInvalid);
   endtask
 
-  // Lines of a reallocated stream are evicted first, oldest first
+  // Reallocated lines evicted first
   task automatic test_replace_unlinked();
     fill_bank(0, 100);
     realloc_i[0].valid  = 1'b1;
@@ -939,7 +951,8 @@ module tb_pbuf;
     request(0, addr_of(131), 0, 0, 5);
     tick();
     expect_state(addr_of(103), StInvalid);
-    // the oldest unlinked line is hit in the allocation cycle, the next one goes
+
+    // Oldest unlinked hit, next evicted
     lookup(addr_of(106), 1);
     tick();
     request(0, addr_of(132), 0, 0, 5);
@@ -947,7 +960,8 @@ module tb_pbuf;
     expect_state(addr_of(106), StInvalid);
     expect_state(addr_of(107), StInvalid);
     expect_state(addr_of(100), StValid);
-    // a line allocated in its stream's reallocation cycle is unlinked at once
+
+    // A line allocated in its stream's reallocation cycle is unlinked at once.
     request(0, addr_of(133), 0, now + 2, 6);
     realloc_i[1].valid  = 1'b1;
     realloc_i[1].stream = stream_id_t'(6);
@@ -961,9 +975,9 @@ module tb_pbuf;
     run(12);
   endtask
 
-  // Lines of a killed stream are evicted first, oldest first. A kill counts
-  // for victim choices from the next cycle, and a line allocated in its
-  // stream's kill cycle is stale at once.
+  // Lines of a killed stream are evicted first, oldest first. A kill counts for
+  // victim choices from the next cycle, and a line allocated in its stream's
+  // kill cycle is stale at once.
   task automatic test_kill_unlinked();
     for (int unsigned k = 0; k < BankLines; k++) begin
       make_valid(0, addr_of(140 + k), OwnBase + k % OwnStreams);
@@ -980,13 +994,15 @@ module tb_pbuf;
     tick();
     expect_state(addr_of(142 + OwnStreams), StInvalid);
     expect_state(addr_of(141), StValid);
-    // a kill of another core's stream number leaves the lines alone
+
+    // Other core's stream number
     kill_i[(OwnBase+OwnStreams+1)%Cfg.NumStreams] = 1'b1;
     tick();
     request(0, addr_of(173), 0, 0, OwnBase);
     tick();
     expect_state(addr_of(141), StInvalid);
-    // the kill of the allocation cycle does not steer its own victim choice
+
+    // The kill of the allocation cycle does not steer its own victim choice.
     request(0, addr_of(174), 0, now + 2, OwnBase + 3);
     kill_i[OwnBase+3] = 1'b1;
     tick();
@@ -1083,7 +1099,7 @@ module tb_pbuf;
     run(40);
   endtask
 
-  // Reset in mid-traffic, then a lookup and a snoop in the first cycle after it
+  // Reset in mid-traffic
   task automatic test_reset(int unsigned cycles);
     test_random(cycles);
     for (int unsigned k = 0; k < 20; k++) random_cycle(40, 10, 35, 5);
@@ -1096,7 +1112,8 @@ module tb_pbuf;
     repeat (3) @(posedge clk_i);
     #1;
     rst_ni = 1'b1;
-    // the port is not ready in the first cycle after reset
+
+    // Port not ready after reset
     lookup(addr_of(1));
     snoop_i.valid     = 1'b1;
     snoop_i.addr      = addr_of(1);
