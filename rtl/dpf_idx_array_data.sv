@@ -64,7 +64,7 @@ module dpf_idx_array_data
   end
 
   // ==========================================================================
-  // Pending rows, oldest in entry 0
+  // Pending rows, oldest first
   // ==========================================================================
 
   row_data_t [PendDepth-1:0] pend_q;
@@ -81,7 +81,7 @@ module dpf_idx_array_data
 
   assign pend_data_o = pend_q[0];
 
-  // Row as read, the newest pending write of the row replacing the array data
+  // Row with pending writes merged
   always_comb begin
     row_data_o = ram_use_i ? ram_data_i : '0;
     for (int unsigned p = 0; p < PendDepth; p++) begin

@@ -38,14 +38,14 @@ module dpf_idx_updq
   row_t      [   Depth-1:0] row_q;
 
   // ==========================================================================
-  // Slot allocation, up to UpdLanes pushes a cycle
+  // Slot allocation
   // ==========================================================================
 
   slot_vec_t [UpdLanes-1:0] free_slot;
   slot_vec_t [UpdLanes-1:0] lane_slot;
   slot_vec_t                push_slots;
 
-  // Nth free slot, lowest index first
+  // Nth lowest free slot
   always_comb begin
     slot_vec_t remaining;
     remaining = ~valid_q;
@@ -72,7 +72,7 @@ module dpf_idx_updq
   end
 
   // ==========================================================================
-  // Selection per array, oldest entry and the oldest other entry of its set
+  // Selection per array
   // ==========================================================================
 
   slot_vec_t [1:0] first_sel;
@@ -113,7 +113,7 @@ module dpf_idx_updq
   // Valid and age state
   // ==========================================================================
 
-  // Same-cycle pushes are aged by core, so a lower core is applied first
+  // Same-cycle push order
   function automatic logic pushed_before(core_id_t a, core_id_t b, int unsigned lane_a,
                                          int unsigned lane_b);
     return (a < b) || ((a == b) && (lane_a < lane_b));
@@ -135,7 +135,7 @@ module dpf_idx_updq
   always_comb begin
     older_d = older_q;
 
-    // New entries are younger than every stored entry
+    // New entries youngest
     for (int unsigned j = 0; j < Depth; j++) begin
       if (push_slots[j]) begin
         for (int unsigned i = 0; i < Depth; i++) begin
@@ -170,7 +170,7 @@ module dpf_idx_updq
     end
   end
 
-  // Set of each slot, each slot taking at most one lane
+  // Set of each slot
   logic [Depth-1:0] parity_d;
   row_t [Depth-1:0] row_d;
 

@@ -118,7 +118,7 @@ package dpf_pkg;
     FilterTagWidth:   14
   };
 
-  // Smallest tested build, also the layout build
+  // Smallest build, also for layout
   localparam dpf_cfg_t SmallCfg = '{
     NumCores:         4,
     NumStreams:       16,
@@ -140,7 +140,7 @@ package dpf_pkg;
     FilterTagWidth:   14
   };
 
-  // Eight cores, one stream context per core is not tested here
+  // Eight cores, four contexts each
   localparam dpf_cfg_t MidCfg = '{
     NumCores:         8,
     NumStreams:       32,
@@ -162,7 +162,7 @@ package dpf_pkg;
     FilterTagWidth:   14
   };
 
-  // Sixteen cores with one context each
+  // Sixteen cores, one context each
   localparam dpf_cfg_t WideCfg = '{
     NumCores:         16,
     NumStreams:       16,
@@ -200,7 +200,7 @@ package dpf_pkg;
     return $clog2(cfg.IndexEntries / IndexWays);
   endfunction
 
-  // Rows of one array: sets spread over 4 banks of 2 arrays
+  // Rows of one array
   function automatic int unsigned index_rows(dpf_cfg_t cfg);
     return cfg.IndexEntries / IndexWays / (IndexBanks * 2);
   endfunction
@@ -233,7 +233,7 @@ package dpf_pkg;
   typedef logic [SampleExpWidth-1:0]   sample_exp_t;
   typedef logic [RingLog2Width-1:0]    ring_log2_t;
 
-  // 4 KB aligned base, address bits [45:12]
+  // 4 KB aligned page base
   typedef logic [PhysAddrWidth-13:0]   page_base_t;
 
   localparam line_addr_t EmptySlot = '1;
@@ -242,7 +242,7 @@ package dpf_pkg;
   // History formats
   // ==========================================================================
 
-  // Slot k in bits [40k+39:40k], tag in [511:480]
+  // History line in memory
   typedef struct packed {
     hist_tag_t                          tag;
     line_addr_t [SlotsPerLine-1:0]      slot;
@@ -259,7 +259,7 @@ package dpf_pkg;
   // Index formats
   // ==========================================================================
 
-  // On-chip entry, 212 bits, age held in flops beside the array
+  // On-chip entry, age in flops
   typedef struct packed {
     logic                       valid;
     logic                       dirty;
@@ -272,7 +272,7 @@ package dpf_pkg;
     line_addr_t                 succ1;
   } idx_entry_t;
 
-  // In-memory entry, one 256-bit AXI beat, bucket of 8 at table_base + bucket * 256
+  // In-memory entry, one AXI beat
   typedef struct packed {
     logic [41:0]                pad;
     logic [LruAgeWidth-1:0]     age;
@@ -286,7 +286,7 @@ package dpf_pkg;
     logic                       valid;
   } idx_mem_entry_t;
 
-  // XOR fold of the line address to 24 bits
+  // Line address hash
   function automatic hash_t line_hash(line_addr_t addr);
     return addr[23:0] ^ {addr[39:24], addr[39:32]};
   endfunction
@@ -308,7 +308,7 @@ package dpf_pkg;
     HistUnwritten = 2'd3
   } hist_status_e;
 
-  // Buffer and drop events that end one issued prefetch
+  // Events ending a prefetch
   typedef enum logic [2:0] {
     EvUsed     = 3'd0,
     EvLate     = 3'd1,
@@ -348,7 +348,7 @@ package dpf_pkg;
   } maint_op_e;
 
   // ==========================================================================
-  // Top-level port structs, defaults of the type parameters
+  // Top-level port structs
   // ==========================================================================
 
   typedef struct packed {
@@ -517,7 +517,7 @@ package dpf_pkg;
     line_addr_t succ1;
   } upd_cand_t;
 
-  // Read token: context, generation, queue line slot and expected seq
+  // History read token
   typedef struct packed {
     logic       valid;
     core_id_t   core;
@@ -540,7 +540,7 @@ package dpf_pkg;
   } hist_rsp_t;
 
   // ==========================================================================
-  // Metadata interface between clients and dpf_mif
+  // Metadata interface
   // ==========================================================================
 
   typedef logic [4:0] mif_tag_t;
@@ -564,7 +564,7 @@ package dpf_pkg;
     logic      last;
   } mif_wdata_t;
 
-  // Request queued inside dpf_mif, ID already allocated
+  // Queued request, ID allocated
   typedef struct packed {
     axi_id_t    id;
     phys_addr_t addr;
@@ -584,7 +584,7 @@ package dpf_pkg;
     err_src_e   src;
   } mif_err_t;
 
-  // Operation held by an index fill miss entry
+  // Index fill miss operation
   typedef enum logic [1:0] {
     IflOpFill   = 2'd0,
     IflOpVictim = 2'd1,
@@ -617,7 +617,7 @@ package dpf_pkg;
     logic       port;
   } rsv_req_t;
 
-  // End of trigger cycle 3, one lane per admitted trigger
+  // Trigger cycle 3 result
   typedef struct packed {
     logic       valid;
     logic       hit;
@@ -656,7 +656,7 @@ package dpf_pkg;
   // Prefetch path
   // ==========================================================================
 
-  // Lookup as seen in trigger cycle 1
+  // Lookup in trigger cycle 1
   typedef struct packed {
     logic       valid;
     line_addr_t addr;
@@ -683,7 +683,7 @@ package dpf_pkg;
     gen_t       gen;
   } pf_cand_t;
 
-  // LLC request of the arbiter, registered in its issue cycle
+  // Registered LLC request
   typedef struct packed {
     line_addr_t    addr;
     core_id_t      core;

@@ -2,8 +2,8 @@
 // dpf_ram_1rw.sv : Single-port RAM wrapper
 // ============================================================================
 
-// One access per cycle, whole-word write, read data one cycle after the
-// request. The contents are never reset, so callers keep valid bits in flops.
+// Callers keep their valid bits in flops, because the contents are never
+// reset.
 module dpf_ram_1rw
   import dpf_ram_pkg::*;
 #(

@@ -28,7 +28,7 @@ module dpf_str_ctx
   input idx_entry_t                  alloc_entry_i,
   input logic       [IssueWidth-1:0] alloc_issued_i,
 
-  // Per-cycle control from the core logic
+  // Control from the core logic
   input logic                kill_i,
   input logic                mismatch_i,
   input logic [RelWidth-1:0] release_i,
@@ -128,7 +128,7 @@ module dpf_str_ctx
   logic       [      QCntWidth-1:0] qcount_q;
   line_addr_t [     QueueDepth-1:0] queue_q;
 
-  // Line slots, oldest first from line_head_q
+  // Line slots, oldest first
   hist_slot_t                       line_head_q;
   logic       [       OutWidth-1:0] lines_out_q;
   logic       [      LineSlots-1:0] filled_q;
@@ -151,7 +151,7 @@ module dpf_str_ctx
   logic                             first_next_line;
   logic       [      QCntWidth-1:0] init_count;
 
-  // Address and flags of the entry are not needed here
+  // Unused entry fields
   logic                             unused_entry;
 
   assign unused_entry    = ^{alloc_entry_i.valid, alloc_entry_i.dirty, alloc_entry_i.addr};
@@ -215,7 +215,7 @@ module dpf_str_ctx
                          (rsp_unwritten_i || !rsp_complete_i || rsp_end_i);
   assign cut_lines = (rsp_end_i || (rsp_partial && rsp_oldest)) ? rsp_dist_i + 1'b1 : rsp_dist_i;
 
-  // One line is appended to the queue per cycle, in order
+  // One append per cycle
   assign stored_ready = (lines_out_q != '0) && filled_q[line_head_q];
   assign apply = (stored_ready || (rsp_keep && rsp_oldest)) && !kill && !alloc_i;
   assign apply_len = stored_ready ? line_len_q[line_head_q] : rsp_push_count_i;
@@ -269,7 +269,7 @@ module dpf_str_ctx
         mismatch_q <= mismatch_inc[KillThreshWidth-1:0];
       end
 
-      // Walk position of the oldest line
+      // Oldest line walk position
       if (apply) begin
         if (apply_partial) begin
           slot_q <= rsp_next_slot_i;
@@ -320,7 +320,7 @@ module dpf_str_ctx
         lines_out_q <= '0;
         pend_q      <= 1'b0;
         first_q     <= 1'b1;
-        // Begin at a slot with no read of the previous occupant outstanding
+        // Slot with no read outstanding
         for (int i = LineSlots - 1; i >= 0; i--) begin
           if (!busy_q[i]) begin
             line_head_q <= hist_slot_t'(i);

@@ -38,7 +38,7 @@ module dpf_str_hist
   localparam int unsigned CoreSelWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
 
   // ==========================================================================
-  // Stage one: each core chooses among its own contexts
+  // Stage one, per core
   // ==========================================================================
 
   hist_req_t [NumCores-1:0]                 stage_q;
@@ -66,7 +66,7 @@ module dpf_str_hist
     assign first_want = want & first_i[Lo+:Spc];
     assign any_first  = (first_want != '0);
 
-    // A new stream's first line goes ahead of read-ahead
+    // First lines ahead of read-ahead
     assign req        = any_first ? first_want : want;
 
     if (Spc > 1) begin : g_arb
@@ -87,11 +87,11 @@ module dpf_str_hist
       assign gnt_valid = req[0];
     end
 
-    // A request stays only while its context still holds it pending
+    // Staged request still pending
     assign stage_live[c]       = stage_q[c].valid && pend_i[Lo+32'(stage_local_q[c])];
     assign stage_first_live[c] = stage_live[c] && stage_first_q[c];
 
-    // Read-ahead waiting here gives way to a first line of the same core
+    // First line preempts read-ahead
     assign preempt             = stage_live[c] && !stage_first_q[c] && any_first && !stage_taken[c];
     assign load                = !stage_live[c] || stage_taken[c] || preempt;
 
@@ -128,7 +128,7 @@ module dpf_str_hist
   end
 
   // ==========================================================================
-  // Stage two: round robin over the cores, request from a flop
+  // Stage two, across cores
   // ==========================================================================
 
   hist_req_t                    req_q;
@@ -173,7 +173,7 @@ module dpf_str_hist
   assign hist_req_o = req_q;
 
   // ==========================================================================
-  // Rings with a read queued here
+  // Rings with queued reads
   // ==========================================================================
 
   for (genvar r = 0; r < NumCores; r++) begin : g_ring

@@ -2,7 +2,6 @@
 // dpf_sync_reset.sv : Reset synchronizer wrapper
 // ============================================================================
 
-// Asynchronous assert, synchronous deassert after two flops
 module dpf_sync_reset #(
   parameter int unsigned Stages = 2
 ) (
