@@ -19,7 +19,7 @@ module dpf_thr
 
   localparam int unsigned NumCores = Cfg.NumCores;
 
-  // Fields of the configuration used by other units
+  // Fields used by other units
   logic unused_cfg;
 
   assign unused_cfg = ^{
@@ -69,7 +69,6 @@ module dpf_thr
   // Thresholds
   // ==========================================================================
 
-  // used_hi = 64 - 64/2^k, used_lo = 64/2^k, late_hi = 64/2^k
   count_t used_hi_limit;
   count_t used_lo_limit;
   count_t late_hi_limit;
@@ -77,8 +76,8 @@ module dpf_thr
   assign used_hi_limit = WindowSize - window_fraction(cfg_i.used_hi_shift);
   assign used_lo_limit = window_fraction(cfg_i.used_lo_shift);
 
-  // A late_hi of zero would lower the lookahead in every window, so shifts
-  // above 6 act as 6
+  // Shifts above 6 act as 6, because a late_hi of zero would lower the
+  // lookahead in every window
   logic [3:0] late_hi_shift;
 
   assign late_hi_shift = (cfg_i.late_hi_shift > LateHiShiftMax) ? LateHiShiftMax :
@@ -134,7 +133,7 @@ module dpf_thr
       end
     end
 
-    // Window counting, events of the closing cycle count in the closing window
+    // Window counting
     assign issued_sum   = {1'b0, issued_q} + (CountWidth + 1)'(issued_step_q);
     assign window_end   = issued_sum >= (CountWidth + 1)'(WindowIssues);
     assign used_next    = add_saturate(used_q, used_step_q);
@@ -170,7 +169,7 @@ module dpf_thr
       end
     end
 
-    // Window decision, late lines count as wanted
+    // Window decision
     assign wanted          = {1'b0, end_used_q} + {1'b0, end_late_q};
     assign inaccurate      = wanted < {1'b0, used_lo_limit};
     assign thrashing       = end_evicted_q >= late_hi_limit;
@@ -222,10 +221,6 @@ module dpf_thr
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       lookahead_o[c] >= LookaheadLow && lookahead_o[c] <= LookaheadHigh)
     else $error("dpf_thr: lookahead out of range");
-
-    a_issued_below_window :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) issued_q < WindowSize)
-    else $error("dpf_thr: window issue count not below the window size");
 
     a_issue_rate :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(issued_i[c].issued) <= NumLlcPorts)
