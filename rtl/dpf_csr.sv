@@ -736,10 +736,13 @@ module dpf_csr
     wr_access && ring_reg_hit |-> (ring_write_hold_q & ~hist_busy_q) != '0)
   else $error("dpf_csr: ring register written with a history read of its ring in progress");
 
-  a_lookahead_range :
+  // A whole-field write stores the written lookahead clamped to 1 to 16
+  a_lookahead_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lookahead_q != '0 && 32'(lookahead_q) <= LookaheadMax)
-  else $error("dpf_csr: lookahead register out of range");
+    wr_global && global_offset == ThrottleOff && wstrobe[1:0] == 2'b11 |=>
+    lookahead_q == (($past(wdata[8:4]) == '0) ? 5'd1 :
+                    (32'($past(wdata[8:4])) > LookaheadMax) ? 5'(LookaheadMax) : $past(wdata[8:4])))
+  else $error("dpf_csr: lookahead register does not hold the written value");
 `endif
 
   // verilog_format: on
