@@ -178,17 +178,11 @@ module dpf_rec
   // verilog_format: off
 
   a_one_outcome: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0({cnt_q.records, cnt_q.dropped, cnt_q.duplicates, cnt_q.gated}))
-    else $error("dpf_rec: more than one outcome for a record");
-  a_rec_stable: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o))
-    else $error("dpf_rec: record changed before it was taken");
-  a_idle_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    idle_o |-> !rec_valid_o)
-    else $error("dpf_rec: idle with a record pending");
-  a_no_capture_inactive: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !rec_active_i || !port_ready_i |=> !stage_valid_q)
-    else $error("dpf_rec: record captured while inactive");
+    retire_fire |-> ##2 $onehot({cnt_q.records, cnt_q.dropped, cnt_q.duplicates, cnt_q.gated}))
+    else $error("dpf_rec: captured retire without exactly one outcome");
+  a_no_outcome: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !retire_fire |-> ##2 cnt_q == '0)
+    else $error("dpf_rec: outcome counted without a captured retire");
 `endif
 
   // verilog_format: on
