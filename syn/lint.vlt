@@ -18,5 +18,3 @@ lint_off -rule SYNCASYNCNET -file "*dpf_sync_reset.sv"
 
 // The flop limit is read only where the macro wrappers are built
 lint_off -rule UNUSEDPARAM -file "*dpf_ram_pkg.sv" -match "*FlopMaxBits*"
-
-// The stream engine's queued ring reads are not yet read by the register block
