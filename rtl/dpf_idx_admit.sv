@@ -135,7 +135,7 @@ module dpf_idx_admit
   end
 
   // ==========================================================================
-  // Round robin, first two cores from the pointer
+  // First two cores from pointer
   // ==========================================================================
 
   // The masked and the plain picks are formed side by side and the pointer
@@ -187,7 +187,7 @@ module dpf_idx_admit
   assign last_pick   = (second_pick != '0) ? second_pick : first_pick;
 
   // ==========================================================================
-  // Lanes, a retry always takes lane 0
+  // Lanes, retry in lane 0
   // ==========================================================================
 
   core_vec_t                  core_hold;
@@ -328,7 +328,7 @@ module dpf_idx_admit
     retry_ok && !lane_hold[0] |-> lane_read[0])
   else $error("dpf_idx_admit: retry not issued on lane 0");
 
-  // A retry on a held array is refused like a new trigger (section 5.1)
+  // A retry on a held array is refused like a new trigger
   a_retry_held_refused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     retry_ok && lane_hold[0] |-> refused_o[CoreSel'(retry_core_q)] != '0)
@@ -359,12 +359,17 @@ module dpf_idx_admit
     else $error("dpf_idx_admit: two triggers of a single-context core read in one cycle");
   end
 
-  // The trigger of cycle 2 must come from the lookup of cycle 1
+  // Trigger follows its lookup
   for (genvar c = 0; c < NumCores; c++) begin : g_lookup_set
     a_lookup_set :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       trig_i[c].valid |-> core_set_q[c] == set_of(trig_i[c].addr))
     else $error("dpf_idx_admit: trigger of core %0d without its lookup", c);
+  end
+
+  // Array index width
+  if (ArrayBits != $clog2(NumArrays)) begin : g_array_bits
+    $error("dpf_idx_admit: ArrayBits is %0d for %0d arrays", ArrayBits, NumArrays);
   end
 
   a_loser_is_new :
