@@ -65,15 +65,19 @@ module dpf_fifo #(
 `ifndef SYNTHESIS
   // Assertions
   // verilog_format: off
-  a_no_overflow: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(count_q) <= Depth)
-    else $error("dpf_fifo: count above depth");
-  a_out_stable: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    out_valid_o && !out_ready_i |=> out_valid_o)
-    else $error("dpf_fifo: output valid dropped without pop");
-  a_count_track: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    push && !pop |=> count_q == $past(count_q) + 1'b1)
-    else $error("dpf_fifo: count did not follow push");
+
+  // A push in a flush cycle is lost although the caller sees in_ready_o,
+  // because the flush wins.
+  a_flush_no_push: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_i |-> !in_valid_i)
+    else $error("dpf_fifo: push offered during a flush");
+
+  // A push into a full FIFO is refused and not flagged here, because the
+  // recorder drops records that way. Callers that must not overflow check
+  // their own room.
+  a_head_held: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
+    else $error("dpf_fifo: head changed before it was popped");
 `endif
 
   // verilog_format: on

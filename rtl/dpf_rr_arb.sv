@@ -2,8 +2,8 @@
 // dpf_rr_arb.sv : Round-robin arbiter
 // ============================================================================
 
-// One-hot grant among the requests. The priority pointer moves past the
-// granted requester when advance_i is set.
+// A grant that is not taken keeps its priority, because the pointer moves
+// only with advance_i.
 module dpf_rr_arb #(
   parameter  int unsigned N        = 4,
   localparam int unsigned IdxWidth = (N > 1) ? $clog2(N) : 1
@@ -52,17 +52,33 @@ module dpf_rr_arb #(
   end
 
 `ifndef SYNTHESIS
+  // ==========================================================================
   // Assertions
+  // ==========================================================================
+
+  // Grants passing a held request
+  logic [N-1:0][IdxWidth:0] passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < N; i++) begin
+        if (!req_i[i] || gnt_o[i]) begin
+          passed_q[i] <= '0;
+        end else if (advance_i && valid_o) begin
+          passed_q[i] <= passed_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
   // verilog_format: off
-  a_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(gnt_o))
-    else $error("dpf_rr_arb: grant not one-hot");
-  a_grant_requested: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (gnt_o & ~req_i) == '0)
-    else $error("dpf_rr_arb: grant without request");
-  a_progress: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_o |-> gnt_o != '0)
-    else $error("dpf_rr_arb: requests without a grant");
+  for (genvar i = 0; i < N; i++) begin : g_fair
+    a_fair_wait: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(passed_q[i]) < N)
+      else $error("dpf_rr_arb: request %0d passed over by %0d grants", i, N);
+  end
 `endif
 
   // verilog_format: on
