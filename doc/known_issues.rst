@@ -168,17 +168,26 @@ The following parts of the sign-off are incomplete, or carry a caveat.
        ring resets and ring wraps in the combiner, the contents of answers from
        memory, the buffer's victim order and events, and larger sizes.
    * - Layout
-     - ``make pnr`` lays out build 1 one unit at a time. ``dpf_thr`` and
-       ``dpf_rec`` route with no router violation and no negative slack at
-       WC and BC. ``dpf_csr`` (17,915 cells) was stopped in global routing
-       after 29 minutes. ``dpf_mif``, ``dpf_ifl``, ``dpf_pbuf``, ``dpf_pfq``,
-       ``dpf_hwc``, ``dpf_str`` and ``dpf_idx`` have not been run, so the
-       target with its default list has not passed. The largest units will
-       probably need more than the machine's 24 GB and may have to be laid
-       out as sub-units. Only one instance of ``dpf_rec`` and ``dpf_pbuf`` is
-       laid out, and the top level and the wires between units are not laid
-       out at all. Antenna rules are not checked, because the flow has no
-       antenna diode cell for ASAP7.
+     - ``make pnr`` lays out build 1 one unit at a time, and the units past
+       40,000 cells as their sub-units. ``dpf_thr``, ``dpf_rec``,
+       ``dpf_csr``, ``dpf_pfq_rsv``, ``dpf_pfq_sel`` and ``dpf_str_core``
+       route with no router violation and no negative slack at WC and BC.
+       ``dpf_mif`` met timing after global routing and was stopped by the
+       system out of memory in detailed routing (8.7 GB) while a CI run
+       shared the machine. ``dpf_ifl`` was stopped in detailed routing, with
+       10 hold endpoints at -7.9 ps at BC left by the repair after global
+       routing, and ``dpf_pbuf`` (57,034 cells) in global routing, both by
+       hand when the time for layout ran out. ``dpf_pfq_issue`` stops in pin placement,
+       because its ports need more pin positions than the edge of a die at
+       the configured utilization offers. The other sub-units of ``dpf_pfq``, ``dpf_str``,
+       ``dpf_hwc`` and ``dpf_idx`` have not been run, and ``dpf_pfq_filter``,
+       ``dpf_hwc_rd`` and ``dpf_hwc_wq`` are past 40,000 cells with no
+       smaller piece that the flow can take without a wrapper. So the target
+       with its default list has not passed. This is the second attempt at
+       the layout, so the miss is listed here. Only one instance of
+       ``dpf_rec`` and of ``dpf_str_core`` is laid out. The own logic of the split units and of the top level and
+       the wires between units are not laid out at all. Antenna rules are
+       not checked, because the flow has no antenna diode cell for ASAP7.
    * - Mutants
      - The table of ``make mutants`` holds 30 live rows and 10 rows whose
        lines are gone. Row 19
@@ -211,7 +220,11 @@ fixed.
      - The maximum input and output delays of ``syn/dpf.sdc`` each take a
        fifth of the cycle at every unit boundary, so a path between units is
        bounded by neither unit's layout alone. Only ``make synth`` times
-       such paths, without wires.
+       such paths, without wires. The port delays are referred to the clock at
+       one flop of the unit, which stands for the neighbour's flop on the
+       same tree. The skew between that flop and the others of the unit is
+       timed, but a neighbour whose tree is shallower or deeper than the
+       unit's own, as at the block's top level, is not.
    * - Timing
      - ``make synth`` buffers each unit netlist alone with the OpenROAD
        resizer, so a net between units ends in one input buffer per unit
