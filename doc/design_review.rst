@@ -992,7 +992,7 @@ Section numbers in the table are those of the interface specification.
        while section 4.2 expects a history read torn by a ring wrap. The RTL
        sends the write of a wrapping line while an older read of it is
        outstanding (seed 1102, the read's last beat returned the new tag).
-     - Medium
+     - Major
      - Section 3.5 orders reads and writes behind outstanding writes only. A
        torn read is found stale by the tag and the window check.
      - top/1/spec_wrap_torn, top/1/spec_wrap_stale.

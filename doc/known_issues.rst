@@ -330,7 +330,8 @@ fixed.
        flops). The engine therefore grows where the history supply was meant
        to leave it unchanged, and a per-core array behind a RAM wrapper was
        not tried. The response path decodes 64 contexts and compares 48-bit
-       sequence numbers in one cycle and has not been timed.
+       sequence numbers in one cycle. ``make synth`` times it only without
+       placement and wires.
    * - Combiner area
      - ``dpf_hwc`` maps to about 240,000 cells. Its largest parts are the
        open lines and the per-core closed-line registers with their read
@@ -402,9 +403,9 @@ fixed.
        the count of such records. A drop outside the bound (a combiner
        stalled for another reason) would be reported as an error.
    * - Review finding R5 stimulus
-     - top/0/r5_latency (``make test``) brings 114 to 120 of 128 prefetches in
-       flight to every trigger burst by walks of one line per 7 cycles on every
-       core, which ask for more than two issues per cycle. The streams are
+     - top/0/r5_latency (``make test``) brings at least 116 of 128
+       prefetches in flight to every trigger burst by walks of one line per
+       7 cycles on every core, which ask for more than two issues per cycle. The streams are
        therefore confirmed by lines found pending, not by hits.
    * - Counter checks
      - Every top-level test compares the counters with the testbench's
