@@ -74,6 +74,15 @@ module dpf_rr_arb #(
   end
 
   // verilog_format: off
+  a_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(gnt_o))
+    else $error("dpf_rr_arb: grant not one-hot");
+  a_grant_requested: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (gnt_o & ~req_i) == '0)
+    else $error("dpf_rr_arb: grant without request");
+  a_progress: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> gnt_o != '0)
+    else $error("dpf_rr_arb: requests without a grant");
   for (genvar i = 0; i < N; i++) begin : g_fair
     a_fair_wait: assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(passed_q[i]) < N)
