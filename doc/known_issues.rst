@@ -304,13 +304,13 @@ fixed.
    * - CI run time
      - CI runs test, lint, elab, coverage, formal and mutants in one make with
        one job per core (``CI_JOBS`` overrides it). A clean-clone run of this
-       revision with an empty HOME and eight jobs took 29 minutes and 182
-       CPU minutes (user 10,365 s and system 548 s), so about 91 minutes on
-       two cores. The two-hour limit holds, but the hour that CI must fit is
-       missed, and so is the half hour it aims at. The growth since the
-       revision before (153 CPU minutes) is the new top-level tests of the
-       specification, the register test with a long read latency and the
-       unit testbench of the index at one context per core. The largest
+       revision with an empty HOME and eight jobs took 74 minutes and 203
+       CPU minutes (user 11,579 s and system 611 s) on a machine shared with
+       layout runs, so about 102 minutes on two cores. The two-hour limit
+       holds, but the hour that CI must fit is missed, and so is the half
+       hour it aims at. The growth since the revision before (182 CPU
+       minutes, on a quiet machine) is mostly the seven new top-level tests
+       and the contention of the shared machine. The largest
        items are the mutant builds (about 25 CPU minutes), the top-level
        tests at builds 0 and 2, the four top-level builds (6 to 8 minutes
        each at -O0, since -O1 did not finish one generated file in 10
