@@ -303,8 +303,8 @@ fixed.
        LLC latency can lose a line in this way.
    * - CI run time
      - CI runs test, lint, elab, coverage, formal and mutants in one make with
-       one job per core (``CI_JOBS`` overrides it). A clean-clone run of this
-       revision with an empty HOME and eight jobs took 74 minutes and 203
+       one job per core (``CI_JOBS`` overrides it). A clean-clone run with an
+       empty HOME and eight jobs took 74 minutes and 203
        CPU minutes (user 11,579 s and system 611 s) on a machine shared with
        layout runs, so about 102 minutes on two cores. The two-hour limit
        holds, but the hour that CI must fit is missed, and so is the half
