@@ -170,25 +170,25 @@ The following parts of the sign-off are incomplete, or carry a caveat.
    * - Layout
      - ``make pnr`` lays out build 1 one unit at a time, and the units past
        40,000 cells as their sub-units. ``dpf_thr``, ``dpf_rec``, ``dpf_csr``,
-       ``dpf_pfq_rsv``, ``dpf_pfq_sel`` and ``dpf_str_core`` route with no
-       router violation and no negative slack at WC and BC. ``dpf_mif`` met
-       timing after global routing and was stopped by the system out of memory
-       in detailed routing (8.7 GB) while a CI run shared the machine.
-       ``dpf_ifl`` was stopped in detailed routing, with 10 hold endpoints at
-       -7.9 ps at BC left by the repair after global routing, and ``dpf_pbuf``
-       (57,034 cells) in global routing, both by hand when the time for layout
-       ran out. ``dpf_pfq_issue`` stops in pin placement, because its ports
-       need more pin positions than the edge of a die at the configured
-       utilization offers. The other sub-units of ``dpf_pfq``, ``dpf_str``,
-       ``dpf_hwc`` and ``dpf_idx`` have not been run, and ``dpf_pfq_filter``,
-       ``dpf_hwc_rd`` and ``dpf_hwc_wq`` are past 40,000 cells with no smaller
-       piece that the flow can take without a wrapper. So the target with its
-       default list has not passed. This is the second attempt at the layout,
-       so the miss is listed here. Only one instance of ``dpf_rec`` and of
-       ``dpf_str_core`` is laid out. The own logic of the split units and of
-       the top level and the wires between units are not laid out at all.
-       Antenna rules are not checked, because the flow has no antenna diode
-       cell for ASAP7.
+       ``dpf_pfq_rsv``, ``dpf_pfq_sel``, ``dpf_str_core`` and ``dpf_str_hist``
+       route with no router violation and no negative slack at WC and BC.
+       ``dpf_mif`` met timing after global routing and was stopped by the
+       system out of memory in detailed routing (8.7 GB) while a CI run shared
+       the machine. ``dpf_ifl`` was stopped in detailed routing, with 10 hold
+       endpoints at -7.9 ps at BC left by the repair after global routing, and
+       ``dpf_pbuf`` (57,034 cells) in global routing, both by hand when the
+       time for layout ran out. ``dpf_pfq_issue`` stops in pin placement,
+       because its ports need more pin positions than the edge of a die at the
+       configured utilization offers. The other sub-units of ``dpf_pfq``,
+       ``dpf_str``, ``dpf_hwc`` and ``dpf_idx`` have not been run, and
+       ``dpf_pfq_filter``, ``dpf_hwc_rd`` and ``dpf_hwc_wq`` are past 40,000
+       cells with no smaller piece that the flow can take without a wrapper. So
+       the target with its default list has not passed. This is the second
+       attempt at the layout, so the miss is listed here. Only one instance of
+       ``dpf_rec`` and of ``dpf_str_core`` is laid out. The own logic of the
+       split units and of the top level and the wires between units are not
+       laid out at all. Antenna rules are not checked, because the flow has no
+       antenna diode cell for ASAP7.
    * - Mutants
      - The table of ``make mutants`` holds 30 live rows and 10 rows whose
        lines are gone. Row 19
