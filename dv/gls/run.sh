@@ -93,7 +93,7 @@ fi
 
 # Icarus cannot honour some specify paths of the flop models, which hold no
 # function, so those warnings are left out of a failing build's log. The
-# compile is held to GLS_ICARUS_MB of memory, because it takes about 15 kB per
+# compile is held to GLS_ICARUS_MB of memory, because it takes about 16 kB per
 # cell instance and would otherwise push the layout runs out of memory.
 mkdir -p "$out/icarus"
 limit_mb=${GLS_ICARUS_MB:-12000}
