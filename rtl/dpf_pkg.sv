@@ -236,7 +236,9 @@ package dpf_pkg;
   // 4 KB aligned page base
   typedef logic [PhysAddrWidth-13:0]   page_base_t;
 
+  // Reserved slot values, never recorded as line addresses
   localparam line_addr_t EmptySlot = '1;
+  localparam line_addr_t MarkSlot  = {{(LineAddrWidth - 1) {1'b1}}, 1'b0};
 
   // ==========================================================================
   // History formats
