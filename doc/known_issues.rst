@@ -387,6 +387,18 @@ fixed.
        can miss a late index hit. Refusals are counted per core only, so
        refused index-resident triggers are reported beside the REFUSED
        counters rather than matched one by one.
+       Takes, drops and skips of stream addresses are not seen at the
+       ports, so a lookup on a line that a recorded history places within
+       64 records after one of the core's last eight lookups may be a late
+       match. Its sample over 6 cycles is judged per core in the same way,
+       even where the index is known to hold the line. A lookup on the
+       successor of a possible index hit of the core in the 3 cycles after
+       it is not taken as a late match of the new stream. An index hit
+       within 128 cycles of a possible start of the same core that a later
+       lookup may have confirmed is taken as possibly refused, since the
+       testbench cannot see when the first history line returns. A sample
+       of a lookup that a test names in advance (top/0/r5_latency) is never
+       excused as a late match.
    * - Review finding R9(b)
      - Advancing a sequence counter by 2^32 is tested only at unit level,
        through a testbench deposit, because the top has no such control.

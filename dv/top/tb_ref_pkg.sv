@@ -400,6 +400,92 @@ package tb_ref_pkg;
   endfunction
 
   // ==========================================================================
+  // Stream reach: lines a stream of a core may hold, seen from the ports
+  // ==========================================================================
+
+  // An address stays matchable from the moment its stream holds it until its request is valid or
+  // dropped, taken and skipped addresses included, and a lookup on it is a late match, not a
+  // trigger. Takes, drops and skips are not visible at the ports, so every line that a recorded
+  // history places within StreamReach records after one of the core's last StreamLookups lookups
+  // may be held. Each stream started by an index hit matches lookups handshaked from StartMatch
+  // cycles after its trigger on.
+  localparam int unsigned StreamLookups = 8;
+  localparam int unsigned StreamReach = OriginReach;
+  localparam longint unsigned StartMatch = 4;
+  // The first history line is back, or its stream killed, within the read latency bound of 80
+  // cycles plus the request path of about 16. The margin covers the second figure.
+  localparam longint unsigned FirstLineWait = 128;
+
+  typedef struct {
+    line_addr_t      addr;
+    longint unsigned cycle;
+    bit              start;
+  } stream_lookup_t;
+
+  typedef struct {
+    line_addr_t      addr;
+    longint unsigned cycle;
+    bit              confirmed;
+  } stream_start_t;
+
+  stream_lookup_t stream_lookups[MaxCores][$];
+  stream_start_t stream_starts[MaxCores][$];
+
+  function automatic bit stream_reaches(line_addr_t from, line_addr_t to);
+    int unsigned distance = history_distance(from, to);
+    return distance != 0 && distance <= StreamReach;
+  endfunction
+
+  // A lookup of line addr by core c, handshaked in cycle now, may be a late match
+  function automatic bit stream_may_hold(int core, line_addr_t addr, longint unsigned now);
+    foreach (stream_lookups[core][i]) begin
+      if (stream_lookups[core][i].start && stream_lookups[core][i].cycle + StartMatch > now)
+        continue;
+      if (stream_reaches(stream_lookups[core][i].addr, addr)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A confirmed stream of the core may still wait for its first history line, so a further
+  // index hit may be refused
+  function automatic bit stream_start_blocked(int core, longint unsigned now);
+    while (stream_starts[core].size() != 0 && stream_starts[core][0].cycle + FirstLineWait < now)
+    void'(stream_starts[core].pop_front());
+    foreach (stream_starts[core][i]) if (stream_starts[core][i].confirmed) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Every lookup of the core confirms the recent starts whose history reaches its line
+  function automatic void stream_note_lookup(int core, line_addr_t addr, longint unsigned now,
+                                             bit start);
+    stream_lookup_t entry;
+    foreach (stream_starts[core][i]) begin
+      if (stream_starts[core][i].cycle + StartMatch <= now &&
+          (stream_starts[core][i].addr == addr || stream_reaches(stream_starts[core][i].addr, addr)))
+        stream_starts[core][i].confirmed = 1'b1;
+    end
+    if (start) begin
+      stream_start_t begun;
+      begun.addr      = addr;
+      begun.cycle     = now;
+      begun.confirmed = 1'b0;
+      stream_starts[core].push_back(begun);
+    end
+    entry.addr  = addr;
+    entry.cycle = now;
+    entry.start = start;
+    stream_lookups[core].push_back(entry);
+    if (stream_lookups[core].size() > StreamLookups) void'(stream_lookups[core].pop_front());
+  endfunction
+
+  function automatic void stream_clear();
+    for (int c = 0; c < MaxCores; c++) begin
+      stream_lookups[c].delete();
+      stream_starts[c].delete();
+    end
+  endfunction
+
+  // ==========================================================================
   // Maintenance and reset hooks
   // ==========================================================================
 
@@ -453,6 +539,7 @@ package tb_ref_pkg;
       sh_ring_base[c]   = '0;
     end
     model_hist_lines = 0;
+    stream_clear();
     idx_model.delete();
     idx_set_fill.delete();
     idx_flushed   = 1'b0;
@@ -475,6 +562,7 @@ package tb_ref_pkg;
       flights[id].alive = 1'b0;
     end
     for (int c = 0; c < MaxCores; c++) cur_slot[c] = 0;
+    stream_clear();
     vouched.delete();
     idx_model.delete();
     idx_set_fill.delete();

@@ -73,6 +73,7 @@ module tb_score
     bit              contended;
     bit              watched;
     bit              quiet;
+    bit              held_maybe;
   } trigger_t;
 
   lookup_t         pending           [   NumCores] [$];
@@ -96,6 +97,7 @@ module tb_score
   longint unsigned over_recent;
   longint unsigned over_contended;
   longint unsigned over_offchip;
+  longint unsigned over_held;
   longint unsigned resident_triggers;
   longint unsigned resident_served;
   longint unsigned resident_filtered;
@@ -265,9 +267,11 @@ module tb_score
     else if (tr.contended) over_contended++;
     else if (tr.state == IdxMaybe && idx_set_fill[int'(line_hash(tr.addr))%idx_sets] > IndexWays)
       over_offchip++;
-    else if (tr.state == IdxMaybe && !tr.watched) begin
-      // The index may not hold the trigger, so the request may be a stream's ordinary issue.
-      // The per-core INDEX_HITS count decides at the end of the test.
+    else if (!tr.watched && (tr.state == IdxMaybe || tr.held_maybe)) begin
+      // The index may not hold the trigger, or a stream may have held its line so that the lookup
+      // was a late match, so the request may be a stream's ordinary issue. The per-core
+      // INDEX_HITS count decides at the end of the test.
+      if (tr.held_maybe) over_held++;
       maybe_late[core]++;
       if (maybe_late_note[core] == "")
         maybe_late_note[core] = $sformatf(
@@ -691,6 +695,7 @@ module tb_score
           lookup_t lk;
           key_t    key;
           bit      pending_line;
+          bit      start;
           key = make_key(c, lookup_req_i[c].addr);
           pending_line = key_flights.exists(key) ||
               (held.exists(key) && held[key].fill_cycle == cycle) || poisoned_now.exists(key);
@@ -746,6 +751,7 @@ module tb_score
           end
 
           // A lookup that does not find its line pending may be a trigger
+          start = 1'b0;
           if (!pending_line && !pf_off[c]) begin
             trigger_t tr;
             tr.cycle    = cycle;
@@ -765,11 +771,17 @@ module tb_score
             tr.quiet = tr.state == IdxMaybe &&
                 (succ_filtered(c, tr.succ, cycle) || succ_recent(c, tr.succ, cycle));
             tr.contended = bank_flights[c][0] + 1 >= BankLines || bank_flights[c][1] + 1 >= BankLines;
+
+            // Late match of a stream, or an index hit refused beside a confirmed new stream
+            tr.held_maybe = stream_may_hold(c, tr.addr, cycle);
+            if (stream_start_blocked(c, cycle)) tr.contended = 1'b1;
+            start = (tr.watched || tr.state != IdxAbsent) && !tr.held_maybe;
             if (tr.watched) watch_triggers++;
             triggers[c].push_back(tr);
             trigger_candidates[c]++;
             cand_count[cycle%16]++;
           end
+          stream_note_lookup(c, lookup_req_i[c].addr, cycle, start);
           if (dedup_strict && !lk.may_hit) begin
             for (int p = 0; p < NumLlcPorts; p++) begin
               if (llc_req_i[p].valid && int'(llc_req_i[p].core) == c &&
@@ -1075,12 +1087,13 @@ module tb_score
             BoundCycles
             ));
     tb_info($sformatf(
-            "latency: over %0d, %0d successors filtered, %0d possibly in the recent-prefetch filter, %0d triggers possibly refused, %0d possibly bucket fills, %0d unexplained",
+            "latency: over %0d, %0d successors filtered, %0d possibly in the recent-prefetch filter, %0d triggers possibly refused, %0d possibly bucket fills, %0d possible late matches, %0d unexplained",
             BoundCycles,
             over_filtered,
             over_recent,
             over_contended,
             over_offchip,
+            over_held,
             lat_unexplained
             ));
     tb_info($sformatf(
@@ -1095,13 +1108,14 @@ module tb_score
     if (expect_samples && lat_samples == 0)
       tb_error("no index-hit trigger sample in a test that expects them");
 
-    // Samples over the bound with unknown index state: an index hit of the core was served late
-    // only if INDEX_HITS exceeds the triggers served within the bound or possibly filtered
+    // Samples over the bound with unknown index state or a possible late match: an index hit of
+    // the core was served late only if INDEX_HITS exceeds the triggers served within the bound or
+    // possibly filtered
     for (int c = 0; c < NumCores; c++) begin
       if (maybe_late[c] == 0) continue;
       if (longint'(index_hits[c]) > quick_samples[c] + quiet_triggers[c])
         tb_error($sformatf(
-                 "core %0d: INDEX_HITS %0d, but %0d triggers had a first successor within %0d cycles and %0d a possibly filtered one, so some of %0d later samples with unknown index state are index hits served late (first: %s)",
+                 "core %0d: INDEX_HITS %0d, but %0d triggers had a first successor within %0d cycles and %0d a possibly filtered one, so some of %0d later samples with unknown index state or a possible late match are index hits served late (first: %s)",
                  c,
                  index_hits[c],
                  quick_samples[c],
@@ -1112,7 +1126,7 @@ module tb_score
                  ));
       else
         tb_info($sformatf(
-                "latency: core %0d, %0d samples over %0d cycles with unknown index state are not index hits by count (INDEX_HITS %0d, %0d served within the bound, %0d possibly filtered; first: %s)",
+                "latency: core %0d, %0d samples over %0d cycles with unknown index state or a possible late match are not index hits by count (INDEX_HITS %0d, %0d served within the bound, %0d possibly filtered; first: %s)",
                 c,
                 maybe_late[c],
                 BoundCycles,
