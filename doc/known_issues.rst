@@ -72,8 +72,9 @@ line gives the test or target, what it shows and the reason.
        recorded by other cores, a lookup and a retire every 4 cycles per core,
        throttle pinned at lookahead 16 and 1/4 sampling) presents 4.00 records
        per cycle with every drop counter unchanged over the window, but issues
-       0.099 prefetches per cycle (99 issues) with no cycle of two issues
-       (top/0/saturation_short of ``make test``, seed 703, 1,000-cycle window).
+       0.099 prefetches per cycle (99 of 2,000 port slots) with no cycle of
+       two issues (top/0/saturation_short of ``make test``, seed 703,
+       1,000-cycle window).
        Nearly every lookup becomes a trigger, each core's four contexts are
        reallocated every few triggers before the first history line of any
        returns, and FILT_DEMAND shows that the first successors are dropped by
@@ -81,9 +82,13 @@ line gives the test or target, what it shows and the reason.
        the trigger, before the first prefetch can be valid in cycle 5. A stream
        that starts level with its core therefore never gets ahead of it.
        HIST_STARVED rose by 4,461 over the cores (213 to 325 per core) in the
-       window while 3,702 streams started and 3,677 were killed, so the test's
-       check that it stays unchanged fails as well. A second attempt let a
-       trigger move a stream whose history holds its pointer and exempted
+       window while 3,702 streams started, 3,677 were killed and 3,303
+       triggers were refused, so the test's check that it stays unchanged
+       fails as well. The test passes when the LLC requests of both ports
+       fill at least 99% of the window's port slots, records reach four per
+       cycle, and HIST_STARVED and every drop counter are unchanged over the
+       window. A second attempt let a trigger move a stream whose history
+       holds its pointer and exempted
        streams with nothing queued from mismatches. On the revision it was
        built on, stream kills fell from 3,557 to 2, but the issue rate rose
        only from 0.095 to 0.105, because consecutive triggers of a core point

@@ -378,6 +378,29 @@ task automatic sat_figures(input string name, input longint unsigned window,
           ));
 endtask
 
+// Port slots filled, with the stream starts, kills and refusals of the window beside them
+task automatic sat_slots(input string name);
+  tb_info($sformatf(
+          "%s: %0d of %0d port slots carry an LLC request (%0.2f%%, target 99%%), REFUSED +%0d, STARTED +%0d, KILLED +%0d, HIST_STARVED +%0d",
+          name,
+          sat_issues,
+          sat_cycles * NumLlcPorts,
+          100.0 * real'(sat_issues) / real'(sat_cycles * NumLlcPorts),
+          sat_delta(
+              "REFUSED"
+          ),
+          sat_delta(
+              "STARTED"
+          ),
+          sat_delta(
+              "KILLED"
+          ),
+          sat_delta(
+              "HIST_STARVED"
+          )
+          ));
+endtask
+
 // ==========================================================================
 // Recurring saturation trace
 // ==========================================================================
@@ -481,11 +504,17 @@ task automatic test_sat_recurring(input longint unsigned window, input int unsig
 
   sat_figures("saturation", window, start);
   sat_report("saturation", 1'b1);
+  sat_slots("saturation");
   if (sat_retires * SatGap * 100 < sat_cycles * NumCores * 99)
     tb_error("the trace did not present a retire every four cycles on every core");
+  if (sat_record_rate() * real'(SatGap) < real'(NumCores) * 0.99)
+    tb_error($sformatf(
+             "%0.3f records per cycle, target %0d", sat_record_rate(), NumCores / SatGap));
   if (sat_issues * 100 < sat_cycles * NumLlcPorts * 99)
     tb_error($sformatf(
-             "%0.3f issues per cycle, target two (at least 99%% of the window's port slots)",
+             "%0d LLC requests in %0d port slots, %0.3f issues per cycle, target two on at least 99%% of the slots",
+             sat_issues,
+             sat_cycles * NumLlcPorts,
              real'(sat_issues) / real'(sat_cycles)
              ));
 
