@@ -97,6 +97,16 @@ line gives the test or target, what it shows and the reason.
        history read IDs at peak. It left top/0/r5_latency failing and was
        withdrawn (design review, section 9). This is the second attempt at the
        figure.
+   * - top/0/w2_fast_core
+     - Review finding W2. Twelve cores run the recurring saturation trace
+       while a thirteenth looks up a chain that another core recorded, one
+       lookup per cycle (seed 707, 1,000-cycle window). HIST_STARVED rose by
+       102 to 288 on each of the twelve cores, against the target of no
+       change. The fast core's REFUSED rose by 720, within its 1,313 lookups
+       that could hit the index, while 416 of its streams started and 416
+       were killed. The twelve cores' streams starve on this revision without
+       a fast core too (top/0/saturation_short), so the test cannot yet tell
+       the fast core's share of the history reads.
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by

@@ -2086,6 +2086,13 @@ module tb_top
       test_ended = 1'b1;
     end
 
+  initial
+    if (test_selected("w2_fast_core")) begin
+      wait (test_started);
+      test_w2_fast_core(1000, 800);
+      test_ended = 1'b1;
+    end
+
   // History supply tests
   initial
     if (test_selected("v1_open_line")) begin

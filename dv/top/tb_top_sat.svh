@@ -528,6 +528,198 @@ task automatic test_sat_recurring(input longint unsigned window, input int unsig
 endtask
 
 // ==========================================================================
+// One fast core beside the saturation trace
+// ==========================================================================
+
+localparam int unsigned FastSlowCores = 12;
+localparam int unsigned FastLength = 1024;
+
+function automatic longint unsigned sat_core_delta(string name, int core);
+  foreach (sat_regs[i])
+  if (sat_regs[i].name == name && sat_regs[i].core == core)
+    return longint'(sat_regs[i].last) - longint'(sat_regs[i].first);
+  return 0;
+endfunction
+
+// Twelve cores replay recorded chains at a lookup and a retire every four cycles, as the
+// saturation trace does, while one more core looks up a chain recorded by another core at one
+// lookup per cycle, pass after pass. The fast core's index hits may start streams only as far
+// as one stream per core waits for its first history line, so the history reads of the slow
+// cores must not starve, and the fast core's refused index hits are counted.
+task automatic test_w2_fast_core(input longint unsigned window, input longint unsigned warm);
+  localparam int Fast = FastSlowCores;
+  localparam int Recorder = FastSlowCores + 1;
+  line_addr_t             chains                   [FastSlowCores] [$];
+  line_addr_t             fast_chain               [              $];
+  int unsigned            order                    [              $];
+  int unsigned            length = 128;
+  int unsigned            rounds;
+  int unsigned            passes;
+  longint unsigned        needed;
+  longint unsigned        start;
+  longint unsigned        misses_before;
+  longint unsigned        misses_after;
+  longint unsigned        lookups_before;
+  longint unsigned        fast_lookups;
+  longint unsigned        refused;
+  logic            [31:0] value;
+  counters_t              snap;
+  if ($value$plusargs("window=%d", window));
+  if ($value$plusargs("warm=%d", warm));
+  if (NumCores < FastSlowCores + 2) begin
+    tb_error($sformatf("w2: needs %0d cores, the build has %0d", FastSlowCores + 2, NumCores));
+    return;
+  end
+  u_score.expect_samples = 1'b1;
+
+  // Consecutive lines in shuffled order, so that no index set holds more than three
+  init_block(2'd1, 12, 0, 16, 4);
+  for (int i = 0; i < FastSlowCores * length + FastLength; i++) order.push_back(i);
+  order.shuffle();
+  for (int c = 0; c < FastSlowCores; c++) begin
+    for (int i = 0; i < length; i++)
+    chains[c].push_back(SatRegion + line_addr_t'(order[c*length+i]));
+  end
+  for (int i = 0; i < FastLength; i++)
+    fast_chain.push_back(SatRegion + line_addr_t'(order[FastSlowCores*length+i]));
+
+  // Training at full sampling. The slow chains go at one record per cycle over their cores, the
+  // fast chain at one record every two cycles on the recorder.
+  for (int c = 0; c < FastSlowCores; c++) begin
+    if (c != 0) push_op(c, OpIdle, '0, 16'h1, 16'h1, 1'b0, c);
+    foreach (chains[c][i]) push_op(c, OpRetire, chains[c][i], 16'h1, 16'h1, 1'b0, FastSlowCores);
+    for (int i = 0; i < 2; i++)
+    push_op(c, OpRetire, chains[(c+1)%FastSlowCores][i], 16'h1, 16'h1, 1'b0, FastSlowCores);
+  end
+  foreach (fast_chain[i]) push_op(Recorder, OpRetire, fast_chain[i], 16'h1, 16'h1, 1'b0, 2);
+  wait_idle(100_000);
+  wait_cycles(300);
+
+  // Throttle pinned as in the saturation trace
+  reg_write(RegThrottle, 32'h1 | (32'd16 << 4) | (32'h1 << 12) | (32'd2 << 16) | (32'd4 << 24));
+  wait_cycles(4);
+  reg_read(core_reg(Fast, CoreStatus), value);
+  if (value[8:4] != 5'd16 || value[14:12] != 3'd2)
+    tb_error($sformatf(
+             "w2: fast core runs at lookahead %0d and sampling exponent %0d with the throttle pinned",
+             value[8:4],
+             value[14:12]
+             ));
+  axi_aw_ready_pct = 80;
+  axi_w_ready_pct  = 90;
+  axi_b_lat_min    = 60;
+  axi_b_lat_max    = 120;
+  axi_ar_ready_pct = 80;
+  axi_r_lat_min    = 4;
+  axi_r_lat_max    = 40;
+  axi_r_gap_pct    = 10;
+
+  // Counters of the window
+  sat_regs.delete();
+  for (int c = 0; c < NumCores; c++) begin
+    if (c != Fast) sat_add(core_reg(c, SatOffStarved), "HIST_STARVED", c, SatStarved);
+  end
+  for (int c = 0; c < FastSlowCores; c++) sat_add(core_reg(c, CntRecords), "RECORDS", c, SatRecords);
+  sat_add(core_reg(Fast, CntTriggers), "TRIGGERS", Fast, SatOther);
+  sat_add(core_reg(Fast, CntRefused), "REFUSED", Fast, SatOther);
+  sat_add(core_reg(Fast, CntIndexHits), "INDEX_HITS", Fast, SatOther);
+  sat_add(core_reg(Fast, CntStarted), "STARTED", Fast, SatOther);
+  sat_add(core_reg(Fast, CntKilled), "KILLED", Fast, SatOther);
+  sat_add(core_reg(Fast, CntLate), "LATE", Fast, SatOther);
+  sat_add(core_reg(Fast, SatOffStarved), "FAST_HIST_STARVED", Fast, SatOther);
+
+  // Replay: the slow cores as in the saturation trace, the fast core from the first cycle on
+  needed = warm + window + 2 * 8 * sat_regs.size() + 2000;
+  rounds = int'((needed / SatGap + length - 1) / length);
+  passes = int'((needed + FastLength - 1) / FastLength);
+  for (int c = 0; c < FastSlowCores; c++) begin
+    if (c % SatGap != 0) push_op(c, OpIdle, '0, 16'h1, 16'h1, 1'b0, c % SatGap);
+    for (int k = 2; k < rounds + 2; k++) begin
+      foreach (chains[(c+k)%FastSlowCores][i])
+      push_op(c, OpAccessFast, chains[(c+k)%FastSlowCores][i], 16'h1, 16'h1, 1'b0, SatGap);
+    end
+  end
+  for (int k = 0; k < passes; k++) begin
+    foreach (fast_chain[i]) push_op(Fast, OpLookup, fast_chain[i], 16'h1, 16'h1, 1'b0, 1);
+  end
+
+  // Lookups of the fast core that missed without a pending line bound its index-hit triggers.
+  // They are sampled outside the counter reads, with room for the counters' delay.
+  wait_cycles(warm - 20);
+  misses_before = u_score.trigger_misses[Fast];
+  wait_cycles(20);
+  sat_read(1'b0);
+  start          = cycle + 1;
+  lookups_before = u_score.lookups_per_core[Fast];
+  sat_window(window);
+  fast_lookups = u_score.lookups_per_core[Fast] - lookups_before;
+  sat_read(1'b1);
+  wait_cycles(20);
+  misses_after = u_score.trigger_misses[Fast];
+  for (int c = 0; c < FastSlowCores; c++) begin
+    if (core_q[c].size() == 0) tb_error($sformatf("w2: core %0d ran out of trace before the end", c));
+  end
+  if (core_q[Fast].size() == 0) tb_error("w2: the fast core ran out of trace before the end");
+
+  // Figures
+  sat_figures("w2", window, start);
+  sat_report("w2", 1'b1);
+  refused = sat_core_delta("REFUSED", Fast);
+  tb_info($sformatf(
+          "w2: fast core %0d lookups in the window (%0.3f per cycle), %0d missed without a pending line from cycle %0d on",
+          fast_lookups,
+          real'(fast_lookups) / real'(sat_cycles),
+          misses_after - misses_before,
+          sat_regs[0].first_at - 20
+          ));
+  tb_info($sformatf(
+          "w2: fast core TRIGGERS +%0d, INDEX_HITS +%0d, REFUSED +%0d, STARTED +%0d, KILLED +%0d, LATE +%0d, HIST_STARVED +%0d",
+          sat_core_delta(
+              "TRIGGERS", Fast
+          ),
+          sat_core_delta(
+              "INDEX_HITS", Fast
+          ),
+          refused,
+          sat_core_delta(
+              "STARTED", Fast
+          ),
+          sat_core_delta(
+              "KILLED", Fast
+          ),
+          sat_core_delta(
+              "LATE", Fast
+          ),
+          sat_core_delta(
+              "FAST_HIST_STARVED", Fast
+          )
+          ));
+
+  // The case is reached only with both rates presented
+  if (sat_retires * SatGap * 100 < sat_cycles * FastSlowCores * 99)
+    tb_error("w2: the slow cores did not present a retire every four cycles");
+  if (fast_lookups * 100 < sat_cycles * 99)
+    tb_error("w2: the fast core did not present a lookup every cycle");
+
+  // Refusals counted, and only of index hits
+  if (refused == 0) tb_error("w2: REFUSED of the fast core did not rise in the window");
+  if (refused > misses_after - misses_before)
+    tb_error($sformatf(
+             "w2: REFUSED of the fast core rose by %0d, more than its %0d lookups that could hit the index",
+             refused,
+             misses_after - misses_before
+             ));
+
+  clear_cores();
+  wait_idle(100_000);
+  wait_cycles(400);
+  read_counters_settled(snap);
+  check_counters(snap, 1'b1);
+  u_score.check_rings(NumCores);
+  u_score.check_table(NumCores);
+endtask
+
+// ==========================================================================
 // Overload by new addresses
 // ==========================================================================
 
