@@ -107,6 +107,13 @@ line gives the test or target, what it shows and the reason.
        were killed. The twelve cores' streams starve on this revision without
        a fast core too (top/0/saturation_short), so the test cannot yet tell
        the fast core's share of the history reads.
+   * - top/1/w1_first_successor
+     - Review finding W1. A core looks up the head of a recorded chain, an
+       index hit, and its first successor 4 cycles later, before the first
+       prefetch is valid. The successor must be a late match of the new
+       stream, so TRIGGERS and STARTED must each rise by one, but both rose
+       by two (seed 908). With 3 cycles between the lookups, where the
+       successor is a trigger of its own, TRIGGERS rose by two as required.
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by

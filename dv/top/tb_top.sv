@@ -2087,6 +2087,13 @@ module tb_top
     end
 
   initial
+    if (test_selected("w1_first_successor")) begin
+      wait (test_started);
+      test_w1_first_successor();
+      test_ended = 1'b1;
+    end
+
+  initial
     if (test_selected("w2_fast_core")) begin
       wait (test_started);
       test_w2_fast_core(1000, 800);

@@ -720,6 +720,96 @@ task automatic test_w2_fast_core(input longint unsigned window, input longint un
 endtask
 
 // ==========================================================================
+// First successor looked up behind its trigger
+// ==========================================================================
+
+// The follower looks up the head of a recorded chain, an index hit, and then its first successor
+// gap cycles later, before the first prefetch can be valid. From the fourth cycle on the lookup
+// is matched against the new stream, so it is a late match and no trigger. Before that it is a
+// trigger of its own.
+task automatic w1_case(input int follower, input int unsigned gap);
+  localparam int Recorder = 0;
+  line_addr_t             chain         [$];
+  logic            [31:0] first_count   [4];
+  logic            [31:0] last_count    [4];
+  logic            [15:0] offsets       [4] = '{CntTriggers, CntIndexHits, CntStarted, CntKilled};
+  longint unsigned        head_at = 0;
+  longint unsigned        next_at = 0;
+  int unsigned            waited = 0;
+  int unsigned            expected;
+  logic            [31:0] late_before;
+  logic            [31:0] late_after;
+  asid_t                  asid = 16'h61;
+  vmid_t                  vmid = 16'h61;
+
+  new_chain(chain, 40);
+  record_chain(Recorder, chain, asid, vmid);
+  wait_cycles(300);
+  foreach (offsets[i]) reg_read(core_reg(follower, offsets[i]), first_count[i]);
+  reg_read(core_reg(follower, CntLate), late_before);
+
+  push_op(follower, OpLookup, chain[0], asid, vmid, 1'b0, gap);
+  push_op(follower, OpLookup, chain[1], asid, vmid, 1'b0, 0);
+  while (next_at == 0 && waited < 200) begin
+    @(posedge clk);
+    waited++;
+    if (lookup_req[follower].valid === 1'b1 && lookup_ready[follower] === 1'b1) begin
+      if (lookup_req[follower].addr == chain[0]) head_at = cycle;
+      if (lookup_req[follower].addr == chain[1]) next_at = cycle;
+    end
+  end
+  wait_core_idle(follower, 2000);
+  wait_cycles(300);
+  foreach (offsets[i]) reg_read(core_reg(follower, offsets[i]), last_count[i]);
+  reg_read(core_reg(follower, CntLate), late_after);
+
+  tb_info($sformatf(
+          "w1 gap %0d: lookups handshaked in cycles %0d and %0d, TRIGGERS +%0d, INDEX_HITS +%0d, STARTED +%0d, KILLED +%0d, LATE +%0d",
+          gap,
+          head_at,
+          next_at,
+          last_count[0] - first_count[0],
+          last_count[1] - first_count[1],
+          last_count[2] - first_count[2],
+          last_count[3] - first_count[3],
+          late_after - late_before
+          ));
+  if (head_at == 0 || next_at != head_at + gap) begin
+    tb_error($sformatf(
+             "w1 gap %0d: case not reached, lookups handshaked in cycles %0d and %0d",
+             gap,
+             head_at,
+             next_at
+             ));
+    return;
+  end
+  if (last_count[1] == first_count[1])
+    tb_error($sformatf("w1 gap %0d: case not reached, the head did not hit the index", gap));
+  expected = (gap >= 4) ? 1 : 2;
+  if (last_count[0] - first_count[0] != expected)
+    tb_error($sformatf(
+             "w1 gap %0d: TRIGGERS[%0d] rose by %0d, expected %0d",
+             gap,
+             follower,
+             last_count[0] - first_count[0],
+             expected
+             ));
+  if (gap >= 4 && last_count[2] - first_count[2] != 1)
+    tb_error($sformatf(
+             "w1 gap %0d: STARTED[%0d] rose by %0d for one index hit",
+             gap,
+             follower,
+             last_count[2] - first_count[2]
+             ));
+endtask
+
+task automatic test_w1_first_successor();
+  init_block(2'd1, 10, 0, 8, 4);
+  w1_case(1, 4);
+  w1_case(2, 3);
+endtask
+
+// ==========================================================================
 // Overload by new addresses
 // ==========================================================================
 
