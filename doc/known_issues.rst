@@ -98,9 +98,9 @@ line gives the test or target, what it shows and the reason.
        withdrawn (design review, section 9). This is the second attempt at the
        figure.
    * - top/0/w2_fast_core
-     - Review finding W2. Twelve cores run the recurring saturation trace
-       while a thirteenth looks up a chain that another core recorded, one
-       lookup per cycle (seed 707, 1,000-cycle window). HIST_STARVED rose by
+     - Stream starts beside a fast core. Twelve cores run the recurring
+       saturation trace while a thirteenth looks up a chain that another core
+       recorded, one lookup per cycle (seed 707, 1,000-cycle window). HIST_STARVED rose by
        102 to 288 on each of the twelve cores, against the target of no
        change. The fast core's REFUSED rose by 720, within its 1,313 lookups
        that could hit the index, while 416 of its streams started and 416
@@ -108,9 +108,9 @@ line gives the test or target, what it shows and the reason.
        a fast core too (top/0/saturation_short), so the test cannot yet tell
        the fast core's share of the history reads.
    * - top/1/w1_first_successor
-     - Review finding W1. A core looks up the head of a recorded chain, an
-       index hit, and its first successor 4 cycles later, before the first
-       prefetch is valid. The successor must be a late match of the new
+     - Late match of a first successor. A core looks up the head of a
+       recorded chain, an index hit, and its first successor 4 cycles later,
+       before the first prefetch is valid. The successor must be a late match of the new
        stream, so TRIGGERS and STARTED must each rise by one, but both rose
        by two (seed 908). With 3 cycles between the lookups, where the
        successor is a trigger of its own, TRIGGERS rose by two as required.
