@@ -1574,17 +1574,56 @@ scan finds part of them in its L1.
 
 Coverage is the share of demand lookups on lines recorded in some core's
 ring window that hit the buffer. Accuracy is the share of issued prefetches
-that are hit, and a line found late counts as unused. Every unused prefetch
-is given one cause, from its end and from the trace at its issue, as listed
-below.
+that are hit, and a line found late counts as unused.
+
+Every issued line, that is every LLC prefetch request seen at the ports,
+ends in exactly one of the classes below. The testbench checks that the
+classes add up to the number of requests and fails the run otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - End of the line
+   * - Used
+     - Hit by a lookup of its core.
+   * - Late
+     - Looked up by its core while its fill was in flight, so the fill was
+       discarded.
+   * - Evicted unused
+     - Evicted from a full bank of its buffer before any lookup of its core.
+   * - Snooped
+     - Removed, or its fill discarded, by an invalidating snoop.
+   * - Poisoned
+     - Its fill carried poison.
+   * - Dropped after issue
+     - Discarded by an invalidate-all or a reset.
+   * - Held at the end
+     - Still valid in its buffer when the trace had drained.
+
+The count is taken after the trace has drained. The generators stop their
+lookups and retires, and the testbench then waits until no prefetch is in
+flight and the LLC ports, the AXI port and the snoop port have been quiet
+for 500 cycles, within 2,000,000 cycles for the range scan and 200,000 for
+the mixed trace. The ports never show which valid line of a full bank a
+new prefetch evicts, so the testbench then turns prefetching off in every
+core and looks up once each line that it has not seen end. A hit makes the
+line held at the end, and a miss makes it evicted unused. These lookups
+count neither for coverage nor for accuracy.
+
+A line held at the end is reported apart and is not an unused line. Because
+accuracy is defined over all issued prefetches, it stays in the denominator
+of the accuracy figure and is not in its numerator. The report also gives
+the accuracy over the lines that ended, for comparison.
+
+Each line evicted unused is given one cause from the trace at its issue, as
+listed below. Late lines are their own class.
 
 .. list-table::
    :header-rows: 1
 
    * - Cause
      - Prefetch
-   * - Late
-     - Looked up by its core before its fill had arrived.
    * - Overrun
      - A line of the walk the core is on, or was on before it, beyond the
        walk's last line.
@@ -1608,115 +1647,100 @@ stream on, rather than starting one, is credited in the same way.
 13.3 Range-scan figures
 -----------------------
 
-The figures of the range-scan run at seed 702 are listed below. The first
-two rows are ``make accept`` with the lookahead left to the throttle, without
-and with the L1, and the others are ``make curve`` with the lookahead
-pinned. Causes are shares of all issued
-prefetches, so accuracy and the causes add up to 100%. The last column adds
-the lines evicted before use.
+The figures of this revision are listed below. They come from ``make
+accept`` with the lookahead left to the throttle: the range scan at seed 702
+without and with the L1 (accept_scan_unfiltered and accept_scan), and the
+mixed trace of every generator at seed 704 (accept_mixed). Each class is a
+share of the issued lines, so the classes of one run add up to 100%. No
+line of these runs was poisoned or dropped after issue.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Lookahead
+     - Issued
      - Coverage
      - Accuracy
      - Late
-     - Overrun
-     - Duplicate
-     - Behind core
-     - Off path or evicted
-   * - Every load, no L1
-     - Throttle, mean 6.2
+     - Evicted unused
+     - Snooped
+     - Held at end
+   * - Range scan, every load, no L1
+     - 11,478
      - 77.5%
      - 67.3%
      - 8.8%
-     - 15.7%
-     - 6.0%
-     - 0.9%
-     - 1.3%
-   * - L1 misses
-     - Throttle, mean 6.9
+     - 20.2%
+     - 0.0%
+     - 3.7%
+   * - Range scan, L1 misses
+     - 7,633
      - 75.7%
      - 66.4%
      - 7.6%
-     - 17.4%
-     - 5.4%
-     - 1.4%
-     - 1.8%
-   * - L1 misses
-     - 1
-     - 37.4%
-     - 41.5%
-     - 52.3%
-     - 2.7%
-     - 2.0%
-     - 0.9%
-     - 0.7%
-   * - L1 misses
-     - 2
-     - 56.8%
-     - 59.0%
-     - 30.2%
-     - 6.1%
-     - 2.7%
-     - 1.1%
-     - 0.8%
-   * - L1 misses
-     - 4
-     - 68.5%
-     - 65.8%
-     - 16.5%
-     - 11.3%
-     - 3.8%
-     - 1.4%
-     - 1.2%
-   * - L1 misses
-     - 6
-     - 74.9%
-     - 67.6%
-     - 8.6%
-     - 15.8%
+     - 20.2%
+     - 0.0%
+     - 5.8%
+   * - Mixed trace, L1 misses
+     - 11,964
+     - 70.0%
+     - 62.5%
+     - 10.0%
+     - 22.0%
+     - 1.6%
+     - 3.9%
+
+The lines evicted unused are split by cause in the next table, again as
+shares of the issued lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Overrun
+     - Duplicate
+     - Behind core
+     - Off path
+     - Evicted before use
+   * - Range scan, every load, no L1
+     - 13.1%
      - 5.1%
-     - 1.6%
-     - 1.3%
-   * - L1 misses
-     - 8
-     - 77.2%
-     - 65.6%
-     - 5.9%
-     - 19.3%
-     - 5.8%
-     - 1.6%
-     - 1.9%
-   * - L1 misses
-     - 12
-     - 75.0%
-     - 58.7%
-     - 5.8%
-     - 23.3%
-     - 7.5%
-     - 1.5%
-     - 3.3%
-   * - L1 misses
-     - 16
-     - 74.7%
-     - 54.4%
-     - 5.4%
-     - 25.9%
-     - 8.9%
+     - 0.7%
+     - 1.1%
+     - 0.1%
+   * - Range scan, L1 misses
+     - 13.6%
+     - 3.8%
+     - 1.1%
+     - 1.4%
+     - 0.3%
+   * - Mixed trace, L1 misses
+     - 9.4%
+     - 7.3%
      - 1.7%
      - 3.6%
+     - 0.0%
 
-The L1 removes 3,333 of the 11,173 loads of the run (30%), and the block
-issues 7,633 prefetches on the trace of misses against 11,478 on the trace
-of every load. Accuracy is highest with the lookahead pinned at 6, and no
-pinned lookahead reaches the 75% target. The throttle holds the lookahead
-between 4 and 8 (mean 6.9, sampled from CORE_STATUS), near that point.
-Overrun beyond the end of a scan is the largest loss at every lookahead
-from 6 up, and late lines are the largest at 4 and below.
+On the range scan with the L1, 441 lines (5.8%) were still held at the end,
+of which 290 lie beyond the end of their scan. Over the lines that ended,
+accuracy is 70.5%. The testbench's count of lines evicted unused equals the
+sum of the EVICTED counters (1,541) in both range-scan runs. In the mixed
+trace it is 148 below that sum, within the 182 snoops of lines that may have
+been evicted before the snoop.
 
-The mixed trace of every generator over 16 cores (``make accept``, seed
-704, throttle as shipped) gives 70.0% coverage and 62.5% accuracy on the
-trace of L1 misses, where the L1 removes 2,026 of 19,379 loads.
+An earlier form of the report listed 21.6% of issued lines on the range scan
+as held by the testbench at the end, besides the causes. Those were the
+1,648 lines whose end the testbench had not seen. A prefetch into a full
+bank evicts a valid line that the ports do not name, so an evicted line
+that was never looked up or prefetched again stayed in the testbench's
+buffer model until the end. The same lines were also counted under their
+cause at issue, which is why the figure overlapped the causes. The lookups
+after the drain (section 13.2) show that 441 of them were still held and
+1,207 had been evicted.
+
+The L1 removes 3,333 of the 11,173 loads of the range scan (30%) and 2,026
+of the 19,379 loads of the mixed trace. The throttle holds the lookahead
+between 4 and 8 on the range scan (mean 6.9, sampled from CORE_STATUS).
+Overrun beyond the end of a scan is the largest loss, and it is the loss
+that region-end marks in the history are to remove.
+

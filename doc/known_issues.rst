@@ -46,9 +46,11 @@ line gives the test or target, what it shows and the reason.
        model (section 13.1 of the interface specification), in hinted mode
        at 1/4 sampling (seed 702) covers 75.7% of recurring misses against
        70% and reaches 66.4% accuracy against 75%. The largest loss is
-       streams that run past the end of the current scan (17.4% of issued
-       lines), then late lines (7.6%) and lines issued while another core
-       held them or had them in flight (5.4%). No pinned lookahead reached
+       lines evicted unused beyond the end of the current scan (13.6% of
+       issued lines), then late lines (7.6%) and lines evicted unused that
+       another core held or had in flight when issued (3.8%). 5.8% were
+       still held at the end of the trace (section 13.3 of the interface
+       specification). No pinned lookahead reached
        the target on an earlier revision (``make curve``), the best being
        68.0% at lookahead 6 with 75.1% coverage, and the throttle holds the
        lookahead between 4 and 8. Three policy attempts before the trace
@@ -60,9 +62,7 @@ line gives the test or target, what it shows and the reason.
        71.2% on an earlier revision (71.1% on this one) and take coverage
        below 70%. Reaching 75% probably needs a
        scan-boundary mark in the history or a choice among several
-       pointers. The report's split of unused lines also lists 21.6% of
-       issued lines as held by the model at the end, which overlaps the
-       causes above and is not understood.
+       pointers.
    * - top/0/accept_scan_unfiltered (make accept)
      - The same trace with every load at the ports, kept to show the change
        of trace. 77.5% coverage and 67.3% accuracy (seed 702).

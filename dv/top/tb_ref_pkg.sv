@@ -16,15 +16,17 @@ package tb_ref_pkg;
   // Buffer model, the lookup rule of the prefetch buffer section
   // ==========================================================================
 
-  // How an issued prefetch ended, and what the trace says about its line
+  // How an issued prefetch ended, and what the trace says about its line. Every LLC request
+  // ends in exactly one kind. Dropped is a fill or line discarded by invalidate-all or reset,
+  // and held is a line found still in its buffer after the trace has drained.
   typedef enum int {
     EndUsed,
     EndLate,
+    EndEvicted,
     EndSnooped,
     EndPoisoned,
-    EndEvicted,
-    EndLeft,
-    EndMaint,
+    EndDropped,
+    EndHeld,
     EndKinds
   } end_kind_e;
 
@@ -406,13 +408,13 @@ package tb_ref_pkg;
   function automatic void model_reset();
     foreach (flights[id]) begin
       if (flights[id].alive) begin
-        pf_end[EndMaint][flights[id].note]++;
-        pf_src[EndMaint][flights[id].src]++;
+        pf_end[EndDropped][flights[id].note]++;
+        pf_src[EndDropped][flights[id].src]++;
       end
     end
     foreach (held[key]) begin
-      pf_end[EndMaint][held[key].note]++;
-      pf_src[EndMaint][held[key].src]++;
+      pf_end[EndDropped][held[key].note]++;
+      pf_src[EndDropped][held[key].src]++;
     end
     flights.delete();
     key_flights.delete();
@@ -469,8 +471,8 @@ package tb_ref_pkg;
   function automatic void model_inv_all_start();
     foreach (flights[id]) begin
       if (flights[id].alive) begin
-        pf_end[EndMaint][flights[id].note]++;
-        pf_src[EndMaint][flights[id].src]++;
+        pf_end[EndDropped][flights[id].note]++;
+        pf_src[EndDropped][flights[id].src]++;
       end
       flights[id].alive = 1'b0;
     end
@@ -488,8 +490,8 @@ package tb_ref_pkg;
 
   function automatic void model_inv_all_done();
     foreach (held[key]) begin
-      pf_end[EndMaint][held[key].note]++;
-      pf_src[EndMaint][held[key].src]++;
+      pf_end[EndDropped][held[key].note]++;
+      pf_src[EndDropped][held[key].src]++;
     end
     held.delete();
     line_held.delete();

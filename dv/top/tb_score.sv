@@ -46,6 +46,7 @@ module tb_score
     bit              not_pending;
     issue_note_e     note;
     int unsigned     src;
+    bit              probe;
   } lookup_t;
 
   // Demand misses that may have started or moved a stream, newest last
@@ -157,6 +158,7 @@ module tb_score
   initial begin
     trace_llc      = $test$plusargs("trace_llc");
     trace_lat      = $test$plusargs("trace_lat");
+    end_probe      = 1'b0;
     dedup_strict   = 1'b0;
     expect_samples = 1'b0;
     watch_core     = -1;
@@ -437,8 +439,8 @@ module tb_score
             tb_error($sformatf("core %0d lookup of %h answer unknown", c, lk.addr));
           end else if (lookup_rsp_i[c].hit) begin
             hits_per_core[c]++;
-            stat_hits++;
-            if (lk.recurring) stat_recurring_hits++;
+            if (!lk.probe) stat_hits++;
+            if (lk.recurring && !lk.probe) stat_recurring_hits++;
             if (!lk.may_hit)
               tb_error($sformatf(
                        "core %0d hit on %h at %0d, which no installed prefetch allows",
@@ -462,9 +464,9 @@ module tb_score
           end
           if (lookup_rsp_i[c].valid === 1'b1 && lookup_rsp_i[c].hit === 1'b0 && lk.may_hit) begin
             // The line was evicted before the lookup
-            pf_end[EndUsed][lk.note]--;
+            pf_end[lk.probe ? EndHeld : EndUsed][lk.note]--;
             pf_end[EndEvicted][lk.note]++;
-            pf_src[EndUsed][lk.src]--;
+            pf_src[lk.probe ? EndHeld : EndUsed][lk.src]--;
             pf_src[EndEvicted][lk.src]++;
           end
         end
@@ -711,16 +713,17 @@ module tb_score
           lk.src         = held.exists(key) ? held[key].src : 0;
           lk.data        = data_read(lookup_req_i[c].addr);
           lk.recurring   = recurring(lookup_req_i[c].addr);
+          lk.probe       = end_probe;
           pending[c].push_back(lk);
           lookups_per_core[c]++;
-          stat_lookups++;
-          if (lk.recurring) stat_recurring++;
+          if (!end_probe) stat_lookups++;
+          if (lk.recurring && !end_probe) stat_recurring++;
 
-          if (elsewhere_key.exists(key)) begin
+          if (elsewhere_key.exists(key) && !end_probe) begin
             if (lk.may_hit) elsewhere_used++;
             elsewhere_key.delete(key);
           end
-          if (shared_drop.exists(key)) begin
+          if (shared_drop.exists(key) && !end_probe) begin
             if (lk.may_hit) shared_own++;
             else if (shared_drop[key].dead) shared_dead++;
             else if (shared_drop[key].filled && shared_drop[key].fill_cycle < cycle) begin
@@ -732,7 +735,7 @@ module tb_score
 
           // A hit consumes the line, a pending line turns pending-drop
           if (held.exists(key)) held_until[key] = cycle;
-          free_held(key, lk.may_hit ? EndUsed : EndLate);
+          free_held(key, !lk.may_hit ? EndLate : end_probe ? EndHeld : EndUsed);
           kill_flights(key, EndLate);
           last_lookup[key]      = cycle;
           last_lookup_miss[key] = !lk.may_hit;
@@ -804,59 +807,69 @@ module tb_score
     end
   end
 
-  // Prefetches still held at the end were evicted or are still resident, unused either way
-  function automatic void close_held();
-    foreach (held[key]) begin
-      pf_end[EndLeft][held[key].note]++;
-      pf_src[EndLeft][held[key].src]++;
-    end
+  // ==========================================================================
+  // Accounting of issued lines
+  // ==========================================================================
+
+  localparam string EndLabels[EndKinds] = '{
+      "used",
+      "late",
+      "evicted unused",
+      "snooped",
+      "poisoned",
+      "dropped after issue",
+      "held at end"
+  };
+  localparam string NoteLabels[NoteKinds] = '{
+      "demanded next",
+      "overrun",
+      "duplicate",
+      "behind core",
+      "off path"
+  };
+
+  // Lines the model has not yet given an end: fills in flight and lines it holds
+  function automatic longint unsigned lines_open();
+    longint unsigned open = held.size();
+    foreach (flights[id]) if (flights[id].alive) open++;
+    return open;
   endfunction
 
+  function automatic longint unsigned end_total(end_kind_e kind);
+    longint unsigned total = 0;
+    for (int n = 0; n < NoteKinds; n++) total += pf_end[kind][n];
+    return total;
+  endfunction
+
+  // Outcome by note at issue, for every test. Lines without an end are listed apart.
   function automatic void report_breakdown();
-    string kinds[EndKinds] = '{
-        "used",
-        "late",
-        "snooped",
-        "poisoned",
-        "evicted",
-        "unused at end",
-        "maintenance"
-    };
-    string notes[NoteKinds] = '{"demanded next", "overrun", "duplicate", "behind core", "off path"};
-    string line;
+    string           line;
     longint unsigned total = 0;
     longint unsigned unused = 0;
-    close_held();
     for (int k = 0; k < EndKinds; k++) begin
-      for (int n = 0; n < NoteKinds; n++) begin
-        total += pf_end[k][n];
-        if (k != EndUsed) unused += pf_end[k][n];
-      end
+      total += end_total(end_kind_e'(k));
+      if (k != EndUsed && k != EndHeld) unused += end_total(end_kind_e'(k));
     end
-    tb_info($sformatf("breakdown: %0d prefetches ended, %0d not used", total, unused));
-    line = "breakdown:                ";
-    for (int n = 0; n < NoteKinds; n++) line = {line, $sformatf(" %14s", notes[n])};
+    tb_info($sformatf(
+            "breakdown: %0d prefetches ended, %0d not used, %0d without an end (in flight or held)",
+            total,
+            unused,
+            lines_open()
+            ));
+    line = "breakdown:                     ";
+    for (int n = 0; n < NoteKinds; n++) line = {line, $sformatf(" %14s", NoteLabels[n])};
     tb_info(line);
     for (int k = 0; k < EndKinds; k++) begin
-      line = $sformatf("breakdown: %-14s", kinds[k]);
+      line = $sformatf("breakdown: %-20s", EndLabels[k]);
       for (int n = 0; n < NoteKinds; n++) line = {line, $sformatf(" %14d", pf_end[k][n])};
       tb_info(line);
     end
   endfunction
 
-  // Unused prefetches by cause, as shares of all prefetches issued. Late lines count as unused.
-  // Lines evicted or still held at the end go by their note at issue. The buffer model cannot
-  // tell which line of a full bank was evicted, so the lines it still holds at the end are also
-  // given as one figure, evictions it did not see included.
-  function automatic int unsigned unused_cause(issue_note_e note);
-    case (note)
-      NoteOverrun:   return 1;
-      NoteDuplicate: return 2;
-      NoteBehind:    return 3;
-      NoteOffPath:   return 4;
-      default:       return 5;
-    endcase
-  endfunction
+  // End of trace: the lines the model still holds are looked up once each, with prefetching
+  // off. A hit shows the line held at the end, and a miss shows that it was evicted unused,
+  // because the ports never name the victim of a full bank.
+  bit end_probe;
 
   function automatic void report_shared(string name);
     tb_info(
@@ -885,52 +898,55 @@ module tb_score
             ));
   endfunction
 
+  // Every issued line in exactly one class, after the trace has drained and the held lines
+  // have been probed. Late lines count as unused, lines held at the end are apart.
   function automatic void report_unused(string name);
-    string labels[7] = '{
-        "late",
-        "overrun",
-        "duplicate",
-        "behind core",
-        "off path",
-        "evicted before use",
-        "snooped or other"
-    };
-    longint unsigned cause[7];
-    longint unsigned total = held.size();
-    longint unsigned left = held.size();
-    string line;
-    foreach (cause[i]) cause[i] = 0;
+    longint unsigned total = 0;
+    longint unsigned open;
+    longint unsigned ended;
+    string           line;
+    open = lines_open();
+    for (int k = 0; k < EndKinds; k++) total += end_total(end_kind_e'(k));
+    ended = total - end_total(EndHeld);
+    tb_info($sformatf("%s: %0d issued lines by end", name, stat_issued));
     for (int k = 0; k < EndKinds; k++) begin
-      for (int n = 0; n < NoteKinds; n++) begin
-        total += pf_end[k][n];
-        case (end_kind_e'(k))
-          EndUsed:             ;
-          EndLate:             cause[0] += pf_end[k][n];
-          EndEvicted, EndLeft: cause[unused_cause(issue_note_e'(n))] += pf_end[k][n];
-          default:             cause[6] += pf_end[k][n];
-        endcase
-        if (k == EndLeft) left += pf_end[k][n];
-      end
+      tb_info($sformatf(
+              "%s:   %-20s %8d  %0.3f",
+              name,
+              EndLabels[k],
+              end_total(end_kind_e'(k)),
+              stat_issued == 0 ? 0.0 : real'(end_total(end_kind_e'(k))) / real'(stat_issued)
+              ));
     end
-    foreach (held[key]) cause[unused_cause(held[key].note)]++;
-    line = $sformatf("%s unused of %0d prefetches:", name, total);
-    foreach (cause[i]) begin
+    tb_info($sformatf(
+            "%s: %0d classified, %0d without an end, accuracy %0.3f of issued, %0.3f of lines that ended",
+            name,
+            total,
+            open,
+            stat_issued == 0 ? 0.0 : real'(end_total(EndUsed)) / real'(stat_issued),
+            ended == 0 ? 0.0 : real'(end_total(EndUsed)) / real'(ended)
+            ));
+    if (open != 0)
+      tb_error($sformatf("%s: %0d issued lines still in flight or unprobed at the count", name, open));
+    if (total + open != stat_issued)
+      tb_error($sformatf(
+               "%s: classes add up to %0d, but %0d lines were issued", name, total + open, stat_issued
+               ));
+
+    // Lines evicted unused, by what the trace held for them at issue
+    line = $sformatf("%s: evicted unused by note at issue:", name);
+    for (int n = 0; n < NoteKinds; n++) begin
       line = {
         line,
         $sformatf(
             " %s %0d (%0.3f),",
-            labels[i],
-            cause[i],
-            total == 0 ? 0.0 : real'(cause[i]) / real'(total)
+            NoteLabels[n],
+            pf_end[EndEvicted][n],
+            stat_issued == 0 ? 0.0 : real'(pf_end[EndEvicted][n]) / real'(stat_issued)
         )
       };
     end
-    tb_info($sformatf(
-            "%s held by the model at the end %0d (%0.3f)",
-            line,
-            left,
-            total == 0 ? 0.0 : real'(left) / real'(total)
-            ));
+    tb_info(line);
   endfunction
 
   // Used and unused prefetches by the kind of demand miss they are credited to and by their
@@ -944,9 +960,10 @@ module tb_score
     foreach (used[i]) begin
       used[i]   = pf_src[EndUsed][i];
       unused[i] = 0;
-      for (int k = 0; k < EndKinds; k++) if (k != EndUsed) unused[i] += pf_src[k][i];
+      for (int k = 0; k < EndKinds; k++) begin
+        if (k != EndUsed && k != EndHeld) unused[i] += pf_src[k][i];
+      end
     end
-    foreach (held[key]) unused[held[key].src]++;
     line = $sformatf("%s origins: %-10s", name, "unused");
     foreach (places[b]) line = {line, $sformatf(" %8s", places[b])};
     tb_info({line, "    total     used"});

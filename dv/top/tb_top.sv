@@ -1873,8 +1873,7 @@ module tb_top
       if (chance(1)) random_coherence(leaves);
       @(posedge clk);
     end
-    wait_idle(200_000);
-    wait_cycles(300);
+    drain_trace(200_000);
     read_counters_settled(snap);
     print_counters(snap);
     check_counters(snap, 1'b1);

@@ -3,6 +3,60 @@
 // ============================================================================
 
 // ==========================================================================
+// End of trace
+// ==========================================================================
+
+// Cycles without an LLC request, AXI transfer or queued snoop that end a drain
+localparam int unsigned DrainQuiet = 500;
+
+// The generators have stopped lookups and retires. Wait until nothing is in flight and the
+// block has been quiet for DrainQuiet cycles.
+task automatic drain_trace(input int unsigned limit);
+  int unsigned waited = 0;
+  int unsigned quiet = 0;
+  wait_idle(limit);
+  while (quiet < DrainQuiet) begin
+    @(posedge clk);
+    waited++;
+    if (llc_req[0].valid || llc_req[1].valid || axi_req.ar_valid || axi_req.aw_valid ||
+        axi_req.w_valid || flights.size() != 0 || u_axi_check.reads_outstanding() != 0 ||
+        u_axi_check.writes_outstanding() != 0 || snoop_q.size() != 0 || !cores_idle(NumCores))
+      quiet = 0;
+    else quiet++;
+    if (waited > limit) begin
+      tb_error($sformatf("trace not drained within %0d cycles (flights %0d)", limit, flights.size()));
+      return;
+    end
+  end
+  tb_info($sformatf("trace drained, %0d cycles after the generators went idle", waited));
+endtask
+
+// Each line the model still holds is looked up once by its core, with prefetching off so that
+// a miss starts nothing. The scoreboard books a hit as held at the end and a miss as evicted.
+task automatic probe_held_lines(input string name);
+  key_t        keys[$];
+  foreach (held[key]) keys.push_back(key);
+  for (int c = 0; c < NumCores; c++) begin
+    reg_write(core_reg(c, CoreCtrl), 32'(sh_mode[c]) | (32'(sh_rec_enable[c]) << 8));
+  end
+  wait_cycles(50);
+  if (flights.size() != 0) tb_error($sformatf("%s: prefetch issued during the drain", name));
+  u_score.end_probe = 1'b1;
+  foreach (keys[i]) begin
+    push_op(key_core(keys[i]), OpLookup, keys[i][LineAddrWidth-1:0], '0, '0, 1'b0, 0);
+  end
+  wait_idle(20_000);
+  wait_cycles(10);
+  u_score.end_probe = 1'b0;
+  tb_info($sformatf(
+          "%s: %0d lines held by the model probed, %0d still in the buffers",
+          name,
+          keys.size(),
+          u_score.end_total(EndHeld)
+          ));
+endtask
+
+// ==========================================================================
 // Figures
 // ==========================================================================
 
@@ -16,11 +70,12 @@ task automatic report_acceptance(input string name, input counters_t snap, input
   longint unsigned        loads = 0;
   longint unsigned        l1_hits = 0;
   logic            [31:0] evicted;
-  logic            [31:0] resident;
+  longint unsigned        snoop_unsure = 0;
   logic            [31:0] filt_inflight;
   logic            [31:0] filt_held;
   logic            [31:0] filt_recent;
   logic            [31:0] filt_demand;
+  probe_held_lines(name);
   coverage = stat_recurring == 0 ? 0.0 : real'(stat_recurring_hits) / real'(stat_recurring);
   accuracy_tb = stat_issued == 0 ? 0.0 : real'(stat_hits) / real'(stat_issued);
   accuracy_cnt = sum_counter(snap, CntIssued) == 0 ? 0.0 :
@@ -74,15 +129,20 @@ task automatic report_acceptance(input string name, input counters_t snap, input
             filt_demand
             ));
   end
+  // A line the model saw snooped may have been evicted first, so EVICTED can exceed the
+  // testbench count by at most those snoops
   evicted = sum_counter(snap, CntEvicted);
-  resident = sum_counter(snap, CntIssued) - sum_counter(snap, CntUsed) - sum_counter(snap, CntLate);
-  resident -= evicted + sum_counter(snap, CntSnooped) + sum_counter(snap, CntPoisoned);
+  for (int c = 0; c < NumCores; c++) snoop_unsure += u_score.snoop_unsure[c];
   tb_info($sformatf(
-          "%s: counters, %0d evicted unused and %0d still in the buffers at the end",
+          "%s: EVICTED counters %0d, testbench %0d evicted unused, %0d snoops of possibly evicted lines",
           name,
           evicted,
-          resident
+          u_score.end_total(EndEvicted),
+          snoop_unsure
           ));
+  if (u_score.end_total(EndEvicted) > longint'(evicted) ||
+      u_score.end_total(EndEvicted) + snoop_unsure < longint'(evicted))
+    tb_error($sformatf("%s: EVICTED counters disagree with the lines found evicted", name));
   u_score.report_origins(name);
   if (stat_recurring == 0 || stat_issued == 0) tb_error($sformatf("%s: nothing to measure", name));
   if (!enforce) tb_info($sformatf("%s: a measurement, the targets are not applied", name));
@@ -166,11 +226,10 @@ task automatic test_accept_scan();
   fork
     sample_lookahead(sampled);
     begin
-      wait_idle(2_000_000);
+      drain_trace(2_000_000);
       sampled = 1'b1;
     end
   join
-  wait_cycles(300);
   read_counters_settled(snap);
   print_counters(snap);
   check_counters(snap, 1'b1);
