@@ -1738,6 +1738,83 @@ cause at issue, which is why the figure overlapped the causes. The lookups
 after the drain (section 13.2) show that 441 of them were still held and
 1,207 had been evicted.
 
+``make curve`` runs the range scan with the L1 at seed 702 with the
+lookahead pinned at each value below. Its figures are listed in the next
+table, with the overrun share of the lines evicted unused. No line of these
+runs was snooped, poisoned or dropped after issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lookahead
+     - Issued
+     - Coverage
+     - Accuracy
+     - Late
+     - Evicted unused
+     - Overrun
+     - Held at end
+   * - 1
+     - 6,078
+     - 37.4%
+     - 41.5%
+     - 52.3%
+     - 1.7%
+     - 0.5%
+     - 4.5%
+   * - 2
+     - 6,479
+     - 56.8%
+     - 59.0%
+     - 30.2%
+     - 5.6%
+     - 3.1%
+     - 5.2%
+   * - 4
+     - 6,935
+     - 68.5%
+     - 65.8%
+     - 16.5%
+     - 11.9%
+     - 7.6%
+     - 5.8%
+   * - 6
+     - 7,465
+     - 74.9%
+     - 67.6%
+     - 8.6%
+     - 18.1%
+     - 11.6%
+     - 5.7%
+   * - 8
+     - 7,895
+     - 77.2%
+     - 65.6%
+     - 5.9%
+     - 23.1%
+     - 15.4%
+     - 5.4%
+   * - 12
+     - 8,602
+     - 75.0%
+     - 58.7%
+     - 5.8%
+     - 30.1%
+     - 19.3%
+     - 5.4%
+   * - 16
+     - 9,201
+     - 74.7%
+     - 54.4%
+     - 5.4%
+     - 34.9%
+     - 22.3%
+     - 5.2%
+
+Accuracy is highest with the lookahead pinned at 6, and no pinned
+lookahead reaches the 75% target. In each of these runs the testbench's
+count of lines evicted unused equals the sum of the EVICTED counters.
+
 The L1 removes 3,333 of the 11,173 loads of the range scan (30%) and 2,026
 of the 19,379 loads of the mixed trace. The throttle holds the lookahead
 between 4 and 8 on the range scan (mean 6.9, sampled from CORE_STATUS).
