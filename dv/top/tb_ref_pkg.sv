@@ -141,6 +141,7 @@ package tb_ref_pkg;
     asid_t      asid;
     vmid_t      vmid;
     bit         maybe_dropped;
+    bit         mark_after;
   } rec_t;
 
   seq_t cur_seq[MaxCores];
@@ -153,6 +154,16 @@ package tb_ref_pkg;
   longint unsigned model_gated[MaxCores];
   longint unsigned model_dups[MaxCores];
   bit ring_check_off[MaxCores];
+
+  // Region ends in hinted mode. A mark may be dropped under load, which only its counter
+  // shows, so the history is predicted twice: without marks (cur_seq, open_line, ring_expect)
+  // and with every mark written (the marked_ copies). The ring check picks one by the counter.
+  longint unsigned model_marks[MaxCores];
+  longint unsigned region_records[MaxCores];
+  seq_t marked_seq[MaxCores];
+  int unsigned marked_slot[MaxCores];
+  line_addr_t marked_line[MaxCores][SlotsPerLine];
+  ring_line_t ring_expect_marked[phys_addr_t];
 
   // Record FIFO bound, drained at a fair share of four records per cycle
   localparam int unsigned RecFifoDepth = 8;
@@ -294,6 +305,23 @@ package tb_ref_pkg;
     model_hist_lines++;
   endfunction
 
+  function automatic void close_marked_line(int core, int unsigned filled);
+    ring_line_t line;
+    line.tag = marked_seq[core][31:0];
+    for (int k = 0; k < SlotsPerLine; k++) begin
+      line.slot[k] = (k < filled) ? marked_line[core][k] : EmptySlot;
+    end
+    ring_expect_marked[ring_addr(core, marked_seq[core])] = line;
+    marked_seq[core]++;
+    marked_slot[core] = 0;
+  endfunction
+
+  function automatic void place_marked(int core, line_addr_t value);
+    marked_line[core][marked_slot[core]] = value;
+    marked_slot[core]++;
+    if (marked_slot[core] == SlotsPerLine) close_marked_line(core, SlotsPerLine);
+  endfunction
+
   function automatic void model_retire(int core, line_addr_t addr, asid_t asid, vmid_t vmid);
     rec_t record;
     bit   dup = 1'b0;
@@ -322,11 +350,13 @@ package tb_ref_pkg;
     record.addr          = addr;
     record.asid          = asid;
     record.vmid          = vmid;
+    record.mark_after    = 1'b0;
     record.maybe_dropped = fifo_high[core] + FifoMargin >= real'(RecFifoDepth) || write_backlog();
     if (record.maybe_dropped) maybe_drops[core]++;
     fifo_high[core] += 1.0;
     if (fifo_high[core] > real'(RecFifoDepth)) fifo_high[core] = real'(RecFifoDepth);
     model_records[core]++;
+    region_records[core]++;
     stat_records++;
 
     // Successor pairs, across every record before this one that may have been dropped
@@ -335,7 +365,8 @@ package tb_ref_pkg;
       if (!last_four[core][i].maybe_dropped) break;
     end
 
-    // Update candidate for the record two back
+    // Update candidate for the record two back. A mark between it and its first successor
+    // leaves that successor out when the mark was written, so the entry is not predicted.
     if (last_four[core].size() >= 2) begin
       rec_t older;
       rec_t middle;
@@ -343,7 +374,7 @@ package tb_ref_pkg;
       middle = last_four[core][last_four[core].size()-1];
       idx_update(older, middle.addr,
                  older.maybe_dropped || middle.maybe_dropped ||
-                 record.maybe_dropped || maybe_drops[core] != 0);
+                 record.maybe_dropped || maybe_drops[core] != 0 || older.mark_after);
     end
     last_four[core].push_back(record);
     if (last_four[core].size() > 4) void'(last_four[core].pop_front());
@@ -362,11 +393,24 @@ package tb_ref_pkg;
     if (rec_place[addr].size() > PlacesKept) void'(rec_place[addr].pop_front());
     cur_slot[core]++;
     if (cur_slot[core] == SlotsPerLine) close_line(core, SlotsPerLine);
+    place_marked(core, addr);
   endfunction
 
+  // A hint takes effect after the retires of its cycle. The end that returns the depth to zero
+  // after a record writes a region-end mark, which is no record.
   function automatic void model_hint(int core, bit is_end);
+    if (!is_end && hint_depth[core] == 0) region_records[core] = 0;
     if (!is_end && hint_depth[core] < 255) hint_depth[core]++;
-    if (is_end && hint_depth[core] > 0) hint_depth[core]--;
+    if (is_end && hint_depth[core] > 0) begin
+      hint_depth[core]--;
+      if (hint_depth[core] == 0 && region_records[core] != 0 && sh_mode[core] == 2'd2 &&
+          sh_init_done && sh_enable && sh_rec_enable[core] && !sh_drained[core]) begin
+        model_marks[core]++;
+        if (last_four[core].size() != 0) last_four[core][last_four[core].size()-1].mark_after = 1'b1;
+        place_marked(core, MarkSlot);
+      end
+      if (hint_depth[core] == 0) region_records[core] = 0;
+    end
   endfunction
 
   // Oracle: a miss on a line still in some core's history window
@@ -424,6 +468,7 @@ package tb_ref_pkg;
     last_lookup.delete();
     last_lookup_miss.delete();
     ring_expect.delete();
+    ring_expect_marked.delete();
     for (int c = 0; c < MaxCores; c++) begin
       for (int p = 0; p < NumLlcPorts; p++) begin
         bank_flights[c][p] = 0;
@@ -438,6 +483,10 @@ package tb_ref_pkg;
       model_records[c]   = 0;
       model_dups[c]      = 0;
       model_gated[c]     = 0;
+      model_marks[c]     = 0;
+      region_records[c]  = 0;
+      marked_seq[c]      = '0;
+      marked_slot[c]     = 0;
       cur_seq[c]         = '0;
       cur_slot[c]        = 0;
       first_valid_seq[c] = '0;
@@ -476,7 +525,10 @@ package tb_ref_pkg;
       end
       flights[id].alive = 1'b0;
     end
-    for (int c = 0; c < MaxCores; c++) cur_slot[c] = 0;
+    for (int c = 0; c < MaxCores; c++) begin
+      cur_slot[c]    = 0;
+      marked_slot[c] = 0;
+    end
     vouched.delete();
     idx_model.delete();
     idx_set_fill.delete();
@@ -503,6 +555,7 @@ package tb_ref_pkg;
 
   function automatic void model_drain(int core);
     if (cur_slot[core] != 0) close_line(core, cur_slot[core]);
+    if (marked_slot[core] != 0) close_marked_line(core, marked_slot[core]);
     sh_drained[core] = 1'b1;
   endfunction
 

@@ -347,6 +347,7 @@ module tb_score
       line_busy_until.delete();
       held_until.delete();
       key_issued.delete();
+      foreach (mark_drops[c]) mark_drops[c] = -1;
       model_reset();
     end else begin
       since_reset++;
@@ -991,43 +992,147 @@ module tb_score
   // End-of-test checks
   // ==========================================================================
 
-  // Ring contents in the AXI image against the recorded history
-  function automatic void check_rings(int num_cores);
-    int unsigned lines_checked = 0;
-    foreach (ring_expect[addr]) begin
-      int owner = -1;
-      for (int c = 0; c < num_cores; c++) begin
-        if (addr >= sh_ring_base[c] && addr < sh_ring_base[c] + phys_addr_t'(ring_lines(c) * 64))
-          owner = c;
+  // Region-end marks dropped per core, as read from the drop counter by a test, or -1 when
+  // not read. A test that reads it sets it before check_rings.
+  longint mark_drops[MaxCores];
+
+  function automatic int ring_owner(phys_addr_t addr, int num_cores);
+    for (int c = 0; c < num_cores; c++) begin
+      if (addr >= sh_ring_base[c] && addr < sh_ring_base[c] + phys_addr_t'(ring_lines(c) * 64))
+        return c;
+    end
+    return -1;
+  endfunction
+
+  // Lines of one core in the AXI image against one prediction, and the mismatches found
+  function automatic int unsigned compare_ring(int core, int num_cores, bit marked, bit report,
+                                               inout int unsigned lines_checked);
+    int unsigned mismatches = 0;
+    ring_line_t  image      [phys_addr_t];
+    if (marked) image = ring_expect_marked;
+    else image = ring_expect;
+    foreach (image[addr]) begin
+      logic       [511:0] got;
+      ring_line_t         exp;
+      if (ring_owner(addr, num_cores) != core) continue;
+      got = axi_read_line(addr);
+      exp = image[addr];
+      lines_checked++;
+      if (got[511:480] !== exp.tag) begin
+        mismatches++;
+        if (report)
+          tb_error($sformatf(
+                   "ring line %h of core %0d has tag %h, expected %h", addr, core, got[511:480], exp.tag
+                   ));
+        continue;
       end
-      if (owner < 0 || ring_check_off[owner]) continue;
-      begin
-        logic       [511:0] got;
-        ring_line_t         exp;
-        got = axi_read_line(addr);
-        exp = ring_expect[addr];
-        lines_checked++;
-        if (got[511:480] !== exp.tag)
-          tb_error(
-              $sformatf(
-              "ring line %h of core %0d has tag %h, expected %h", addr, owner, got[511:480], exp.tag
-              ));
-        else begin
-          for (int k = 0; k < SlotsPerLine; k++) begin
-            if (got[40*k+:40] !== exp.slot[k]) begin
-              tb_error($sformatf(
-                       "ring line %h of core %0d slot %0d holds %h, expected %h",
-                       addr,
-                       owner,
-                       k,
-                       got[40*k+:40],
-                       exp.slot[k]
-                       ));
-              break;
-            end
-          end
+      for (int k = 0; k < SlotsPerLine; k++) begin
+        if (got[40*k+:40] !== exp.slot[k]) begin
+          mismatches++;
+          if (report)
+            tb_error($sformatf(
+                     "ring line %h of core %0d slot %0d holds %h, expected %h",
+                     addr,
+                     core,
+                     k,
+                     got[40*k+:40],
+                     exp.slot[k]
+                     ));
+          break;
         end
       end
+    end
+    return mismatches;
+  endfunction
+
+  // Some marks written and some dropped: the records must appear in order and the written
+  // marks must number model_marks less the drops. Where the marks sit is not checked.
+  function automatic void check_ring_sequence(int core, longint unsigned drops);
+    line_addr_t  expected[$];
+    int unsigned next = 0;
+    int unsigned marks_seen = 0;
+    if (first_valid_seq[core] != 0 || cur_seq[core] >= ring_lines(core)) begin
+      tb_info($sformatf(
+              "ring check: core %0d not checked, some marks dropped and the ring moved or wrapped",
+              core
+              ));
+      return;
+    end
+    for (seq_t s = 0; s < cur_seq[core]; s++) begin
+      ring_line_t line;
+      if (!ring_expect.exists(ring_addr(core, s))) continue;
+      line = ring_expect[ring_addr(core, s)];
+      for (int k = 0; k < SlotsPerLine; k++) if (line.slot[k] != EmptySlot) expected.push_back(line.slot[k]);
+    end
+    for (int k = 0; k < int'(cur_slot[core]); k++) expected.push_back(open_line[core][k]);
+    for (seq_t s = 0; s < ring_lines(core); s++) begin
+      logic [511:0] got;
+      got = axi_read_line(ring_addr(core, s));
+      if (got[511:480] !== s[31:0]) break;
+      for (int k = 0; k < SlotsPerLine; k++) begin
+        line_addr_t slot = got[40*k+:40];
+        if (slot == MarkSlot) marks_seen++;
+        else if (slot != EmptySlot) begin
+          if (next >= expected.size() || slot !== expected[next]) begin
+            tb_error($sformatf(
+                     "ring of core %0d: record %0d is %h, expected %h",
+                     core,
+                     next,
+                     slot,
+                     next < expected.size() ? expected[next] : EmptySlot
+                     ));
+            return;
+          end
+          next++;
+        end
+      end
+    end
+    if (sh_drained[core] && longint'(marks_seen) + drops != model_marks[core])
+      tb_error($sformatf(
+               "ring of core %0d holds %0d marks, expected %0d less %0d dropped",
+               core,
+               marks_seen,
+               model_marks[core],
+               drops
+               ));
+    else if (longint'(marks_seen) + drops > model_marks[core])
+      tb_error($sformatf(
+               "ring of core %0d holds %0d marks, more than %0d less %0d dropped",
+               core,
+               marks_seen,
+               model_marks[core],
+               drops
+               ));
+    tb_info($sformatf(
+            "ring check: core %0d, %0d records in order, %0d marks written, %0d dropped",
+            core,
+            next,
+            marks_seen,
+            drops
+            ));
+  endfunction
+
+  // Ring contents in the AXI image against the recorded history. With marks predicted, the
+  // drop count decides the prediction: none dropped needs every mark, all dropped needs none.
+  // A drop count not read accepts either prediction, whichever matches the image entirely.
+  function automatic void check_rings(int num_cores);
+    int unsigned lines_checked = 0;
+    for (int c = 0; c < num_cores; c++) begin
+      longint      drops;
+      int unsigned unused = 0;
+      if (ring_check_off[c]) continue;
+      drops = mark_drops[c];
+      if (model_marks[c] == 0) void'(compare_ring(c, num_cores, 1'b0, 1'b1, lines_checked));
+      else if (drops == 0) void'(compare_ring(c, num_cores, 1'b1, 1'b1, lines_checked));
+      else if (drops > 0 && longint'(model_marks[c]) == drops)
+        void'(compare_ring(c, num_cores, 1'b0, 1'b1, lines_checked));
+      else if (drops > 0 && longint'(model_marks[c]) > drops) check_ring_sequence(c, drops);
+      else if (drops > 0)
+        tb_error($sformatf(
+                 "core %0d dropped %0d region-end marks of %0d", c, drops, model_marks[c]));
+      else if (compare_ring(c, num_cores, 1'b1, 1'b0, unused) == 0)
+        void'(compare_ring(c, num_cores, 1'b1, 1'b1, lines_checked));
+      else void'(compare_ring(c, num_cores, 1'b0, 1'b1, lines_checked));
     end
     tb_info($sformatf("ring check: %0d history lines compared", lines_checked));
   endfunction
