@@ -92,6 +92,19 @@ line gives the test or target, what it shows and the reason.
        history read IDs at peak. It left top/0/r5_latency failing and was
        withdrawn (design review, section 9). This is the second attempt at the
        figure.
+   * - top/1/region_end_short
+     - Region-end marks are not built. A scan of 20 leaves on the first 40
+       recorded ones gets 17 hits from one stream, with no kill and nothing
+       issued past its depth, but the per-core mark drop counter (offset
+       +0x90) is unmapped, so the marks cannot be accounted (seed 1301).
+   * - top/1/region_end_long
+     - Region-end marks are not built. A scan that goes 20 leaves past the
+       recorded scan's end gets 8 of the lines that were recorded after the
+       scan's region, because no mark stops the stream, and the mark drop
+       counter is unmapped (seed 1302).
+   * - top/0/region_end_saturation
+     - Region-end marks are not built. The run stops at its first read of
+       the mark drop counter, which is unmapped (seed 1303).
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by
@@ -217,6 +230,23 @@ fixed.
 
    * - Area
      - Weakness
+   * - Region-end marks
+     - The top-level reference model predicts each core's history twice,
+       with every region-end mark written and with none, and the ring check
+       takes the mark drop counters to choose. Only the region-end tests read
+       those counters. Every other test in hinted mode accepts a ring that
+       matches either prediction entirely, so there a ring without any mark
+       passes although marks are due, and a ring with some marks dropped
+       fails. With some marks dropped, the ring check compares the records
+       in order and the number of marks, not where the marks sit. Sequence
+       numbers are predicted without marks, so the recurrence oracle's ring
+       window reaches back up to one line per 12 marks further than the
+       block's.
+   * - Acceptance accounting
+     - A snoop of a line that the testbench still holds, but that a full
+       bank may already have evicted, is counted as snooped. The EVICTED
+       counters may therefore exceed the testbench's evicted count by those
+       snoops (182 in the mixed trace), and the check allows that.
    * - Port budgets
      - The maximum input and output delays of ``syn/dpf.sdc`` each take a
        fifth of the cycle at every unit boundary, so a path between units is

@@ -1890,6 +1890,7 @@ module tb_top
   `include "tb_top_race.svh"
   `include "tb_top_sat.svh"
   `include "tb_top_accept.svh"
+  `include "tb_top_region.svh"
   `include "tb_top_spec.svh"
   `include "tb_top_audit.svh"
 
