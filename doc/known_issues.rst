@@ -46,9 +46,11 @@ line gives the test or target, what it shows and the reason.
        model (section 13.1 of the interface specification), in hinted mode
        at 1/4 sampling (seed 702) covers 75.7% of recurring misses against
        70% and reaches 66.4% accuracy against 75%. The largest loss is
-       streams that run past the end of the current scan (17.4% of issued
-       lines), then late lines (7.6%) and lines issued while another core
-       held them or had them in flight (5.4%). No pinned lookahead reached
+       lines evicted unused beyond the end of the current scan (13.6% of
+       issued lines), then late lines (7.6%) and lines evicted unused that
+       another core held or had in flight when issued (3.8%). 5.8% were
+       still held at the end of the trace (section 13.3 of the interface
+       specification). No pinned lookahead reached
        the target on an earlier revision (``make curve``), the best being
        68.0% at lookahead 6 with 75.1% coverage, and the throttle holds the
        lookahead between 4 and 8. Three policy attempts before the trace
@@ -60,9 +62,7 @@ line gives the test or target, what it shows and the reason.
        71.2% on an earlier revision (71.1% on this one) and take coverage
        below 70%. Reaching 75% probably needs a
        scan-boundary mark in the history or a choice among several
-       pointers. The report's split of unused lines also lists 21.6% of
-       issued lines as held by the model at the end, which overlaps the
-       causes above and is not understood.
+       pointers.
    * - top/0/accept_scan_unfiltered (make accept)
      - The same trace with every load at the ports, kept to show the change
        of trace. 77.5% coverage and 67.3% accuracy (seed 702).
@@ -114,6 +114,19 @@ line gives the test or target, what it shows and the reason.
        stream, so TRIGGERS and STARTED must each rise by one, but both rose
        by two (seed 908). With 3 cycles between the lookups, where the
        successor is a trigger of its own, TRIGGERS rose by two as required.
+   * - top/1/region_end_short
+     - Region-end marks are not built. A scan of 20 leaves on the first 40
+       recorded ones gets 17 hits from one stream, with no kill and nothing
+       issued past its depth, but the per-core mark drop counter (offset
+       +0x90) is unmapped, so the marks cannot be accounted (seed 1301).
+   * - top/1/region_end_long
+     - Region-end marks are not built. A scan that goes 20 leaves past the
+       recorded scan's end gets 8 of the lines that were recorded after the
+       scan's region, because no mark stops the stream, and the mark drop
+       counter is unmapped (seed 1302).
+   * - top/0/region_end_saturation
+     - Region-end marks are not built. The run stops at its first read of
+       the mark drop counter, which is unmapped (seed 1303).
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by
@@ -239,6 +252,23 @@ fixed.
 
    * - Area
      - Weakness
+   * - Region-end marks
+     - The top-level reference model predicts each core's history twice,
+       with every region-end mark written and with none, and the ring check
+       takes the mark drop counters to choose. Only the region-end tests read
+       those counters. Every other test in hinted mode accepts a ring that
+       matches either prediction entirely, so there a ring without any mark
+       passes although marks are due, and a ring with some marks dropped
+       fails. With some marks dropped, the ring check compares the records
+       in order and the number of marks, not where the marks sit. Sequence
+       numbers are predicted without marks, so the recurrence oracle's ring
+       window reaches back up to one line per 12 marks further than the
+       block's.
+   * - Acceptance accounting
+     - A snoop of a line that the testbench still holds, but that a full
+       bank may already have evicted, is counted as snooped. The EVICTED
+       counters may therefore exceed the testbench's evicted count by those
+       snoops (182 in the mixed trace), and the check allows that.
    * - Port budgets
      - The maximum input and output delays of ``syn/dpf.sdc`` each take a
        fifth of the cycle at every unit boundary, so a path between units is

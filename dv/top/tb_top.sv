@@ -1873,8 +1873,7 @@ module tb_top
       if (chance(1)) random_coherence(leaves);
       @(posedge clk);
     end
-    wait_idle(200_000);
-    wait_cycles(300);
+    drain_trace(200_000);
     read_counters_settled(snap);
     print_counters(snap);
     check_counters(snap, 1'b1);
@@ -1891,6 +1890,7 @@ module tb_top
   `include "tb_top_race.svh"
   `include "tb_top_sat.svh"
   `include "tb_top_accept.svh"
+  `include "tb_top_region.svh"
   `include "tb_top_spec.svh"
   `include "tb_top_audit.svh"
 
