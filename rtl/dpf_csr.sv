@@ -35,6 +35,7 @@ module dpf_csr
   input  pfq_core_cnt_t [Cfg.NumCores-1:0] pfq_core_cnt_i,
   input  pbuf_cnt_t     [Cfg.NumCores-1:0] pbuf_cnt_i,
   input  ifl_cnt_t                         ifl_cnt_i,
+  input  hwc_cnt_t                         hwc_cnt_i,
   input  err_cnt_t                         pfq_err_cnt_i,
   input  err_cnt_t                         mif_err_cnt_i
 );
@@ -69,7 +70,7 @@ module dpf_csr
   localparam offset_t IrqEnableOff = 12'h050;
   localparam offset_t IrqStatusOff = 12'h054;
   localparam offset_t GlobalCntOff = 12'h100;
-  localparam offset_t GlobalCntEnd = 12'h11c;
+  localparam offset_t GlobalCntEnd = 12'h120;
 
   localparam logic [7:0] CoreCtrlOff = 8'h00;
   localparam logic [7:0] RingBaseLoOff = 8'h04;
@@ -662,6 +663,7 @@ module dpf_csr
     .pfq_core_cnt_i(pfq_core_cnt_i),
     .pbuf_cnt_i    (pbuf_cnt_i),
     .ifl_cnt_i     (ifl_cnt_i),
+    .hwc_cnt_i     (hwc_cnt_i),
     .pfq_err_cnt_i (pfq_err_cnt_i),
     .mif_err_cnt_i (mif_err_cnt_i),
     .err_valid_i   (err_i.valid),

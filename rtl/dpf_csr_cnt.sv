@@ -7,7 +7,7 @@ module dpf_csr_cnt
 #(
   parameter  dpf_cfg_t    Cfg            = DefaultCfg,
   localparam int unsigned CoreCounters   = 20,
-  localparam int unsigned GlobalCounters = 8,
+  localparam int unsigned GlobalCounters = 9,
   localparam int unsigned CounterWidth   = 32,
   localparam int unsigned IndexWidth     = 5
 ) (
@@ -20,6 +20,7 @@ module dpf_csr_cnt
   input  pfq_core_cnt_t [Cfg.NumCores-1:0] pfq_core_cnt_i,
   input  pbuf_cnt_t     [Cfg.NumCores-1:0] pbuf_cnt_i,
   input  ifl_cnt_t                         ifl_cnt_i,
+  input  hwc_cnt_t                         hwc_cnt_i,
   input  err_cnt_t                         pfq_err_cnt_i,
   input  err_cnt_t                         mif_err_cnt_i,
   input  logic                             err_valid_i,
@@ -38,7 +39,7 @@ module dpf_csr_cnt
 
   // Widest event field of any unit. A step adds at most three fields, so two
   // more bits hold every sum, whatever width a unit gives its field.
-  localparam int unsigned NumFields = 30;
+  localparam int unsigned NumFields = 31;
   localparam int unsigned FieldWidths[NumFields] = '{
       $bits(rec_cnt_i[0].records),
       $bits(rec_cnt_i[0].dropped),
@@ -68,6 +69,7 @@ module dpf_csr_cnt
       $bits(ifl_cnt_i.fills_dropped),
       $bits(ifl_cnt_i.victims_written),
       $bits(ifl_cnt_i.victims_dropped),
+      $bits(hwc_cnt_i.marks_dropped),
       $bits(pfq_err_cnt_i.stray),
       $bits(mif_err_cnt_i.stray)
   };
@@ -118,6 +120,7 @@ module dpf_csr_cnt
   localparam int unsigned CntVictimsWritten = 5;
   localparam int unsigned CntVictimsDropped = 6;
   localparam int unsigned CntStrayOrError = 7;
+  localparam int unsigned CntMarksDropped = 8;
 
   typedef logic [StepWidth-1:0] step_t;
   typedef logic [CounterWidth-1:0] count_t;
@@ -166,6 +169,7 @@ module dpf_csr_cnt
     global_step[CntVictimsDropped] = step_t'(ifl_cnt_i.victims_dropped);
     global_step[CntStrayOrError]   = step_t'(pfq_err_cnt_i.stray) + step_t'(mif_err_cnt_i.stray)
                                    + step_t'(err_valid_i);
+    global_step[CntMarksDropped] = step_t'(hwc_cnt_i.marks_dropped);
   end
 
   // ==========================================================================
@@ -202,7 +206,7 @@ module dpf_csr_cnt
     rd_data_o = '0;
     if (rd_global_i) begin
       if (32'(rd_index_i) < GlobalCounters) begin
-        rd_data_o = global_count_q[rd_index_i[2:0]];
+        rd_data_o = global_count_q[rd_index_i[3:0]];
       end
     end else if (32'(rd_core_i) < NumCores && 32'(rd_index_i) < CoreCounters) begin
       rd_data_o = core_count_q[rd_core_i[CoreSelWidth-1:0]][rd_index_i];

@@ -15,6 +15,7 @@ module dpf_hwc
   input  rec_entry_t [Cfg.NumCores-1:0] rec_i,
   output logic       [Cfg.NumCores-1:0] rec_ready_o,
   input  logic       [Cfg.NumCores-1:0] rec_idle_i,
+  input  logic       [Cfg.NumCores-1:0] rec_mark_i,
   output upd_cand_t  [    UpdLanes-1:0] upd_o,
   input  hist_req_t                     hist_req_i,
   output logic                          hist_req_ready_o,
@@ -34,7 +35,8 @@ module dpf_hwc
   input  mif_rdata_t                    rdata_i,
   output logic       [Cfg.NumCores-1:0] drain_done_o,
   input  logic       [Cfg.NumCores-1:0] ring_hold_i,
-  output logic       [Cfg.NumCores-1:0] hist_busy_o
+  output logic       [Cfg.NumCores-1:0] hist_busy_o,
+  output hwc_cnt_t                      cnt_o
 );
 
   // ==========================================================================
@@ -114,6 +116,8 @@ module dpf_hwc
   past_rec_t  [     NumCores-1:0]                   past1_q;
   logic       [     NumCores-1:0]                   past0_valid_q;
   logic       [     NumCores-1:0]                   past1_valid_q;
+  logic       [     NumCores-1:0]                   past0_marked_q;
+  logic       [     NumCores-1:0]                   past1_marked_q;
 
   // Record selector
   core_sel_t                                        rr_ptr_q;
@@ -135,6 +139,25 @@ module dpf_hwc
   logic       [     NumCores-1:0]                   grant_before;
   logic       [     NumCores-1:0]                   grant_after;
   core_sel_t                                        last_core;
+  count_t                                           total_take;
+
+  // Region-end marks
+  logic                                             mark_room;
+  logic       [     NumCores-1:0]                   mark_pend_q;
+  logic       [     NumCores-1:0]                   mark_set;
+  logic       [     NumCores-1:0]                   mark_kill;
+  logic       [     NumCores-1:0]                   mark_want;
+  logic       [     NumCores-1:0]                   mark_grant;
+  logic       [     NumCores-1:0]                   mark_drop_old;
+  logic       [     NumCores-1:0]                   mark_drop_new;
+  logic       [     NumCores-1:0]                   mark_closing;
+  logic       [     NumCores-1:0][             1:0] mark_lane;
+  logic       [     NumCores-1:0]                   want_after;
+  logic       [     NumCores-1:0]                   want_before;
+  counts_t                                          want_count_after;
+  counts_t                                          want_count_before;
+  counts_t                                          mark_pos;
+  hwc_cnt_t                                         cnt_q;
 
   // Closed lines and drain
   logic                                             write_ready;
@@ -255,10 +278,76 @@ module dpf_hwc
   assign rec_ready_o = grant;
 
   // ==========================================================================
+  // Region-end marks
+  // ==========================================================================
+
+  // A pending mark waits for a turn that no record takes, and the core's
+  // next placed record, a drain or an invalidate-all drops it. Marks rank
+  // after every requesting record, from the same pointer.
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      mark_set[c]  = (grant[c] && rec_i[c].mark) || rec_mark_i[c];
+      mark_kill[c] = maint_i.inv_all || maint_i.drain[c];
+      mark_want[c] = mark_pend_q[c] && !take_req[c] && can_take[c] && mark_room && !mark_kill[c];
+    end
+    total_take        = count_add(total_after, count_before[NumCores-1]);
+    want_after        = mark_want & after_ptr;
+    want_before       = mark_want & ~after_ptr;
+    want_count_after  = prefix_count(want_after);
+    want_count_before = prefix_count(want_before);
+  end
+
+  always_comb begin
+    count_t ahead;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      if (after_ptr[c]) begin
+        ahead = (c == 0) ? '0 : want_count_after[c-1];
+      end else begin
+        ahead = want_count_after[NumCores-1];
+        if (c != 0) begin
+          ahead = count_add(ahead, want_count_before[c-1]);
+        end
+      end
+      mark_pos[c]      = count_add(total_take, ahead);
+      mark_grant[c]    = mark_want[c] && !mark_pos[c][UpdLanes-1];
+      mark_lane[c][1]  = mark_pos[c][1];
+      mark_lane[c][0]  = mark_pos[c][0] ^ mark_pos[c][1] ^ mark_pos[c][2];
+      mark_closing[c]  = mark_grant[c] && at_last[c];
+      mark_drop_old[c] = mark_pend_q[c] && (grant[c] || mark_kill[c]);
+      mark_drop_new[c] = mark_set[c] && mark_kill[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_pend_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (mark_set[c]) begin
+          mark_pend_q[c] <= !mark_kill[c];
+        end else if (mark_grant[c] || mark_drop_old[c]) begin
+          mark_pend_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_q <= '0;
+    end else begin
+      cnt_q.marks_dropped <= MarkDropCountWidth'($countones(mark_drop_old)) +
+          MarkDropCountWidth'($countones(mark_drop_new));
+    end
+  end
+
+  assign cnt_o   = cnt_q;
+
+  // ==========================================================================
   // Close selection
   // ==========================================================================
 
-  assign closing     = grant & at_last;
+  assign closing = grant & at_last;
 
   // Drain closes a partial line once the core's record FIFO is empty
   always_comb begin
@@ -277,18 +366,20 @@ module dpf_hwc
         drain_close_core = core_sel_t'(i);
       end
     end
-    drain_close = drain_close && (closing == '0) && !maint_i.inv_all;
+    drain_close = drain_close && (closing == '0) && (mark_closing == '0) && !maint_i.inv_all;
   end
 
   // Closing cores by lane, a drain close uses lane 0. Only the 4-bit core
   // number crosses from the cores to the lanes, because the line itself is
-  // copied into the core's own closed line register.
+  // copied into the core's own closed line register. Marks take the lanes
+  // after the records.
   always_comb begin
     for (int unsigned l = 0; l < UpdLanes; l++) begin
       lane_close[l] = 1'b0;
       lane_core[l]  = '0;
       for (int unsigned c = 0; c < NumCores; c++) begin
-        if (closing[c] && (grant_lane[c] == 2'(l))) begin
+        if ((closing[c] && (grant_lane[c] == 2'(l)))
+            || (mark_closing[c] && (mark_lane[c] == 2'(l)))) begin
           lane_close[l] = 1'b1;
           lane_core[l]  = lane_core[l] | core_sel_t'(c);
         end
@@ -302,7 +393,8 @@ module dpf_hwc
 
   always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
-      line_close[c] = closing[c] || (drain_close && (drain_close_core == core_sel_t'(c)));
+      line_close[c] = closing[c] || mark_closing[c]
+                   || (drain_close && (drain_close_core == core_sel_t'(c)));
     end
   end
 
@@ -315,6 +407,8 @@ module dpf_hwc
       for (int unsigned k = 0; k < SlotsPerLine; k++) begin
         if (grant[c] && (open_count_q[c] == slot_t'(k))) begin
           open_slot_q[c][k] <= rec_i[c].addr;
+        end else if (mark_grant[c] && (open_count_q[c] == slot_t'(k))) begin
+          open_slot_q[c][k] <= MarkSlot;
         end
       end
     end
@@ -328,7 +422,7 @@ module dpf_hwc
       for (int unsigned c = 0; c < NumCores; c++) begin
         if (maint_i.inv_all) begin
           open_count_q[c] <= '0;
-        end else if (grant[c]) begin
+        end else if (grant[c] || mark_grant[c]) begin
           if (at_last[c]) begin
             open_count_q[c] <= '0;
             seq_q[c]        <= seq_q[c] + 1'b1;
@@ -356,7 +450,13 @@ module dpf_hwc
         for (int unsigned k = 0; k < SlotsPerLine - 1; k++) begin
           closed_slot_q[c][k] <= (slot_t'(k) < open_count_q[c]) ? open_slot_q[c][k] : EmptySlot;
         end
-        closed_slot_q[c][SlotsPerLine-1] <= closing[c] ? rec_i[c].addr : EmptySlot;
+        if (closing[c]) begin
+          closed_slot_q[c][SlotsPerLine-1] <= rec_i[c].addr;
+        end else if (mark_closing[c]) begin
+          closed_slot_q[c][SlotsPerLine-1] <= MarkSlot;
+        end else begin
+          closed_slot_q[c][SlotsPerLine-1] <= EmptySlot;
+        end
       end
     end
   end
@@ -437,8 +537,19 @@ module dpf_hwc
       core_upd[c].asid  = past1_q[c].asid;
       core_upd[c].vmid  = past1_q[c].vmid;
       core_upd[c].ptr   = past1_q[c].ptr;
-      core_upd[c].succ0 = past0_q[c].addr;
-      core_upd[c].succ1 = rec_i[c].addr;
+      if (past1_marked_q[c]) begin
+        core_upd[c].succ_count = SuccCountWidth'(0);
+        core_upd[c].succ0      = '0;
+        core_upd[c].succ1      = '0;
+      end else if (past0_marked_q[c]) begin
+        core_upd[c].succ_count = SuccCountWidth'(1);
+        core_upd[c].succ0      = past0_q[c].addr;
+        core_upd[c].succ1      = '0;
+      end else begin
+        core_upd[c].succ_count = SuccCountWidth'(2);
+        core_upd[c].succ0      = past0_q[c].addr;
+        core_upd[c].succ1      = rec_i[c].addr;
+      end
       for (int unsigned l = 0; l < UpdLanes; l++) begin
         upd_pick[l][c] = grant[c] && past0_valid_q[c] && past1_valid_q[c] &&
                          (grant_lane[c] == 2'(l));
@@ -465,19 +576,27 @@ module dpf_hwc
 
   assign upd_o = upd_q;
 
-  // Last two records of every core
+  // Last two records of every core, each marked when a written mark follows it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      past0_valid_q <= '0;
-      past1_valid_q <= '0;
+      past0_valid_q  <= '0;
+      past1_valid_q  <= '0;
+      past0_marked_q <= '0;
+      past1_marked_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCores; c++) begin
         if (maint_i.inv_all || (drain_close && (drain_close_core == core_sel_t'(c)))) begin
-          past0_valid_q[c] <= 1'b0;
-          past1_valid_q[c] <= 1'b0;
+          past0_valid_q[c]  <= 1'b0;
+          past1_valid_q[c]  <= 1'b0;
+          past0_marked_q[c] <= 1'b0;
+          past1_marked_q[c] <= 1'b0;
         end else if (grant[c]) begin
-          past0_valid_q[c] <= 1'b1;
-          past1_valid_q[c] <= past0_valid_q[c];
+          past0_valid_q[c]  <= 1'b1;
+          past1_valid_q[c]  <= past0_valid_q[c];
+          past0_marked_q[c] <= 1'b0;
+          past1_marked_q[c] <= past0_marked_q[c];
+        end else if (mark_grant[c]) begin
+          past0_marked_q[c] <= 1'b1;
         end
       end
     end
@@ -550,6 +669,7 @@ module dpf_hwc
     .rst_ni        (rst_ni),
     .cfg_i         (cfg_i),
     .write_ready_o (write_ready),
+    .mark_room_o   (mark_room),
     .write_valid_i (close_pop),
     .write_core_i  (core_id_t'(write_core)),
     .write_seq_i   (closed_seq_q[write_core]),
@@ -648,6 +768,25 @@ module dpf_hwc
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (drain_done_q & ~$past(maint_i.drain[NumCores-1:0])) == '0)
   else $error("dpf_hwc: drain done without drain");
+  a_mark_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant & mark_grant) == '0)
+  else $error("dpf_hwc: record and mark of one core placed in one cycle");
+  a_mark_turns :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $countones(grant) + $countones(mark_grant) <= UpdLanes)
+  else $error("dpf_hwc: more records and marks than turns");
+  a_mark_spare_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mark_grant != '0) |-> ($countones(take_req) < UpdLanes))
+  else $error("dpf_hwc: mark placed in a cycle every turn was wanted by a record");
+  a_mark_set_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rec_mark_i & ~grant & (mark_pend_q | rec_valid_i)) == '0)
+  else $error("dpf_hwc: direct mark over a pending mark or a waiting record");
+  a_mark_lane_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mark_grant != '0) |-> !drain_close || (mark_closing == '0))
+  else $error("dpf_hwc: mark close and drain close in one cycle");
   a_update_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (upd_q[0].valid || upd_q[1].valid || upd_q[2].valid || upd_q[3].valid)

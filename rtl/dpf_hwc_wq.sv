@@ -13,6 +13,7 @@ module dpf_hwc_wq
   input  logic                          rst_ni,
   input  csr_cfg_t                      cfg_i,
   output logic                          write_ready_o,
+  output logic                          mark_room_o,
   input  logic                          write_valid_i,
   input  core_id_t                      write_core_i,
   input  seq_t                          write_seq_i,
@@ -55,6 +56,7 @@ module dpf_hwc_wq
   localparam int unsigned FormedCntW = $clog2(FormedDepth + 1);
   localparam int unsigned OrderCntWidth = $clog2(OrderDepth + 1);
   localparam int unsigned QueuedCntWidth = $clog2(QueueLines + 1);
+  localparam int unsigned MarkRoomLines = QueueLines / 2;
   localparam int unsigned RingIndexWidth = RingLog2Max;
   localparam int unsigned AgeTickCycles = QueueAgeCycles / 3;
   localparam int unsigned AgeTickWidth = $clog2(AgeTickCycles);
@@ -87,6 +89,9 @@ module dpf_hwc_wq
   logic       [    QueueLines-1:0]                     join_mask;
   logic       [    QueueLines-1:0]                     lookup_match;
   logic       [      NumCores-1:0][QueuedCntWidth-1:0] queued_q;
+  logic       [QueuedCntWidth-1:0]                     queued_total_q;
+  logic       [QueuedCntWidth-1:0]                     queued_total;
+  logic                                                mark_room_q;
 
   // Burst table
   logic       [    BurstSlots-1:0]                     burst_busy_q;
@@ -269,6 +274,22 @@ module dpf_hwc_wq
       core_queued_o[c] = (queued_q[c] != '0);
     end
   end
+
+  // Marks are written only while fewer than half the lines are queued
+  assign queued_total = queued_total_q + QueuedCntWidth'(write_valid_i)
+                      - (wrsp_valid_i ? QueuedCntWidth'(burst_lines_q[release_burst]) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_total_q <= '0;
+      mark_room_q    <= 1'b0;
+    end else begin
+      queued_total_q <= queued_total;
+      mark_room_q    <= (32'(queued_total) < MarkRoomLines);
+    end
+  end
+
+  assign mark_room_o = mark_room_q;
 
   // ==========================================================================
   // Queue lookup
@@ -652,6 +673,10 @@ module dpf_hwc_wq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(ends_waiting_q) == 32'($countones(waiting_q & group_last)))
   else $error("dpf_hwc_wq: count of waiting group ends wrong");
+  a_queued_total :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(queued_total_q) == 32'($countones(busy_q)))
+  else $error("dpf_hwc_wq: queued line count out of step");
 `endif
 
   // verilog_format: on

@@ -501,22 +501,26 @@ package dpf_pkg;
   // Recording path
   // ==========================================================================
 
+  // mark: a region-end mark follows this record in the history
   typedef struct packed {
+    logic       mark;
     line_addr_t addr;
     asid_t      asid;
     vmid_t      vmid;
   } rec_entry_t;
 
-  // Record two back, with the two records after it
+  // Record two back, with the records after it up to a region-end mark.
+  // Successors past succ_count are zero.
   typedef struct packed {
-    logic       valid;
-    core_id_t   core;
-    line_addr_t addr;
-    asid_t      asid;
-    vmid_t      vmid;
-    hist_ptr_t  ptr;
-    line_addr_t succ0;
-    line_addr_t succ1;
+    logic                      valid;
+    core_id_t                  core;
+    line_addr_t                addr;
+    asid_t                     asid;
+    vmid_t                     vmid;
+    hist_ptr_t                 ptr;
+    logic [SuccCountWidth-1:0] succ_count;
+    line_addr_t                succ0;
+    line_addr_t                succ1;
   } upd_cand_t;
 
   // History read token
@@ -820,6 +824,13 @@ package dpf_pkg;
   typedef struct packed {
     logic [1:0] stray;
   } err_cnt_t;
+
+  // Every core can drop its pending mark in one cycle
+  localparam int unsigned MarkDropCountWidth = $clog2(MaxCores + 1);
+
+  typedef struct packed {
+    logic [MarkDropCountWidth-1:0] marks_dropped;
+  } hwc_cnt_t;
 
 endpackage
 

@@ -19,6 +19,7 @@ module dpf_rec
   output logic        rec_valid_o,
   output rec_entry_t  rec_o,
   input  logic        rec_ready_i,
+  output logic        mark_o,
   output logic        idle_o,
   output rec_cnt_t    cnt_o
 );
@@ -29,7 +30,9 @@ module dpf_rec
 
   localparam int unsigned HintDepthWidth = 8;
   localparam int unsigned RecentLines = 4;
-  localparam int unsigned FifoCountWidth = $clog2(Cfg.RecFifoDepth + 1);
+  localparam int unsigned FifoDepth = Cfg.RecFifoDepth;
+  localparam int unsigned FifoPtrWidth = (FifoDepth > 1) ? $clog2(FifoDepth) : 1;
+  localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
 
   localparam logic [HintDepthWidth-1:0] HintDepthMax = '1;
 
@@ -38,10 +41,20 @@ module dpf_rec
   logic                            retire_fire;
   logic                            mode_on;
   logic                            gate_open;
+  logic                            reserved_addr;
 
   logic                            stage_valid_q;
   logic                            stage_gated_q;
+  logic                            stage_hinted_q;
   rec_entry_t                      stage_entry_q;
+
+  logic                            region_end_q;
+  logic                            region_mark_ok_q;
+  logic                            region_recorded_q;
+  logic                            hinted_push;
+  logic                            mark_fire;
+  logic                            mark_on_push;
+  logic                            mark_on_tail;
 
   line_addr_t [   RecentLines-1:0] recent_addr_q;
   logic       [   RecentLines-1:0] recent_valid_q;
@@ -52,7 +65,13 @@ module dpf_rec
   logic                            push_ready;
   logic                            pushed;
   logic                            dropped;
-  logic       [FifoCountWidth-1:0] fifo_count;
+  logic                            popped;
+  rec_entry_t                      push_entry;
+  rec_entry_t [     FifoDepth-1:0] fifo_q;
+  logic       [  FifoPtrWidth-1:0] rd_ptr_q;
+  logic       [  FifoPtrWidth-1:0] wr_ptr_q;
+  logic       [  FifoPtrWidth-1:0] tail_ptr;
+  logic       [FifoCountWidth-1:0] fifo_count_q;
   rec_cnt_t                        cnt_q;
 
   // ==========================================================================
@@ -81,17 +100,23 @@ module dpf_rec
 
   // The gate uses the depth held before this cycle's hint, so a hint only
   // reaches retires of later cycles.
-  assign mode_on     = (mode_i == RecAlways) || (mode_i == RecHinted);
-  assign gate_open   = (mode_i == RecAlways) || (hint_depth_q != '0);
-  assign retire_fire = retire_i.valid && port_ready_i && rec_active_i && mode_on;
+  assign mode_on = (mode_i == RecAlways) || (mode_i == RecHinted);
+  assign gate_open = (mode_i == RecAlways) || (hint_depth_q != '0);
+
+  // The empty and mark slot values are reserved, so retires of those two
+  // lines are ignored as if recording were off
+  assign reserved_addr = (retire_i.addr[LineAddrWidth-1:1] == EmptySlot[LineAddrWidth-1:1]);
+  assign retire_fire = retire_i.valid && port_ready_i && rec_active_i && mode_on && !reserved_addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-      stage_gated_q <= 1'b0;
+      stage_valid_q  <= 1'b0;
+      stage_gated_q  <= 1'b0;
+      stage_hinted_q <= 1'b0;
     end else begin
-      stage_valid_q <= retire_fire;
-      stage_gated_q <= !gate_open;
+      stage_valid_q  <= retire_fire;
+      stage_gated_q  <= !gate_open;
+      stage_hinted_q <= (mode_i == RecHinted);
     end
   end
 
@@ -133,26 +158,86 @@ module dpf_rec
   end
 
   // ==========================================================================
+  // Region end
+  // ==========================================================================
+
+  // The end hint that returns the depth to zero is registered, so it meets
+  // the retire of its own cycle in the stage, and that retire still belongs
+  // to the region. Mode and enable are taken from the hint's cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_end_q     <= 1'b0;
+      region_mark_ok_q <= 1'b0;
+    end else begin
+      region_end_q     <= hint_fire && hint_i.is_end && (hint_depth_q == HintDepthWidth'(1));
+      region_mark_ok_q <= (mode_i == RecHinted) && rec_active_i;
+    end
+  end
+
+  assign hinted_push = pushed && stage_hinted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_recorded_q <= 1'b0;
+    end else if (region_end_q) begin
+      region_recorded_q <= 1'b0;
+    end else if (hinted_push) begin
+      region_recorded_q <= 1'b1;
+    end
+  end
+
+  // The mark rides on the last recorded record: the one pushed now, else the
+  // FIFO tail. With the FIFO empty, or its last record leaving now, the
+  // combiner takes the mark directly.
+  assign mark_fire = region_end_q && region_mark_ok_q && (region_recorded_q || hinted_push);
+  assign mark_on_push = mark_fire && pushed;
+  assign mark_on_tail = mark_fire && !pushed && (fifo_count_q != '0);
+  assign mark_o       = mark_fire && !pushed
+                     && ((fifo_count_q == '0) || ((fifo_count_q == FifoCountWidth'(1)) && popped));
+
+  // ==========================================================================
   // Record FIFO
   // ==========================================================================
 
-  dpf_fifo #(
-    .T    (rec_entry_t),
-    .Depth(Cfg.RecFifoDepth)
-  ) u_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .flush_i    (1'b0),
-    .in_valid_i (push_valid),
-    .in_ready_o (push_ready),
-    .in_data_i  (stage_entry_q),
-    .out_valid_o(rec_valid_o),
-    .out_ready_i(rec_ready_i),
-    .out_data_o (rec_o),
-    .count_o    (fifo_count)
-  );
+  assign push_ready = (fifo_count_q != FifoCountWidth'(FifoDepth));
+  assign popped = rec_valid_o && rec_ready_i;
+  assign tail_ptr = (wr_ptr_q == '0) ? FifoPtrWidth'(FifoDepth - 1) : wr_ptr_q - 1'b1;
 
-  assign idle_o = !stage_valid_q && (fifo_count == '0);
+  always_comb begin
+    push_entry      = stage_entry_q;
+    push_entry.mark = mark_on_push;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_ptr_q     <= '0;
+      wr_ptr_q     <= '0;
+      fifo_count_q <= '0;
+    end else begin
+      if (pushed) begin
+        wr_ptr_q <= (32'(wr_ptr_q) == FifoDepth - 1) ? '0 : wr_ptr_q + 1'b1;
+      end
+      if (popped) begin
+        rd_ptr_q <= (32'(rd_ptr_q) == FifoDepth - 1) ? '0 : rd_ptr_q + 1'b1;
+      end
+      fifo_count_q <= fifo_count_q + FifoCountWidth'(pushed) - FifoCountWidth'(popped);
+    end
+  end
+
+  // A tail mark written while that entry leaves is lost here, and mark_o
+  // carries it instead
+  always_ff @(posedge clk_i) begin
+    if (pushed) begin
+      fifo_q[wr_ptr_q] <= push_entry;
+    end
+    if (mark_on_tail) begin
+      fifo_q[tail_ptr].mark <= 1'b1;
+    end
+  end
+
+  assign rec_valid_o = (fifo_count_q != '0);
+  assign rec_o       = fifo_q[rd_ptr_q];
+  assign idle_o      = !stage_valid_q && (fifo_count_q == '0);
 
   // ==========================================================================
   // Counter pulses
@@ -183,6 +268,15 @@ module dpf_rec
   a_no_outcome: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !retire_fire |-> ##2 cnt_q == '0)
     else $error("dpf_rec: outcome counted without a captured retire");
+  a_mark_one_way: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mark_fire |-> $onehot({mark_on_push, mark_on_tail && !mark_o, mark_o}))
+    else $error("dpf_rec: region-end mark not carried exactly once");
+  a_mark_direct_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mark_o |-> !rec_valid_o || (popped && (fifo_count_q == FifoCountWidth'(1))))
+    else $error("dpf_rec: direct mark with records left behind it");
+  a_fifo_head_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_valid_o && !rec_ready_i |=> rec_valid_o && ($past(rec_o.addr) == rec_o.addr))
+    else $error("dpf_rec: FIFO head changed before it was popped");
 `endif
 
   // verilog_format: on

@@ -100,6 +100,8 @@ module dpf_top
   rec_entry_t      [        NumCores-1:0]                     rec_entry;
   logic            [        NumCores-1:0]                     rec_ready;
   logic            [        NumCores-1:0]                     rec_idle;
+  logic            [        NumCores-1:0]                     rec_mark;
+  hwc_cnt_t                                                   hwc_cnt;
   upd_cand_t       [        UpdLanes-1:0]                     upd_cand;
   hist_req_t                                                  hist_req;
   logic                                                       hist_req_ready;
@@ -195,6 +197,7 @@ module dpf_top
       .rec_valid_o (rec_valid[c]),
       .rec_o       (rec_entry[c]),
       .rec_ready_i (rec_ready[c]),
+      .mark_o      (rec_mark[c]),
       .idle_o      (rec_idle[c]),
       .cnt_o       (rec_cnt[c])
     );
@@ -243,6 +246,7 @@ module dpf_top
     .rec_i           (rec_entry),
     .rec_ready_o     (rec_ready),
     .rec_idle_i      (rec_idle),
+    .rec_mark_i      (rec_mark),
     .upd_o           (upd_cand),
     .hist_req_i      (hist_req),
     .hist_req_ready_o(hist_req_ready),
@@ -262,7 +266,8 @@ module dpf_top
     .rdata_i         (hist_rdata),
     .drain_done_o    (drain_done),
     .ring_hold_i     (ring_hold),
-    .hist_busy_o     (hwc_hist_busy)
+    .hist_busy_o     (hwc_hist_busy),
+    .cnt_o           (hwc_cnt)
   );
 
   // Ring busy while a history read is queued in the engine or the combiner
@@ -495,6 +500,7 @@ module dpf_top
     .pfq_core_cnt_i   (pfq_core_cnt),
     .pbuf_cnt_i       (pbuf_cnt),
     .ifl_cnt_i        (ifl_cnt),
+    .hwc_cnt_i        (hwc_cnt),
     .pfq_err_cnt_i    (pfq_err_cnt),
     .mif_err_cnt_i    (mif_err_cnt)
   );

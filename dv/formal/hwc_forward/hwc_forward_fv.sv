@@ -61,6 +61,7 @@ module hwc_forward_fv
   csr_cfg_t                  cfg;
   maint_t                    maint;
   rec_entry_t                rec;
+  hwc_cnt_t                  hwc_cnt;
   logic                      rec_ready;
   upd_cand_t  [UpdLanes-1:0] upd;
   hist_req_t                 hist_req;
@@ -149,6 +150,7 @@ module hwc_forward_fv
     .rec_i           (rec),
     .rec_ready_o     (rec_ready),
     .rec_idle_i      (1'b1),
+    .rec_mark_i      ('0),
     .upd_o           (upd),
     .hist_req_i      (hist_req),
     .hist_req_ready_o(hist_req_ready),
@@ -168,7 +170,8 @@ module hwc_forward_fv
     .rdata_i         (rdata),
     .drain_done_o    (drain_done),
     .ring_hold_i     (hold_i),
-    .hist_busy_o     (hist_busy)
+    .hist_busy_o     (hist_busy),
+    .cnt_o           (hwc_cnt)
   );
 
   // ==========================================================================

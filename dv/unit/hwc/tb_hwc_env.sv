@@ -34,6 +34,8 @@ module tb_hwc_env
   rec_entry_t  [NumCores-1:0] rec;
   logic        [NumCores-1:0] rec_ready;
   logic        [NumCores-1:0] rec_idle;
+  logic        [NumCores-1:0] rec_mark;
+  hwc_cnt_t                   hwc_cnt;
   upd_cand_t   [UpdLanes-1:0] upd;
   hist_req_t                  hist_req;
   logic                       hist_req_ready;
@@ -76,6 +78,7 @@ module tb_hwc_env
     .rec_i           (rec),
     .rec_ready_o     (rec_ready),
     .rec_idle_i      (rec_idle),
+    .rec_mark_i      (rec_mark),
     .upd_o           (upd),
     .hist_req_i      (hist_req),
     .hist_req_ready_o(hist_req_ready),
@@ -95,7 +98,8 @@ module tb_hwc_env
     .rdata_i         (rdata),
     .drain_done_o    (drain_done),
     .ring_hold_i     (ring_hold),
-    .hist_busy_o     (hist_busy)
+    .hist_busy_o     (hist_busy),
+    .cnt_o           (hwc_cnt)
   );
 
   initial begin
@@ -124,6 +128,8 @@ module tb_hwc_env
   bit allow_tag_mismatch;
   bit rec_stop;
   int unsigned addr_span;
+  int unsigned mark_every;  // every n-th record of a core carries a mark, 0 none
+  int unsigned mark_direct_pct;  // chance of a direct mark on an idle core
 
   // ==========================================================================
   // Helpers
@@ -171,6 +177,7 @@ module tb_hwc_env
                           ^ u64'($urandom_range(0, addr_span)));
     r.asid = asid_t'($urandom);
     r.vmid = vmid_t'($urandom);
+    r.mark = (mark_every != 0) && ((src_counter[c] % u64'(mark_every)) == 0);
     return r;
   endfunction
 
@@ -202,6 +209,18 @@ module tb_hwc_env
   int unsigned m_written;
   upd_cand_t   exp_upd      [          $];
   int unsigned upd_seen;
+  int unsigned upd_by_count [3];
+  bit          m_past_marked[   NumCores]                                 [           2];
+  u64          m_records;
+
+  // Marks: pending per core, written, dropped by the rules, and counted by
+  // the design. A mark is written in the cycle the design places it; every
+  // rule around it is checked here.
+  bit          e_pend       [   NumCores];
+  int unsigned e_eligible   [   NumCores];
+  u64          e_written;
+  u64          e_dropped;
+  u64          e_counted;
 
   function automatic line_data_t line_of(int unsigned c, u64 seq, int unsigned filled,
                                          line_addr_t last);
@@ -239,12 +258,24 @@ module tb_hwc_env
       u.ptr   = m_past_ptr[c][1];
       u.succ0 = m_past_rec[c][0].addr;
       u.succ1 = r.addr;
+      u.succ_count = 2;
+      if (m_past_marked[c][1]) begin
+        u.succ_count = 0;
+        u.succ0      = '0;
+        u.succ1      = '0;
+      end else if (m_past_marked[c][0]) begin
+        u.succ_count = 1;
+        u.succ1      = '0;
+      end
       exp_upd.push_back(u);
     end
-    m_past_rec[c][1] = m_past_rec[c][0];
-    m_past_ptr[c][1] = m_past_ptr[c][0];
-    m_past_rec[c][0] = r;
-    m_past_ptr[c][0] = ptr;
+    m_records++;
+    m_past_rec[c][1]    = m_past_rec[c][0];
+    m_past_ptr[c][1]    = m_past_ptr[c][0];
+    m_past_marked[c][1] = m_past_marked[c][0];
+    m_past_rec[c][0]    = r;
+    m_past_ptr[c][0]    = ptr;
+    m_past_marked[c][0] = 1'b0;
     if (m_past_n[c] < 2) m_past_n[c]++;
     if (m_count[c] == SlotsPerLine - 1) begin
       model_close(c, line_of(c, m_seq[c], SlotsPerLine, r.addr));
@@ -254,19 +285,35 @@ module tb_hwc_env
     end
   endfunction
 
+  // A mark takes the next slot like a record and closes the line at slot 11
+  function automatic void model_mark(int unsigned c);
+    if (m_count[c] == SlotsPerLine - 1) begin
+      model_close(c, line_of(c, m_seq[c], SlotsPerLine, MarkSlot));
+    end else begin
+      m_slot[c][m_count[c]] = MarkSlot;
+      m_count[c]++;
+    end
+    m_past_marked[c][0] = 1'b1;
+    e_written++;
+  endfunction
+
   // A drain closes a partial line with empty slots and forgets the last two
   // records.
   function automatic void model_drain_close(int unsigned c);
     if (m_count[c] != 0) begin
       model_close(c, line_of(c, m_seq[c], m_count[c], '0));
-      m_past_n[c] = 0;
+      m_past_n[c]         = 0;
+      m_past_marked[c][0] = 1'b0;
+      m_past_marked[c][1] = 1'b0;
     end
   endfunction
 
   function automatic void model_inv_all();
     for (int c = 0; c < NumCores; c++) begin
-      m_count[c]  = 0;
-      m_past_n[c] = 0;
+      m_count[c]          = 0;
+      m_past_n[c]         = 0;
+      m_past_marked[c][0] = 1'b0;
+      m_past_marked[c][1] = 1'b0;
     end
   endfunction
 
@@ -632,6 +679,7 @@ module tb_hwc_env
 
   always @(posedge clk) begin
     int unsigned placed;
+    int unsigned marks;
     upd_cand_t   seen   [$];
     if (enable_i) begin
       now++;
@@ -658,7 +706,9 @@ module tb_hwc_env
           end
         end
         upd_seen += seen.size();
+        foreach (seen[j]) if (seen[j].succ_count <= 2) upd_by_count[seen[j].succ_count]++;
         exp_upd.delete();
+        e_counted += u64'(hwc_cnt.marks_dropped);
 
         // Maintenance of this cycle
         if (maint.inv_all) model_inv_all();
@@ -669,17 +719,74 @@ module tb_hwc_env
           end
         end
 
+        // Marks written this cycle, and pending marks dropped
+        marks = 0;
+        for (int c = 0; c < NumCores; c++) begin
+          bit grant;
+          bit kill;
+          grant = rec_valid[c] && rec_ready[c];
+          kill  = maint.inv_all || maint.drain[c];
+          if (u_dut.mark_grant[c]) begin
+            marks++;
+            if (!e_pend[c]) fail($sformatf("mark of core %0d written without a pending mark", c));
+            if (grant) fail($sformatf("mark and record of core %0d placed in one cycle", c));
+            if (kill) fail($sformatf("mark of core %0d written during maintenance", c));
+            if (m_closed - m_written >= u64'(Cfg.WriteQueueLines / 2 + NumCores)) begin
+              fail($sformatf("mark of core %0d written with %0d lines queued", c,
+                             m_closed - m_written));
+            end
+            for (int o = 0; o < NumCores; o++) begin
+              if (rec_valid[o] && !rec_ready[o] && (m_count[o] != SlotsPerLine - 1)) begin
+                fail($sformatf("mark of core %0d took a turn that core %0d's record wanted", c, o));
+              end
+            end
+            model_mark(c);
+            e_pend[c] = 1'b0;
+          end else if (e_pend[c] && (grant || kill)) begin
+            e_dropped++;
+            e_pend[c] = 1'b0;
+          end
+        end
+
+        // A pending mark must not wait long while no record is offered and the
+        // queue has room
+        begin
+          bit quiet;
+          quiet = (rec_valid == '0) && (m_closed - m_written + 1 < u64'(Cfg.WriteQueueLines / 2))
+               && !maint.inv_all && (maint.drain == '0);
+          for (int c = 0; c < NumCores; c++) begin
+            if (e_pend[c] && quiet) e_eligible[c]++;
+            else if (!e_pend[c]) e_eligible[c] = 0;
+            if (e_eligible[c] > NumCores / UpdLanes + 2) begin
+              fail($sformatf("pending mark of core %0d not written in a free turn", c));
+              e_eligible[c] = 0;
+            end
+          end
+        end
+
         // Records
         placed = 0;
         for (int c = 0; c < NumCores; c++) begin
+          bit set;
+          set = rec_mark[c];
           if (rec_ready[c] && !rec_valid[c])
             fail($sformatf("rec_ready of core %0d without valid", c));
           if (rec_valid[c] && rec_ready[c]) begin
-            model_place(c, src_q[c].pop_front());
+            rec_entry_t r;
+            r = src_q[c].pop_front();
+            model_place(c, r);
             placed++;
+            set = set || r.mark;
+          end
+          if (set) begin
+            if (maint.inv_all || maint.drain[c]) e_dropped++;
+            else e_pend[c] = 1'b1;
           end
         end
         if (placed > UpdLanes) fail($sformatf("%0d records taken in one cycle", placed));
+        if (placed + marks > UpdLanes) begin
+          fail($sformatf("%0d records and %0d marks placed in one cycle", placed, marks));
+        end
 
         // Reads in progress per ring
         begin
@@ -786,6 +893,17 @@ module tb_hwc_env
         end
       end
       update_rec_outputs();
+
+      // Direct marks on cores with nothing left to carry one
+      rec_mark = '0;
+      if (rst_n && (mark_direct_pct != 0)) begin
+        for (int c = 0; c < NumCores; c++) begin
+          if ((src_q[c].size() == 0) && !e_pend[c] && (m_past_n[c] != 0)
+              && !m_past_marked[c][0] && ($urandom_range(0, 99) < mark_direct_pct)) begin
+            rec_mark[c] = 1'b1;
+          end
+        end
+      end
 
       // History request
       if (!hist_req.valid || hist_req_ready_seen) begin
@@ -978,6 +1096,8 @@ module tb_hwc_env
     expect_read_errors = 1'b0;
     rec_stop           = 1'b0;
     addr_span          = 1 << 20;
+    mark_every         = 0;
+    mark_direct_pct    = 0;
   endtask
 
   task automatic set_ring_log2(input int unsigned log2);
@@ -1033,7 +1153,14 @@ module tb_hwc_env
     OpDrainAll,
     OpHold,          // ring_hold of core a set to b
     OpExpectBusy,    // hist_busy of core a equals b
-    OpBudget         // read rate at read latency a with b slave IDs (0 none)
+    OpBudget,        // read rate at read latency a with b slave IDs (0 none)
+    OpPushTogether,  // a records on core b in one cycle, the c-th (from 1) marked, 0 none
+    OpMarkDirect,    // direct mark of core a
+    OpExpectMarks,   // a marks written and b dropped since the start
+    OpExpectSlot,    // slot a of the last read holds a mark when b is 1, else not
+    OpExpectCounts,  // update candidates with 0, 1 and 2 successors equal a, b, c
+    OpExpectPending, // a mark of core a is pending when b is 1
+    OpRate           // record rate a percent on cores b to c
   } op_e;
 
   typedef struct {
@@ -1056,7 +1183,9 @@ module tb_hwc_env
     KnobTagMismatch,
     KnobReadErrors,
     KnobAwReady,
-    KnobBLatency
+    KnobBLatency,
+    KnobMarkEvery,
+    KnobMarkDirect
   } knob_e;
 
   step_t       script      [$];
@@ -1089,6 +1218,10 @@ module tb_hwc_env
       m_past_n[c]      = 0;
       m_first_valid[c] = 0;
       m_failed[c]      = 1'b0;
+      e_pend[c]        = 1'b0;
+      e_eligible[c]    = 0;
+      m_past_marked[c][0] = 1'b0;
+      m_past_marked[c][1] = 1'b0;
       src_q[c].delete();
     end
     m_line.delete();
@@ -1123,6 +1256,8 @@ module tb_hwc_env
         b_lat_min = int'(value);
         b_lat_max = int'(value);
       end
+      KnobMarkEvery:   mark_every = int'(value);
+      KnobMarkDirect:  mark_direct_pct = int'(value);
       default:         fail("unknown knob");
     endcase
   endfunction
@@ -1164,13 +1299,19 @@ module tb_hwc_env
   // Four records every cycle
   task automatic run_saturation(input u64 cycles, input int unsigned b_mean);
     u64          start;
+    u64          records_before;
+    u64          written_before;
+    u64          dropped_before;
     int unsigned closed_before;
     aw_ready_pct  = 50;
     w_ready_pct   = 85;
     b_lat_min     = b_mean / 2;
     b_lat_max     = b_mean + b_mean / 2;
-    start         = now;
-    closed_before = m_closed;
+    start          = now;
+    closed_before  = m_closed;
+    records_before = m_records;
+    written_before = e_written;
+    dropped_before = e_dropped;
     for (u64 i = 0; i < cycles; i++) begin
       for (int c = 0; c < NumCores; c++) begin
         rec_rate[c] = ((u64'(c / UpdLanes)) == (i % u64'(NumCores / UpdLanes))) ? 100 : 0;
@@ -1185,6 +1326,13 @@ module tb_hwc_env
     if (src_drops != 0) fail($sformatf("%0d records dropped at full FIFOs", src_drops));
     if ((m_closed - closed_before) * SlotsPerLine < (cycles * 4 * 95) / 100) begin
       fail("fewer than four records per cycle placed");
+    end
+    if (mark_every != 0) begin
+      $display("regions of %0d records: %0d records, %0d marks written, %0d dropped", mark_every,
+               m_records - records_before, e_written - written_before, e_dropped - dropped_before);
+      if ((m_records - records_before) < (cycles * 4 * 95) / 100) begin
+        fail("fewer than four records per cycle placed beside the marks");
+      end
     end
   endtask
 
@@ -1426,6 +1574,51 @@ module tb_hwc_env
           if (hist_busy[x.a] != x.b[0]) fail($sformatf("%s: hist_busy %b", x.what, hist_busy));
         end
         OpBudget:       run_budget(int'(x.a), int'(x.b));
+        OpPushTogether: begin
+          for (int n = 0; n < int'(x.a); n++) begin
+            rec_entry_t r;
+            r      = make_record(int'(x.b));
+            r.mark = (u64'(n + 1) == x.c);
+            src_q[x.b].push_back(r);
+          end
+          update_rec_outputs();
+          for (int n = 0; (n < 1000) && (src_q[x.b].size() != 0); n++) step(1);
+          if (src_q[x.b].size() != 0) fail($sformatf("records of core %0d not taken", x.b));
+          step(2);
+        end
+        OpMarkDirect: begin
+          if (src_q[x.a].size() != 0) fail($sformatf("%s: records left", x.what));
+          rec_mark[x.a] = 1'b1;
+          step(1);
+          rec_mark[x.a] = 1'b0;
+        end
+        OpExpectMarks: begin
+          if ((e_written != x.a) || (e_dropped != x.b)) begin
+            fail($sformatf("%s: %0d marks written, %0d dropped, expected %0d and %0d", x.what,
+                           e_written, e_dropped, x.a, x.b));
+          end
+        end
+        OpExpectSlot: begin
+          hist_line_t l;
+          l = hist_line_t'(h_log[last_serial].line);
+          if ((l.slot[x.a] == MarkSlot) != x.b[0]) begin
+            fail($sformatf("%s: slot %0d holds %h", x.what, x.a, l.slot[x.a]));
+          end
+        end
+        OpExpectCounts: begin
+          if ((upd_by_count[0] != x.a) || (upd_by_count[1] != x.b) || (upd_by_count[2] != x.c))
+          begin
+            fail($sformatf("%s: candidates by successor count %0d/%0d/%0d, expected %0d/%0d/%0d",
+                           x.what, upd_by_count[0], upd_by_count[1], upd_by_count[2], x.a, x.b,
+                           x.c));
+          end
+        end
+        OpRate: begin
+          for (int c = int'(x.b); c <= int'(x.c); c++) rec_rate[c] = int'(x.a);
+        end
+        OpExpectPending: begin
+          if (e_pend[x.a] != x.b[0]) fail($sformatf("%s: pending %b", x.what, e_pend[x.a]));
+        end
         default:        fail("unknown step");
       endcase
     end
@@ -1645,6 +1838,103 @@ module tb_hwc_env
     add(OpDrainAll);
   endfunction
 
+  // A mark after a record, a direct mark, a mark dropped by the next record,
+  // a mark in slot 11, and the successor counts of the candidates around them
+  function automatic void script_mark_place();
+    add(OpPushTogether, 3, 0, 3);
+    add(OpStep, 4);
+    add(OpExpectMarks, 1, 0, .what("mark after a record"));
+    add(OpPush, 2, 0);
+    read_expect(0, 0, HistOk, 0, 6, "open line with a mark");
+    add(OpExpectSlot, 2, 0, .what("record before the mark"));
+    add(OpExpectSlot, 3, 1, .what("mark"));
+    add(OpExpectSlot, 4, 0, .what("record after the mark"));
+
+    add(OpMarkDirect, 0);
+    add(OpStep, 4);
+    add(OpExpectMarks, 2, 0, .what("direct mark"));
+    read_expect(0, 0, HistOk, 0, 7, "open line with a direct mark");
+    add(OpExpectSlot, 6, 1, .what("direct mark"));
+
+    add(OpPushTogether, 2, 0, 1);
+    add(OpExpectMarks, 2, 1, .what("mark with the next record behind it"));
+    read_expect(0, 0, HistOk, 0, 9, "no mark between two records");
+    add(OpExpectSlot, 8, 0, .what("record after a dropped mark"));
+
+    add(OpPushTogether, 2, 0, 2);
+    add(OpStep, 4);
+    add(OpExpectMarks, 3, 1, .what("mark in slot 11"));
+    add(OpExpectSeq, 0, 1, .what("mark in slot 11 closes the line"));
+    add(OpWaitWritten);
+    read_expect(0, 0, HistOk, 1, 12, "written line ending in a mark");
+    add(OpExpectSlot, 11, 1, .what("slot 11"));
+    add(OpPush, 1, 0);
+    read_expect(0, 1, HistOk, 0, 1, "record after the closing mark");
+    add(OpExpectSlot, 0, 0, .what("slot 0 after the closing mark"));
+
+    // Records r0 r1 r2 M r3 r4 M r5 r6 r7 r8 M | r9 give the candidates of
+    // r0 (2 successors), r1 (1), r2 (0), r3 (1), r4 (0), r5 (2), r6 (2), r7 (1)
+    add(OpExpectCounts, 2, 3, 3, .what("successor counts"));
+    add(OpDrainAll);
+  endfunction
+
+  // Marks wait while the queue holds half its lines or more, and a record,
+  // an invalidate-all or a drain drops a pending mark
+  function automatic void script_mark_room();
+    add(OpKnob, KnobBHold, 1);
+    add(OpFill, Cfg.WriteQueueLines / 2 + 4, 1);
+    add(OpPushTogether, 2, 0, 2);
+    add(OpStep, 20);
+    add(OpExpectPending, 0, 1, .what("queue over half"));
+    add(OpExpectMarks, 0, 0, .what("queue over half"));
+    add(OpPush, 1, 0);
+    add(OpExpectMarks, 0, 1, .what("record after a waiting mark"));
+    add(OpExpectPending, 0, 0, .what("record after a waiting mark"));
+
+    add(OpPushTogether, 1, 0, 1);
+    add(OpStep, 5);
+    add(OpExpectPending, 0, 1, .what("before invalidate-all"));
+    add(OpInvAll);
+    add(OpExpectMarks, 0, 2, .what("invalidate-all"));
+
+    add(OpPushTogether, 3, 2, 3);
+    add(OpStep, 5);
+    add(OpExpectPending, 2, 1, .what("before drain"));
+    add(OpDrain, 2, 1);
+    add(OpStep, 2);
+    add(OpExpectMarks, 0, 3, .what("drain"));
+    add(OpDrain, 2, 0);
+
+    add(OpPushTogether, 2, 3, 2);
+    add(OpStep, 5);
+    add(OpExpectPending, 3, 1, .what("before the queue empties"));
+    add(OpKnob, KnobBHold, 0);
+    add(OpWaitWritten);
+    add(OpStep, 10);
+    add(OpExpectMarks, 1, 3, .what("after the queue emptied"));
+    add(OpExpectPending, 3, 0, .what("after the queue emptied"));
+    add(OpDrainAll);
+  endfunction
+
+  // Other cores offer records every cycle. Three of them leave a turn free,
+  // fifteen take every turn, so the mark waits until its core's next record.
+  function automatic void script_mark_turns();
+    add(OpRate, 100, 1, NumCores - 1);
+    add(OpStep, 20);
+    add(OpPushTogether, 2, 0, 2);
+    add(OpStep, 30);
+    if (NumCores > UpdLanes) begin
+      add(OpExpectPending, 0, 1, .what("every turn taken"));
+      add(OpExpectMarks, 0, 0, .what("every turn taken"));
+      add(OpPushTogether, 1, 0, 0);
+      add(OpExpectMarks, 0, 1, .what("next record"));
+    end else begin
+      add(OpExpectMarks, 1, 0, .what("a turn left free"));
+    end
+    add(OpRate, 0, 1, NumCores - 1);
+    add(OpDrainAll);
+  endfunction
+
   function automatic void script_drain_inv();
     // Drain closes partial line
     add(OpPush, 5, 1);
@@ -1814,6 +2104,21 @@ module tb_hwc_env
         add(OpDrainStarved, 240);
         add(OpDrainAll);
       end
+      "mark_place":             script_mark_place();
+      "mark_room":              script_mark_room();
+      "mark_turns":             script_mark_turns();
+      "random_marks": begin
+        add(OpRingLog2, 6);
+        add(OpKnob, KnobMarkEvery, 3);
+        add(OpKnob, KnobMarkDirect, 5);
+        add(OpRandom, 20000);
+        add(OpDrainAll);
+      end
+      "saturation_marks": begin
+        add(OpKnob, KnobMarkEvery, 2);
+        add(OpSaturate, 30000, 60);
+        add(OpDrainAll);
+      end
       "saturation_b120": begin
         add(OpSaturate, 30000, 120);
         add(OpDrainAll);
@@ -1836,6 +2141,7 @@ module tb_hwc_env
     rec_valid    = '0;
     rec          = '0;
     rec_idle     = '1;
+    rec_mark     = '0;
     wr_req_ready = 1'b0;
     wdata_ready  = 1'b0;
     wrsp_valid   = 1'b0;
@@ -1883,6 +2189,10 @@ module tb_hwc_env
     $display("cycles with a read in progress %0d, with the write queue full %0d", busy_cycles,
              queue_full_cycles);
     $display("records made %0d dropped at the FIFO %0d", src_made, src_drops);
+    $display("marks written %0d dropped %0d counted %0d", e_written, e_dropped, e_counted);
+    if (e_counted != e_dropped) begin
+      fail($sformatf("%0d mark drops counted, %0d expected", e_counted, e_dropped));
+    end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     passed = 1'b1;
     done_o = 1'b1;

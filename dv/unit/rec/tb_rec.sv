@@ -23,6 +23,7 @@ module tb_rec;
   logic        rec_valid;
   rec_entry_t  rec;
   logic        rec_ready;
+  logic        mark_direct;
   logic        idle;
   rec_cnt_t    cnt;
 
@@ -49,6 +50,7 @@ module tb_rec;
     .rec_valid_o (rec_valid),
     .rec_o       (rec),
     .rec_ready_i (rec_ready),
+    .mark_o      (mark_direct),
     .idle_o      (idle),
     .cnt_o       (cnt)
   );
@@ -65,12 +67,26 @@ module tb_rec;
   // A hint of cycle t counts for retires of t+1 on. Duplicates are checked
   // against the last four recorded lines before the FIFO-full check, and a full
   // FIFO drops and counts. The record is decided one cycle after its handshake,
-  // against the FIFO as it stands in that cycle.
+  // against the FIFO as it stands in that cycle. An end hint that returns the
+  // depth to zero in hinted mode ends a region, decided with the record of
+  // its own cycle. It marks the last recorded record, or goes to the
+  // combiner directly when no record is left in the FIFO, provided a record
+  // was recorded in hinted mode since the last return to zero.
   int unsigned model_depth;
+  bit          region_end;
+  bit          region_mark_ok;
+  bit          region_recorded;
+  int unsigned total_marks;
+  int unsigned seen_marks;
+  line_addr_t  mark_log         [$];
+
+  // Stands in the mark log for a mark sent without a record
+  localparam line_addr_t DirectMark = '0;
   rec_entry_t  model_fifo       [$];
   line_addr_t  model_recent     [$];
   logic        stage_valid;
   logic        stage_gated;
+  logic        stage_hinted;
   rec_entry_t  stage_entry;
   rec_cnt_t    expect_cnt;
   int unsigned total_records;
@@ -94,14 +110,21 @@ module tb_rec;
   always @(posedge clk) begin
     int unsigned count_before;
     logic        duplicate;
+    logic        popped;
+    logic        pushed;
+    logic        mark_fire;
+    logic        expect_direct;
     rec_cnt_t    next_cnt;
     cycle++;
     if (!rst_n) begin
       model_depth = 0;
       model_fifo.delete();
       model_recent.delete();
-      stage_valid = 1'b0;
-      expect_cnt  = '0;
+      stage_valid     = 1'b0;
+      expect_cnt      = '0;
+      region_end      = 1'b0;
+      region_mark_ok  = 1'b0;
+      region_recorded = 1'b0;
     end else begin
       // Outputs of this cycle
       if (cnt !== expect_cnt) begin
@@ -118,26 +141,35 @@ module tb_rec;
         fail($sformatf("idle %b, model FIFO %0d stage %b", idle, model_fifo.size(), stage_valid));
       end
       count_before = model_fifo.size();
+      popped       = 1'b0;
       if (rec_valid && (model_fifo.size() != 0)) begin
         if (rec !== model_fifo[0]) begin
           fail($sformatf(
-               "record %h/%h/%h, expected %h/%h/%h",
+               "record %h/%h/%h mark %b, expected %h/%h/%h mark %b",
                rec.addr,
                rec.asid,
                rec.vmid,
+               rec.mark,
                model_fifo[0].addr,
                model_fifo[0].asid,
-               model_fifo[0].vmid
+               model_fifo[0].vmid,
+               model_fifo[0].mark
                ));
         end
         if (rec_ready) begin
           void'(model_fifo.pop_front());
           total_popped++;
+          popped = 1'b1;
+          if (rec.mark) begin
+            seen_marks++;
+            mark_log.push_back(rec.addr);
+          end
         end
       end
 
       // Last cycle's record decided
       next_cnt = '0;
+      pushed   = 1'b0;
       if (stage_valid) begin
         if (stage_gated) begin
           next_cnt.gated = 1'b1;
@@ -158,6 +190,7 @@ module tb_rec;
           end else begin
             next_cnt.records = 1'b1;
             total_records++;
+            pushed = 1'b1;
             model_fifo.push_back(stage_entry);
             model_recent.push_back(stage_entry.addr);
             if (model_recent.size() > 4) begin
@@ -168,13 +201,35 @@ module tb_rec;
       end
       expect_cnt = next_cnt;
 
-      // Capture of this cycle's retire
+      // Region end
+      mark_fire = region_end && region_mark_ok && (region_recorded || (pushed && stage_hinted));
+      expect_direct = mark_fire && !pushed
+                   && ((count_before == 0) || ((count_before == 1) && popped));
+      if (mark_direct !== expect_direct) begin
+        fail($sformatf("mark_o %b, expected %b", mark_direct, expect_direct));
+      end
+      if (mark_direct) begin
+        seen_marks++;
+        mark_log.push_back(DirectMark);
+      end
+      if (mark_fire) begin
+        total_marks++;
+        if (!expect_direct) model_fifo[$].mark = 1'b1;
+      end
+      if (region_end) region_recorded = 1'b0;
+      else if (pushed && stage_hinted) region_recorded = 1'b1;
+
+      // Capture of this cycle's retire, reserved lines never
       stage_valid = retire.valid && port_ready && rec_active
-                 && ((mode == RecAlways) || (mode == RecHinted));
+                 && ((mode == RecAlways) || (mode == RecHinted))
+                 && (retire.addr != EmptySlot) && (retire.addr != MarkSlot);
       stage_gated = !((mode == RecAlways) || (model_depth != 0));
-      stage_entry = '{addr: retire.addr, asid: retire.asid, vmid: retire.vmid};
+      stage_hinted = (mode == RecHinted);
+      stage_entry = '{mark: 1'b0, addr: retire.addr, asid: retire.asid, vmid: retire.vmid};
 
       // Hint depth, every mode
+      region_end     = hint.valid && port_ready && hint.is_end && (model_depth == 1);
+      region_mark_ok = (mode == RecHinted) && rec_active;
       if (hint.valid && port_ready) begin
         if (hint.is_end) begin
           if (model_depth != 0) model_depth--;
@@ -247,9 +302,234 @@ module tb_rec;
     mark();
   endtask
 
+  // Marks seen since the log was cleared, each the address of the record that
+  // carried it or DirectMark
+  task automatic expect_marks(input string what, input line_addr_t expected[$]);
+    drain_fifo();
+    if (mark_log != expected) begin
+      fail($sformatf("%s: marks %p, expected %p", what, mark_log, expected));
+    end
+    mark_log.delete();
+  endtask
+
+  task automatic begin_hint();
+    drive(1'b0, '0, 1'b1, 1'b0);
+  endtask
+
+  task automatic end_hint();
+    drive(1'b0, '0, 1'b1, 1'b1);
+  endtask
+
+  task automatic retire_line(input int unsigned addr);
+    drive(1'b1, line_addr_t'(addr), 1'b0, 1'b0);
+  endtask
+
   // ==========================================================================
   // Tests
   // ==========================================================================
+
+  // The region's records wait in the FIFO, so the last one carries the mark
+  task automatic test_mark_tail();
+    mode      <= RecHinted;
+    rec_ready <= 1'b0;
+    mark_log.delete();
+    begin_hint();
+    retire_line(100);
+    retire_line(101);
+    retire_line(102);
+    idle_cycles(2);
+    end_hint();
+    idle_cycles(2);
+    expect_marks("end after the records, FIFO held", '{line_addr_t'(102)});
+
+    // Tail marked while the FIFO pops every cycle
+    rec_ready <= 1'b0;
+    begin_hint();
+    retire_line(110);
+    retire_line(111);
+    retire_line(112);
+    rec_ready <= 1'b1;
+    end_hint();
+    expect_marks("end while the FIFO empties", '{line_addr_t'(112)});
+  endtask
+
+  // The region's records have left, so the mark goes to the combiner alone
+  task automatic test_mark_direct();
+    mode      <= RecHinted;
+    rec_ready <= 1'b1;
+    mark_log.delete();
+    begin_hint();
+    retire_line(200);
+    retire_line(201);
+    idle_cycles(4);
+    end_hint();
+    expect_marks("end with the FIFO empty", '{DirectMark});
+
+    // Last record leaves in the cycle the end is decided
+    rec_ready <= 1'b0;
+    begin_hint();
+    retire_line(210);
+    rec_ready <= 1'b1;
+    end_hint();
+    expect_marks("end as the last record leaves", '{DirectMark});
+  endtask
+
+  // A retire in the end hint's cycle belongs to the region and carries the mark
+  task automatic test_mark_same_cycle();
+    mode      <= RecHinted;
+    rec_ready <= 1'b0;
+    mark_log.delete();
+    begin_hint();
+    retire_line(300);
+    drive(1'b1, line_addr_t'(301), 1'b1, 1'b1);
+    retire_line(302);
+    expect_marks("retire with the end, FIFO held", '{line_addr_t'(301)});
+    expect_delta("retire after the end is gated", 2, 1, 0, 0);
+
+    rec_ready <= 1'b1;
+    begin_hint();
+    drive(1'b1, line_addr_t'(310), 1'b1, 1'b1);
+    expect_marks("only retire with the end, FIFO popping", '{line_addr_t'(310)});
+
+    // A begin and a retire in one cycle: the retire is gated, no mark
+    drive(1'b1, line_addr_t'(320), 1'b1, 1'b0);
+    end_hint();
+    expect_marks("retire gated by the begin's cycle", '{});
+  endtask
+
+  // Only the outermost end marks
+  task automatic test_mark_nested();
+    mode      <= RecHinted;
+    rec_ready <= 1'b0;
+    mark_log.delete();
+    begin_hint();
+    retire_line(400);
+    begin_hint();
+    retire_line(401);
+    end_hint();
+    retire_line(402);
+    idle_cycles(2);
+    expect_marks("inner end", '{});
+    rec_ready <= 1'b0;
+    retire_line(403);
+    end_hint();
+    idle_cycles(2);
+    expect_marks("outer end", '{line_addr_t'(403)});
+
+    // Ends below zero mark nothing
+    end_hint();
+    end_hint();
+    expect_marks("ends at depth zero", '{});
+  endtask
+
+  // No record recorded since the depth left zero, no mark
+  task automatic test_mark_empty_region();
+    mode      <= RecHinted;
+    rec_ready <= 1'b1;
+    mark_log.delete();
+    retire_line(500);
+    begin_hint();
+    end_hint();
+    expect_marks("begin and end only", '{});
+
+    // Duplicates only
+    begin_hint();
+    retire_line(501);
+    end_hint();
+    begin_hint();
+    retire_line(501);
+    end_hint();
+    expect_marks("second region of a duplicate", '{DirectMark});
+
+    // Every retire dropped at a full FIFO, so the earlier region keeps the
+    // only mark
+    rec_ready <= 1'b0;
+    mode      <= RecAlways;
+    mark();
+    for (int i = 0; i < FifoDepth; i++) drive(1'b1, line_addr_t'(510 + i), 1'b0, 1'b0);
+    mode <= RecHinted;
+    begin_hint();
+    retire_line(530);
+    retire_line(531);
+    end_hint();
+    expect_marks("region dropped at a full FIFO", '{});
+    expect_delta("full FIFO", FifoDepth, 0, 0, 2);
+
+    // Recording disabled through the region
+    rec_active <= 1'b0;
+    begin_hint();
+    retire_line(540);
+    end_hint();
+    rec_active <= 1'b1;
+    expect_marks("inactive region", '{});
+  endtask
+
+  // Always mode writes no mark, and a mark already requested survives a change
+  task automatic test_mark_mode_change();
+    rec_ready <= 1'b0;
+    mark_log.delete();
+    mode <= RecAlways;
+    begin_hint();
+    retire_line(600);
+    end_hint();
+    expect_marks("always mode", '{});
+
+    // Hinted region finished in always mode
+    mode      <= RecHinted;
+    rec_ready <= 1'b0;
+    begin_hint();
+    retire_line(610);
+    mode <= RecAlways;
+    retire_line(611);
+    end_hint();
+    expect_marks("end in always mode", '{});
+
+    // Region recorded in always mode and ended in hinted mode: only records
+    // of hinted mode count
+    rec_ready <= 1'b0;
+    begin_hint();
+    retire_line(620);
+    mode <= RecHinted;
+    idle_cycles(1);
+    end_hint();
+    expect_marks("always records, hinted end", '{});
+    rec_ready <= 1'b0;
+    mode      <= RecAlways;
+    begin_hint();
+    retire_line(630);
+    mode <= RecHinted;
+    retire_line(631);
+    end_hint();
+    expect_marks("hinted record after the change", '{line_addr_t'(631)});
+
+    // A mark on a record in the FIFO stays through a change to always
+    rec_ready <= 1'b0;
+    begin_hint();
+    retire_line(640);
+    end_hint();
+    mode <= RecAlways;
+    retire_line(641);
+    expect_marks("mark kept across the change", '{line_addr_t'(640)});
+  endtask
+
+  // The two reserved line addresses are never recorded or counted
+  task automatic test_reserved_lines();
+    rec_ready <= 1'b1;
+    mode      <= RecAlways;
+    mark();
+    drive(1'b1, EmptySlot, 1'b0, 1'b0);
+    drive(1'b1, MarkSlot, 1'b0, 1'b0);
+    drive(1'b1, EmptySlot - 2, 1'b0, 1'b0);
+    expect_delta("reserved lines", 1, 0, 0, 0);
+    mode <= RecHinted;
+    drive(1'b1, EmptySlot, 1'b0, 1'b0);
+    expect_delta("reserved line at depth zero", 0, 0, 0, 0);
+    mark_log.delete();
+    begin_hint();
+    drive(1'b1, MarkSlot, 1'b0, 1'b0);
+    end_hint();
+    expect_marks("region of a reserved line", '{});
+  endtask
 
   task automatic test_mode_gating();
     rec_ready <= 1'b1;
@@ -416,6 +696,13 @@ module tb_rec;
       "duplicates":      test_duplicates();
       "fifo_full":       test_fifo_full();
       "inactive":        test_inactive();
+      "mark_tail":       test_mark_tail();
+      "mark_direct":     test_mark_direct();
+      "mark_same_cycle": test_mark_same_cycle();
+      "mark_nested":     test_mark_nested();
+      "mark_empty_region": test_mark_empty_region();
+      "mark_mode_change": test_mark_mode_change();
+      "reserved_lines":  test_reserved_lines();
       "random":          test_random();
       "random_seed_two": test_random();
       default:           $fatal(1, "unknown test %s", test_name);
@@ -426,8 +713,11 @@ module tb_rec;
       fail("counter totals differ from the model");
     end
     if (model_fifo.size() != 0) fail("records left in the FIFO");
-    $display("records %0d dropped %0d duplicates %0d gated %0d popped %0d", total_records,
-             total_dropped, total_duplicates, total_gated, total_popped);
+    if (total_marks != seen_marks) begin
+      fail($sformatf("%0d marks seen, %0d expected by the model", seen_marks, total_marks));
+    end
+    $display("records %0d dropped %0d duplicates %0d gated %0d popped %0d marks %0d",
+             total_records, total_dropped, total_duplicates, total_gated, total_popped, total_marks);
     if (total_records == 0 && test_name != "inactive") fail("no record was recorded");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     passed = 1'b1;
