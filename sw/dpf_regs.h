@@ -153,7 +153,8 @@ enum dpf_global_cnt {
   DPF_CNT_VICTIMS_WRITTEN = 5,
   DPF_CNT_VICTIMS_DROPPED = 6,
   DPF_CNT_STRAY_OR_ERROR  = 7,
-  DPF_GLOBAL_CNT_COUNT    = 8
+  DPF_CNT_MARKS_DROPPED   = 8,
+  DPF_GLOBAL_CNT_COUNT    = 9
 };
 
 /* ============================================================================

@@ -80,6 +80,7 @@ module tb_csr_env
   pfq_core_cnt_t [NumCores-1:0] pfq_core_cnt;
   pbuf_cnt_t     [NumCores-1:0] pbuf_cnt;
   ifl_cnt_t                     ifl_cnt;
+  hwc_cnt_t                     hwc_cnt;
   err_cnt_t                     pfq_err_cnt;
   err_cnt_t                     mif_err_cnt;
 
@@ -112,6 +113,7 @@ module tb_csr_env
     .pfq_core_cnt_i   (pfq_core_cnt),
     .pbuf_cnt_i       (pbuf_cnt),
     .ifl_cnt_i        (ifl_cnt),
+    .hwc_cnt_i        (hwc_cnt),
     .pfq_err_cnt_i    (pfq_err_cnt),
     .mif_err_cnt_i    (mif_err_cnt)
   );
@@ -222,6 +224,7 @@ module tb_csr_env
     pfq_core_cnt    = '0;
     pbuf_cnt        = '0;
     ifl_cnt         = '0;
+    hwc_cnt         = '0;
     pfq_err_cnt     = '0;
     mif_err_cnt     = '0;
   endtask
@@ -448,6 +451,7 @@ module tb_csr_env
     m.m_global_cnt[5] += 32'(ifl_cnt.victims_written);
     m.m_global_cnt[6] += 32'(ifl_cnt.victims_dropped);
     m.m_global_cnt[7] += 32'(pfq_err_cnt.stray) + 32'(mif_err_cnt.stray);
+    m.m_global_cnt[8] += 32'(hwc_cnt.marks_dropped);
     step();
   endtask
 
@@ -482,6 +486,7 @@ module tb_csr_env
     idx_cnt.upd_dropped = 3'(bounded(max_step, 7));
     idx_cnt.merges      = 2'(bounded(max_step, 3));
     ifl_cnt             = ifl_cnt_t'($bits(ifl_cnt_t)'($urandom));
+    hwc_cnt.marks_dropped = $bits(hwc_cnt.marks_dropped)'(bounded(max_step, MaxCores));
     pfq_err_cnt.stray   = 2'(bounded(max_step, 3));
     mif_err_cnt.stray   = 2'(bounded(max_step, 3));
     account_and_step();
@@ -495,6 +500,7 @@ module tb_csr_env
     pfq_core_cnt = '0;
     pbuf_cnt     = '0;
     ifl_cnt      = '0;
+    hwc_cnt      = '0;
     pfq_err_cnt  = '0;
     mif_err_cnt  = '0;
   endtask
@@ -1148,6 +1154,9 @@ module tb_csr_env
     end
     pfq_err_cnt.stray = 2'd3;
     mif_err_cnt.stray = 2'd3;
+
+    // Every core's pending mark dropped in one cycle
+    hwc_cnt.marks_dropped = $bits(hwc_cnt.marks_dropped)'(MaxCores);
     repeat (40 + unroll_guard) account_and_step();
     clear_events();
     step(3);

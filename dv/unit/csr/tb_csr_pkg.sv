@@ -7,7 +7,7 @@ package tb_csr_pkg;
   import dpf_pkg::*;
 
   localparam int CoreCnts = 20;
-  localparam int GlobalCnts = 8;
+  localparam int GlobalCnts = 9;
 
   localparam int OpInvAll = 1;
   localparam int OpFlushAsid = 2;
@@ -168,7 +168,7 @@ package tb_csr_pkg;
           'h000, 'h004, 'h008, 'h010, 'h014, 'h018, 'h020, 'h024, 'h030, 'h034, 'h038, 'h040,
           'h044, 'h048, 'h050, 'h054:
           kind = 1;
-          default: if (word >= 'h100 && word <= 'h11c) kind = 4;
+          default: if (word >= 'h100 && word <= 'h120) kind = 4;
         endcase
       end else if (word < 'h2000) begin
         core   = (word - 'h1000) / 'h100;
