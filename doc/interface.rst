@@ -326,15 +326,30 @@ in the first). Its layout is listed below.
    * - Bits
      - Field
    * - [40k+39:40k], k = 0 to 11
-     - Slot k, a line address. An empty slot holds all ones.
+     - Slot k, a line address, a region-end mark or empty.
    * - [511:480]
      - Tag, the low 32 bits of the line's sequence number.
+
+Two slot values are reserved and are never recorded as line addresses. They
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Meaning
+   * - 0xFF_FFFF_FFFF
+     - Empty slot.
+   * - 0xFF_FFFF_FFFE
+     - Region-end mark (section 5.1). The records before it and the records
+       after it belong to different hinted regions.
 
 Each core c records into its own ring of ``ring_lines[c]`` = 2^RING_SIZE lines
 at ``ring_base[c]``, which is 4 KB aligned. Line ``seq`` of core c is stored at
 ``ring_base[c] + (seq mod ring_lines[c]) * 64``. Records fill slots 0 to 11 in
-commit order. A line is written when its slot 11 is filled, or with empty
-slots when the core is drained.
+commit order, with a region-end mark taking the next slot like a record. A
+line is written when its slot 11 is filled, by a record or a mark, or with
+empty slots when the core is drained.
 
 4.2 Sequence numbers and pointers
 ---------------------------------
@@ -419,7 +434,89 @@ handshaked in cycle t affects retires from cycle t+1 on, so a hint and a
 retire in one cycle see the old depth. A record whose line address equals one
 of the last four recorded line addresses of the core is dropped as a
 duplicate. A record that finds the core's 8-entry record FIFO full is
-dropped. Each case is counted (section 9).
+dropped. Each case is counted (section 9). A retire of one of the two
+reserved line addresses of section 4.1 is not recorded and not counted, as
+if recording were off.
+
+In hinted mode an end hint that returns the hint depth of core c to zero
+ends a region, and the block requests a region-end mark for it when at
+least one record of core c was recorded in hinted mode since the depth last
+returned to zero. A retire in the end hint's own cycle belongs to the
+region, so its record comes before the mark. Only the outermost end of
+nested hints ends a region, and an end with no record since the begin
+requests no mark. The mode and ``rec_enable`` are taken in the end hint's
+cycle, so a region ended in always mode, or while recording is disabled or
+drained, requests no mark, and records of always mode do not count for it.
+A mark requested earlier is written or dropped by the rules below whatever
+the mode becomes.
+
+The mark is carried with the last record of the region in the record FIFO,
+or, when that record has already left the FIFO, it is handed to the
+combiner at once. It therefore stays behind every record of the region and
+ahead of every later record of the core. In the combiner the mark waits,
+pending, for a turn of the record selector that no record takes: it is
+placed in a cycle in which fewer than four records are offered for
+placement, its core offers none, and fewer than half the write queue's
+lines (56 of 112) wait for their B response. Pending marks of several cores
+take the free turns in the selector's round-robin order. A pending mark is
+dropped and counted in MARKS_DROPPED when its core's next record is placed
+first, and when it is pending or requested while a drain of its core or an
+invalidate-all is in progress. A dropped mark changes nothing else.
+
+A mark is not a record. It has no pointer, forms no index update, does not
+enter the duplicate filter and is not counted in RECORDS. It takes the next
+slot of its core's open line, and a mark in slot 11 completes the line,
+which is then written like any other. An index update carries only the
+successors recorded before the next written mark, with the successor count
+(0, 1 or 2) saying how many. The successor fields beyond the count are
+zero. Reads answer lines holding marks like any other (section 5.4).
+
+At four records per cycle each region of n records adds one mark, so the
+slots and W beats per cycle rise by (n+1)/n, as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Records per region
+     - Marks per cycle
+     - Slots per cycle
+     - W beats per cycle
+   * - 2
+     - 2.00
+     - 6.00
+     - 1.00
+   * - 3
+     - 1.33
+     - 5.33
+     - 0.89
+   * - 4
+     - 1.00
+     - 5.00
+     - 0.83
+   * - 6
+     - 0.67
+     - 4.67
+     - 0.78
+   * - 12
+     - 0.33
+     - 4.33
+     - 0.72
+   * - No marks
+     - 0
+     - 4.00
+     - 0.67
+
+The selector's four turns per cycle are all wanted at a sustained four
+records per cycle, so there marks are written only in cycles in which fewer
+than four records happen to be offered, and the rest are dropped and
+counted. Records are never delayed or dropped by a mark. At r records per
+cycle, marks of n-record regions need r/n of the 4 - r free turns, which
+holds while r is at most 4n/(n+1) (2.67 for n = 2, 3.2 for n = 4). The W
+channel's one beat per cycle is reached only with two-record regions at
+four records per cycle, where the turns already limit the marks. Whenever
+W backpressure or B latency lets the write queue reach half its lines,
+marks are dropped until it falls below, so the queue room that records need
+is never taken by marks.
 
 Records enter the history line of their core in FIFO order, up to four
 records per cycle over all cores. For record n of a core, the block forms an
@@ -762,7 +859,7 @@ applies.
      - Stale, without an AXI read
    * - ``seq = current_seq``
      - The open line, partial: its filled slots (0 to 11) followed by empty
-       slots
+       slots. A placed mark counts as a filled slot.
    * - The line is complete and its write has not received its B response
      - The complete line, without an AXI read
    * - Otherwise
@@ -771,7 +868,11 @@ applies.
        carries SLVERR or DECERR.
 
 The stream applies the tag check of section 4.2 to every complete line, and
-it handles each answer as section 5.2.1 states.
+it handles each answer as section 5.2.1 states. A mark is carried in every
+answer like a line address, from the open line, the closed line, the write
+queue and memory alike, and a line that holds a mark follows the window and
+tag checks of any line, so a wrap or a failed write makes it stale the same
+way.
 
 6 Home node contract
 ====================
@@ -915,7 +1016,21 @@ meet on one address or resource.
    * - Drain and record of the same core
      - Records retired after the drain command are not recorded.
    * - Hint and retire in one cycle
-     - The retire sees the depth before the hint.
+     - The retire sees the depth before the hint. When the hint is the end
+       of a region, the retire's record comes before the region-end mark.
+   * - Region-end mark and the next record of the core
+     - The mark is placed first if it gets a free turn in an earlier cycle.
+       It is dropped and counted when the record is placed first, so the
+       mark is never placed after a later record (section 5.1).
+   * - Region-end mark and a drain or invalidate-all of its core
+     - The pending mark is dropped and counted. A drained line is padded
+       with empty slots only.
+   * - Region-end mark and a full or half-full write queue
+     - The mark waits while half the queue's lines or more wait for their B
+       response, and is dropped if its core's next record comes first.
+   * - Region-end mark and a flush
+     - A flush does not touch the history, so the mark is written or dropped
+       as without it.
    * - AXI read and write to one 64-byte granule
      - The later one waits for the write's B response.
    * - Maintenance command while another runs
@@ -1111,6 +1226,9 @@ The global counters are listed below.
    * - 0x11C
      - STRAY_OR_ERROR
      - Stray LLC or AXI responses and AXI error responses
+   * - 0x120
+     - MARKS_DROPPED
+     - Region-end marks dropped (section 5.1)
 
 9.2 Per-core registers
 ----------------------

@@ -217,6 +217,15 @@ fixed.
 
    * - Area
      - Weakness
+   * - Region-end marks
+     - The combiner writes marks and sends index updates with a successor
+       count of 0, 1 or 2 (interface specification, section 5.1), but the
+       index array still stores a count of 2 for every update, and the stream
+       engine does not yet stop at a mark. The top-level reference model
+       does not model marks, and no top-level test enables them. In the
+       combiner's unit testbench the cycle in which each mark is placed is
+       taken from the design and every rule around it is checked, so the
+       order among several pending marks is not predicted independently.
    * - Port budgets
      - The maximum input and output delays of ``syn/dpf.sdc`` each take a
        fifth of the cycle at every unit boundary, so a path between units is
