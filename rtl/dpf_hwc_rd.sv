@@ -53,7 +53,8 @@ module dpf_hwc_rd
   localparam int unsigned ReadTagsMax = 2 ** $bits(mif_tag_t);
   localparam int unsigned ReadTags = (HistReadIds + 4 < ReadTagsMax) ? HistReadIds + 4 : ReadTagsMax;
   localparam int unsigned ReadTagWidth = $clog2(ReadTags);
-  localparam int unsigned AnswerDepth = 4;
+  // The answer pointers wrap, so the depth is a power of two of at least 2
+  localparam int unsigned AnswerDepth = Cfg.HistAnswerDepth;
   localparam int unsigned AnswerPtrWidth = $clog2(AnswerDepth);
   localparam int unsigned AnswerCntWidth = $clog2(AnswerDepth + 1);
   localparam int unsigned RingIndexWidth = RingLog2Max;
@@ -593,6 +594,9 @@ module dpf_hwc_rd
   a_rd_single: assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_done && to_memory |-> !rd_valid_q || rd_req_ready_i)
     else $error("dpf_hwc_rd: read request overwritten");
+  a_answer_depth: assert property (@(posedge clk_i)
+    (AnswerDepth >= 2) && ((AnswerDepth & (AnswerDepth - 1)) == 0))
+    else $error("dpf_hwc_rd: answer depth must be a power of two of at least 2");
 `endif
 
   // verilog_format: on

@@ -89,6 +89,7 @@ package dpf_pkg;
     int unsigned LlcCredits;
     int unsigned RecFifoDepth;
     int unsigned WriteQueueLines;
+    int unsigned HistAnswerDepth;
     int unsigned StreamQueueDepth;
     int unsigned UpdQueueDepth;
     int unsigned IflEntries;
@@ -110,6 +111,7 @@ package dpf_pkg;
     LlcCredits:       64,
     RecFifoDepth:     8,
     WriteQueueLines:  112,
+    HistAnswerDepth:  4,
     StreamQueueDepth: 36,
     UpdQueueDepth:    16,
     IflEntries:       8,
@@ -132,6 +134,7 @@ package dpf_pkg;
     LlcCredits:       64,
     RecFifoDepth:     8,
     WriteQueueLines:  112,
+    HistAnswerDepth:  4,
     StreamQueueDepth: 36,
     UpdQueueDepth:    16,
     IflEntries:       8,
@@ -154,6 +157,7 @@ package dpf_pkg;
     LlcCredits:       64,
     RecFifoDepth:     8,
     WriteQueueLines:  112,
+    HistAnswerDepth:  4,
     StreamQueueDepth: 36,
     UpdQueueDepth:    16,
     IflEntries:       8,
@@ -176,6 +180,7 @@ package dpf_pkg;
     LlcCredits:       64,
     RecFifoDepth:     8,
     WriteQueueLines:  112,
+    HistAnswerDepth:  4,
     StreamQueueDepth: 36,
     UpdQueueDepth:    16,
     IflEntries:       8,
