@@ -122,6 +122,7 @@ module dpf_rec
 
   always_ff @(posedge clk_i) begin
     if (retire_fire) begin
+      stage_entry_q.mark <= 1'b0;
       stage_entry_q.addr <= retire_i.addr;
       stage_entry_q.asid <= retire_i.asid;
       stage_entry_q.vmid <= retire_i.vmid;
