@@ -221,7 +221,9 @@ fixed.
      - The combiner writes marks and sends index updates with a successor
        count of 0, 1 or 2 (interface specification, section 5.1), but the
        index array still stores a count of 2 for every update, and the stream
-       engine does not yet stop at a mark. The top-level reference model
+       engine does not yet stop at a mark. Until it does, a stream that reads
+       a mark prefetches line 0xFF_FFFF_FFFE, and top-b1/e2e_chain fails for
+       that reason. The top-level reference model
        does not model marks, and no top-level test enables them. In the
        combiner's unit testbench the cycle in which each mark is placed is
        taken from the design and every rule around it is checked, so the
