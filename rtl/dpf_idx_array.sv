@@ -93,7 +93,8 @@ module dpf_idx_array
   // ==========================================================================
 
   function automatic idx_entry_t update_entry(line_addr_t addr, asid_t asid, vmid_t vmid,
-                                              hist_ptr_t ptr, line_addr_t succ0, line_addr_t succ1);
+                                              hist_ptr_t ptr, logic [SuccCountWidth-1:0] succ_count,
+                                              line_addr_t succ0, line_addr_t succ1);
     idx_entry_t entry;
     entry.valid      = 1'b1;
     entry.dirty      = 1'b1;
@@ -101,7 +102,7 @@ module dpf_idx_array
     entry.asid       = asid;
     entry.vmid       = vmid;
     entry.ptr        = ptr;
-    entry.succ_count = SuccCountWidth'(2);
+    entry.succ_count = succ_count;
     entry.succ0      = succ0;
     entry.succ1      = succ1;
     return entry;
@@ -233,6 +234,7 @@ module dpf_idx_array
       upd_first_i.asid,
       upd_first_i.vmid,
       upd_first_i.ptr,
+      upd_first_i.succ_count,
       upd_first_i.succ0,
       upd_first_i.succ1
     );
@@ -241,6 +243,7 @@ module dpf_idx_array
       upd_second_i.asid,
       upd_second_i.vmid,
       upd_second_i.ptr,
+      upd_second_i.succ_count,
       upd_second_i.succ0,
       upd_second_i.succ1
     );
@@ -254,6 +257,7 @@ module dpf_idx_array
         upd_first_i.asid,
         upd_first_i.vmid,
         upd_first_i.ptr,
+        upd_first_i.succ_count,
         upd_first_i.succ0,
         upd_first_i.succ1
       );

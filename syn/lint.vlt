@@ -18,8 +18,3 @@ lint_off -rule SYNCASYNCNET -file "*dpf_sync_reset.sv"
 
 // The flop limit is read only where the macro wrappers are built
 lint_off -rule UNUSEDPARAM -file "*dpf_ram_pkg.sv" -match "*FlopMaxBits*"
-
-// The index array stores two successors for every update until it takes the
-// successor count that the combiner now sends
-lint_off -rule UNUSEDSIGNAL -file "*dpf_idx_array.sv" -match "*upd_first_i*[81:80]*"
-lint_off -rule UNUSEDSIGNAL -file "*dpf_idx_array.sv" -match "*upd_second_i*[81:80]*"
