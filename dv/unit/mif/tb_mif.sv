@@ -637,7 +637,8 @@ module tb_mif;
   endtask
 
   task automatic drain(string what);
-    int guard;
+    int          guard;
+    int unsigned stray_pct;
     guard = 0;
     while ((reqs.size() != 0) || (issue_left != 0) || (exp_err.size() != 0)
            || (script[0].size() != 0) || (script[1].size() != 0)) begin
@@ -646,11 +647,17 @@ module tb_mif;
       if (guard > 100000)
         $fatal(1, "%s: traffic did not drain, %0d requests open", what, reqs.size());
     end
+
+    // A stray sent in the last cycles before the check is counted only after
+    // it, so injection pauses while the counts settle.
+    stray_pct       = u_mem.stray_pct;
+    u_mem.stray_pct = 0;
     wait_cycles(20);
     if (exp_err.size() != 0)
       $fatal(1, "%s: %0d expected errors not reported", what, exp_err.size());
     if (strays_seen != u_mem.strays_injected)
       $fatal(1, "%s: %0d strays counted, %0d injected", what, strays_seen, u_mem.strays_injected);
+    u_mem.stray_pct = stray_pct;
   endtask
 
   task automatic set_random_channel(int unsigned ready_lo, int unsigned lat_hi);
@@ -850,7 +857,7 @@ module tb_mif;
         end
         if (errors_seen < 100) $fatal(1, "errors: only %0d errors reported", errors_seen);
       end
-      "stray": begin
+      "stray", "stray_seed_hazel": begin
         u_mem.stray_pct = 3;
         test_random(2000, 60, 20);
         if (u_mem.strays_injected < 20)
