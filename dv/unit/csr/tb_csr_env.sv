@@ -54,7 +54,11 @@ module tb_csr_env
 
   bit                           active;
   logic                         clk;
-  logic                         rst_ni;
+
+  // Reset falls at time 0, so that the asynchronous reset reaches every flop
+  // before the first edge. A reset that starts low has no falling edge, and
+  // the simulator would reset the flops only at that edge.
+  logic                         rst_ni = 1'b1;
 
   apb_req_t                     apb_req;
   apb_rsp_t                     apb_rsp;
@@ -1479,23 +1483,25 @@ module tb_csr_env
 
   task automatic run_test(string name);
     case (name)
-      "reset_values": test_reset_values();
-      "rw_regs":      test_rw_regs();
-      "pstrb":        test_pstrb();
-      "unmapped":     test_unmapped();
-      "inv_all":      test_inv_all();
-      "reject":       test_reject();
-      "flush":        test_flush();
-      "drain":        test_drain();
-      "ring_hold":    test_ring_hold();
-      "errors":       test_errors();
-      "counters":     test_counters();
-      "ring_reset":   test_ring_reset();
-      "reset_midway": test_reset_midway();
-      "thr_pinned":   test_thr_pinned();
-      "thr_adaptive": test_thr_adaptive();
-      "same_cycle":   test_same_cycle();
-      default:        m.fail($sformatf("unknown test %s", name));
+      "reset_values":             test_reset_values();
+      "reset_values_seed_maple":  test_reset_values();
+      "reset_values_seed_linden": test_reset_values();
+      "rw_regs":                  test_rw_regs();
+      "pstrb":                    test_pstrb();
+      "unmapped":                 test_unmapped();
+      "inv_all":                  test_inv_all();
+      "reject":                   test_reject();
+      "flush":                    test_flush();
+      "drain":                    test_drain();
+      "ring_hold":                test_ring_hold();
+      "errors":                   test_errors();
+      "counters":                 test_counters();
+      "ring_reset":               test_ring_reset();
+      "reset_midway":             test_reset_midway();
+      "thr_pinned":               test_thr_pinned();
+      "thr_adaptive":             test_thr_adaptive();
+      "same_cycle":               test_same_cycle();
+      default:                    m.fail($sformatf("unknown test %s", name));
     endcase
   endtask
 
