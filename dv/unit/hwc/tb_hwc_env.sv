@@ -27,7 +27,11 @@ module tb_hwc_env
   typedef longint unsigned u64;
 
   logic                       clk;
-  logic                       rst_n;
+
+  // Reset falls at time 0, so that the asynchronous reset reaches every flop
+  // before the first edge. A reset that starts low has no falling edge, and
+  // the simulator would reset the flops only at that edge.
+  logic                       rst_n = 1'b1;
   csr_cfg_t                   cfg;
   maint_t                     maint;
   logic        [NumCores-1:0] rec_valid;
@@ -1784,10 +1788,12 @@ module tb_hwc_env
     script.delete();
     case (name)
       "open_line_read":         script_open_line_read();
+      "open_line_seed_rowan":   script_open_line_read();
       "queue_read":             script_queue_read();
       "release_same_cycle":     script_release_same_cycle();
       "stale_wrap":             script_stale_wrap();
       "window_tag":             script_window_tag();
+      "window_tag_seed_aspen":  script_window_tag();
       "bursts":                 script_bursts();
       "torn_read":              script_torn_read();
       "drain_inv":              script_drain_inv();
