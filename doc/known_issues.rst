@@ -457,25 +457,34 @@ fixed.
      - The flush tests do not check FILLS_DROPPED for bucket fills requested
        while a table walk runs.
    * - Seed sweep
-     - New seeds with a new random initial state each were run before the
-       release on the unit testbenches of ``dpf_pbuf`` (310 runs), ``dpf_str``
-       (71), ``dpf_pfq`` (29) and ``dpf_idx`` (2), and in 36 top-level runs of
-       build 1 and one of build 0, with no scoreboard error, hang or
-       assertion after the first clock edge. Seven of the top-level runs
-       stopped at that edge (next row). The units ``dpf_hwc``,
-       ``dpf_ifl``, ``dpf_mif``, ``dpf_csr``, ``dpf_rec`` and ``dpf_thr``
-       and top-level builds 2 and 3 were not swept. The test lists pass no
-       ``+verilator+seed``, so every listed run starts from the same drawn
-       initial state, and only the two smoke tests draw another one.
+     - New stimulus seeds, each run from a new drawn initial state on the
+       binaries of ``make unit-<name>`` and ``make top-b<build>`` outside make,
+       found no fault in the RTL on the unit testbenches of ``dpf_pbuf`` (310
+       runs), ``dpf_csr`` (208), ``dpf_mif`` (200), ``dpf_hwc`` (192),
+       ``dpf_rec`` (90), ``dpf_ifl`` (88), ``dpf_thr`` (75), ``dpf_str`` (71),
+       ``dpf_pfq`` (29) and ``dpf_idx`` (2), and on top-level builds 1 (36
+       runs), 2 (27), 3 (27) and 0 (1). Besides the first-edge failures of the
+       next row, a stray that unit/mif/stray sent in the last cycle before its
+       count check was counted after it (7 of 40 seeds before the change), so
+       the testbench now pauses injection before that check. Failing seeds of
+       ``dpf_csr``, ``dpf_hwc`` and ``dpf_mif`` stay in their test lists as
+       named entries, and the other listed tests pass no ``+verilator+seed``,
+       so they start from one drawn state.
    * - First clock edge
-     - When the reset synchronizer's output starts low, the reset at time
-       zero gives the flops behind it no falling edge, so Verilator resets
-       them only at the first clock edge, where 11 of 16 drawn initial
-       states failed ``a_quiet_in_reset`` of ``dpf_top`` or an address
-       check of ``dpf_ram_1r1w``. The top-level testbench now holds
-       assertions off until that edge has passed. Silicon holds those flops
-       in reset from time zero. The unit testbenches were not checked for
-       the same effect.
+     - A reset that starts low gives the flops behind it no falling edge at
+       time zero, so Verilator resets them only at the first clock edge, where
+       11 of 16 drawn states failed at the top level (behind the reset
+       synchronizer), 27 of 104 sweep runs of ``dpf_csr`` (``port_ready`` high
+       in reset) and 23 of 96 of ``dpf_hwc`` (address checks of the write queue
+       RAM). The top-level testbench holds assertions off until that edge has
+       passed, and the ``dpf_csr`` and ``dpf_hwc`` testbenches now start their
+       reset high and drop it at time zero (104 and 96 new runs passed). On a
+       copy with the reset held low from time zero, the testbenches of
+       ``dpf_rec``, ``dpf_thr``, ``dpf_ifl``, ``dpf_mif``, ``dpf_pfq``,
+       ``dpf_pbuf``, ``dpf_str`` and ``dpf_idx`` (its directed tests) passed
+       402 runs with new drawn states, and the other 3 were
+       unit/pfq/p13_wait_lookup failing as listed. The idx_one testbench was
+       not run so, and the RAM testbench has no reset.
    * - Head drop in the allocation cycle
      - ``dpf_str`` settles a stream head that the arbiter drops in its own
        allocation cycle, but the arbiter reports head drops a cycle later,
