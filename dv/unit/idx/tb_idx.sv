@@ -434,8 +434,9 @@ module tb_idx #(
     cand.ptr.core = core_id_t'(core);
     cand.ptr.seq  = {16'($urandom), 32'($urandom)};
     cand.ptr.slot = slot_t'($urandom % SlotsPerLine);
-    cand.succ0    = {8'($urandom), 32'($urandom)};
-    cand.succ1    = {8'($urandom), 32'($urandom)};
+    cand.succ_count = 2'($urandom % 3);
+    cand.succ0      = (cand.succ_count > 0) ? {8'($urandom), 32'($urandom)} : '0;
+    cand.succ1      = (cand.succ_count > 1) ? {8'($urandom), 32'($urandom)} : '0;
     return cand;
   endfunction
 

@@ -99,7 +99,7 @@ package tb_idx_model_pkg;
       entry.asid       = cand.asid;
       entry.vmid       = cand.vmid;
       entry.ptr        = cand.ptr;
-      entry.succ_count = 2;
+      entry.succ_count = cand.succ_count;
       entry.succ0      = cand.succ0;
       entry.succ1      = cand.succ1;
       set              = set_of(cand.addr);

@@ -137,7 +137,7 @@ task automatic test_refresh();
   end else begin
     if (trig_log[idx].entry.ptr != second.ptr || trig_log[idx].entry.asid != 16'd6 ||
         trig_log[idx].entry.succ0 != second.succ0 || trig_log[idx].entry.succ1 != second.succ1 ||
-        !trig_log[idx].entry.dirty || trig_log[idx].entry.succ_count != 2'd2) begin
+        !trig_log[idx].entry.dirty || trig_log[idx].entry.succ_count != second.succ_count) begin
       fail("refresh did not replace pointer, successors and ASID");
     end
   end
