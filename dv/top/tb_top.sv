@@ -1899,24 +1899,6 @@ module tb_top
   // ==========================================================================
 
   // Common start of every test
-  function automatic string requested_test();
-    string name;
-    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
-    return name;
-  endfunction
-
-  // Every test process registers its name at time zero, before the reset ends
-  bit test_names[string];
-
-  function automatic bit test_selected(string name);
-    if (test_names.exists(name)) $fatal(1, $sformatf("test %s defined twice", name));
-    test_names[name] = 1'b1;
-    return requested_test() == name;
-  endfunction
-
-  bit test_started = 1'b0;
-  bit test_ended = 1'b0;
-
   task automatic start_test();
     int unsigned seed;
     rst_ni     = 1'b0;
@@ -1925,7 +1907,7 @@ module tb_top
     hint_req   = '0;
     apb_req    = '0;
     stray_rsp  = '0;
-    test_name  = requested_test();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if ($value$plusargs("max_cycles=%d", watchdog_limit));
@@ -1938,430 +1920,98 @@ module tb_top
     wait_ready_after_reset();
   endtask
 
-  // Common start and end, around the process of the requested test
+  // Lookahead curve on the L1-miss range scan, one test per pinned value
+  task automatic run_curve_point(input int unsigned lookahead);
+    scan_lookahead = lookahead;
+    test_accept_scan();
+  endtask
+
+  // Test dispatch
+  // Each test runs in a fork of its own, which Verilator compiles to a function of its own.
+  // Called directly, every test task is inlined into this one process, and the C++ compile of
+  // that single function then dominates the build.
+  task automatic run_test(input string name, output bit known);
+    known = 1'b1;
+    case (name)
+      "smoke":                 fork test_smoke(); join
+      "e2e_chain":             fork test_e2e_chain(); join
+      "random":                fork test_random(); join
+      "reset_mid":             fork test_reset_mid(); join
+      "r2_upgrade":            fork test_r2_upgrade(); join
+      "r5_latency":            fork test_r5_latency(); join
+      "r6_chain40":            fork test_r6_chain40(); join
+      "hist_starved":          fork test_hist_starved(); join
+      "r8_flush":              fork test_r8_flush(); join
+      "r9_stale_tag":          fork test_r9_stale_tag(); join
+      "snoop_race":            fork test_snoop_fill_race(); join
+      "ring_wrap":             fork test_ring_wrap(); join
+      "combiner_head":         fork test_combiner_head(); join
+      "errors":                fork test_errors(); join
+      "accept_scan":           fork test_accept_scan(); join
+      "accept_scan_unfiltered": begin
+        l1_filter = 1'b0;
+        fork test_accept_scan(); join
+      end
+      "accept_mixed":          fork test_accept_mixed(); join
+      "saturation":            fork test_sat_recurring(4000, 256, 1500); join
+      "saturation_short":      fork test_sat_recurring(1000, 128, 1000); join
+      "saturation_overload":   fork test_sat_overload(2000); join
+      "v1_open_line":          fork test_v1_open_line(); join
+      "v2_realloc":            fork test_v2_realloc(1'b0, 1'b0); join
+      "v2_realloc_stale":      fork test_v2_realloc(1'b1, 1'b0); join
+      "v2_realloc_held":       fork test_v2_realloc(1'b0, 1'b1); join
+      "v2_drain_move":         fork test_v2_drain_move(); join
+      "flush_asid":            fork test_flush_active(OpFlushAsid, 16'h0007, 16'h0000); join
+      "flush_vmid":            fork test_flush_active(OpFlushVmid, 16'h0000, 16'h0005); join
+      "flush_both":            fork test_flush_active(OpFlushBoth, 16'h0007, 16'h0005); join
+      "flush_fill":            fork test_flush_fill(); join
+      "drain_resize":          fork test_drain_resize(); join
+      "invall_traffic":        fork test_invall_traffic(); join
+      "reset_ports":           fork test_reset_ports(); join
+      "fill_lookup":           fork test_fill_lookup(); join
+      "fill_snoop":            fork test_fill_snoop(); join
+      "lookup_snoop":          fork test_lookup_snoop(); join
+      "inflight_full":         fork test_inflight_full(); join
+      "spec_registers":        fork test_spec_registers(); join
+      "spec_err_fill":         fork test_spec_err_fill(); join
+      "spec_err_victim":       fork test_spec_err_victim(); join
+      "spec_err_walk":         fork test_spec_err_walk(1'b0); join
+      "spec_wrap_stale":       fork test_spec_wrap(1'b0); join
+      "spec_wrap_torn":        fork test_spec_wrap(1'b1); join
+      "spec_poison":           fork test_spec_poison(); join
+      "spec_reset_noinit":     fork test_spec_reset_noinit(); join
+      "spec_dedup":            fork test_spec_dedup(); join
+      "spec_hint_retire":      fork test_spec_hint_retire(); join
+      "spec_throttle":         fork test_spec_throttle(); join
+      "spec_combiner_queued":  fork test_spec_combiner_queued(); join
+      "spec_ring_hold":        fork test_spec_ring_hold(); join
+      "spec_snoop_mask":       fork test_spec_snoop_mask(); join
+      "spec_planted":          fork test_spec_planted(); join
+      "spec_err_walk_write":   fork test_spec_err_walk(1'b1); join
+      "reset_hold_outputs":    fork test_reset_hold_outputs(); join
+      "kill_threshold":        fork test_kill_threshold(); join
+      "sample_range":          fork test_sample_range(); join
+      "successors_at_once":    fork test_successors_at_once(); join
+      "record_overflow":       fork test_record_overflow(); join
+      "drain_boundary":        fork test_drain_boundary(); join
+      "first_successor_pair":  fork test_first_successor_pair(); join
+      "scan_la1":              fork run_curve_point(1); join
+      "scan_la2":              fork run_curve_point(2); join
+      "scan_la4":              fork run_curve_point(4); join
+      "scan_la6":              fork run_curve_point(6); join
+      "scan_la8":              fork run_curve_point(8); join
+      "scan_la12":             fork run_curve_point(12); join
+      "scan_la16":             fork run_curve_point(16); join
+      default:                 known = 1'b0;
+    endcase
+  endtask
+
   initial begin
+    bit known;
     start_test();
-    test_started = 1'b1;
-    if (!test_names.exists(test_name)) begin
-      tb_error($sformatf("unknown test %s", test_name));
-      test_ended = 1'b1;
-    end
-    wait (test_ended);
+    run_test(test_name, known);
+    if (!known) tb_error($sformatf("unknown test %s", test_name));
     finish_test();
   end
-
-  // One process per test
-  // Each process is compiled into one C++ function with its tasks inlined, and a single
-  // dispatch process made one function of every test that dominated the C++ build.
-  initial
-    if (test_selected("smoke")) begin
-      wait (test_started);
-      test_smoke();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("e2e_chain")) begin
-      wait (test_started);
-      test_e2e_chain();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("random")) begin
-      wait (test_started);
-      test_random();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("reset_mid")) begin
-      wait (test_started);
-      test_reset_mid();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("r2_upgrade")) begin
-      wait (test_started);
-      test_r2_upgrade();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("r5_latency")) begin
-      wait (test_started);
-      test_r5_latency();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("r6_chain40")) begin
-      wait (test_started);
-      test_r6_chain40();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("hist_starved")) begin
-      wait (test_started);
-      test_hist_starved();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("r8_flush")) begin
-      wait (test_started);
-      test_r8_flush();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("r9_stale_tag")) begin
-      wait (test_started);
-      test_r9_stale_tag();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("snoop_race")) begin
-      wait (test_started);
-      test_snoop_fill_race();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("ring_wrap")) begin
-      wait (test_started);
-      test_ring_wrap();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("combiner_head")) begin
-      wait (test_started);
-      test_combiner_head();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("errors")) begin
-      wait (test_started);
-      test_errors();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("accept_scan")) begin
-      wait (test_started);
-      test_accept_scan();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("accept_mixed")) begin
-      wait (test_started);
-      test_accept_mixed();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("saturation")) begin
-      wait (test_started);
-      test_sat_recurring(4000, 256, 1500);
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("saturation_short")) begin
-      wait (test_started);
-      test_sat_recurring(1000, 128, 1000);
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("saturation_overload")) begin
-      wait (test_started);
-      test_sat_overload(2000);
-      test_ended = 1'b1;
-    end
-
-  // History supply tests
-  initial
-    if (test_selected("v1_open_line")) begin
-      wait (test_started);
-      test_v1_open_line();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("v2_realloc")) begin
-      wait (test_started);
-      test_v2_realloc(1'b0, 1'b0);
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("v2_realloc_stale")) begin
-      wait (test_started);
-      test_v2_realloc(1'b1, 1'b0);
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("v2_realloc_held")) begin
-      wait (test_started);
-      test_v2_realloc(1'b0, 1'b1);
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("v2_drain_move")) begin
-      wait (test_started);
-      test_v2_drain_move();
-      test_ended = 1'b1;
-    end
-
-  // Maintenance tests
-  initial
-    if (test_selected("flush_asid")) begin
-      wait (test_started);
-      test_flush_active(OpFlushAsid, 16'h0007, 16'h0000);
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("flush_vmid")) begin
-      wait (test_started);
-      test_flush_active(OpFlushVmid, 16'h0000, 16'h0005);
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("flush_both")) begin
-      wait (test_started);
-      test_flush_active(OpFlushBoth, 16'h0007, 16'h0005);
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("flush_fill")) begin
-      wait (test_started);
-      test_flush_fill();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("drain_resize")) begin
-      wait (test_started);
-      test_drain_resize();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("invall_traffic")) begin
-      wait (test_started);
-      test_invall_traffic();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("reset_ports")) begin
-      wait (test_started);
-      test_reset_ports();
-      test_ended = 1'b1;
-    end
-
-  // Fill race and in-flight table tests
-  initial
-    if (test_selected("fill_lookup")) begin
-      wait (test_started);
-      test_fill_lookup();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("fill_snoop")) begin
-      wait (test_started);
-      test_fill_snoop();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("lookup_snoop")) begin
-      wait (test_started);
-      test_lookup_snoop();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("inflight_full")) begin
-      wait (test_started);
-      test_inflight_full();
-      test_ended = 1'b1;
-    end
-
-  // Specification tests: registers, errors, reset and ring wrap
-  initial
-    if (test_selected("spec_registers")) begin
-      wait (test_started);
-      test_spec_registers();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_err_fill")) begin
-      wait (test_started);
-      test_spec_err_fill();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_err_victim")) begin
-      wait (test_started);
-      test_spec_err_victim();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_err_walk")) begin
-      wait (test_started);
-      test_spec_err_walk(1'b0);
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_wrap_stale")) begin
-      wait (test_started);
-      test_spec_wrap(1'b0);
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_wrap_torn")) begin
-      wait (test_started);
-      test_spec_wrap(1'b1);
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_poison")) begin
-      wait (test_started);
-      test_spec_poison();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_reset_noinit")) begin
-      wait (test_started);
-      test_spec_reset_noinit();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_dedup")) begin
-      wait (test_started);
-      test_spec_dedup();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_hint_retire")) begin
-      wait (test_started);
-      test_spec_hint_retire();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_throttle")) begin
-      wait (test_started);
-      test_spec_throttle();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_combiner_queued")) begin
-      wait (test_started);
-      test_spec_combiner_queued();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_ring_hold")) begin
-      wait (test_started);
-      test_spec_ring_hold();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_snoop_mask")) begin
-      wait (test_started);
-      test_spec_snoop_mask();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_planted")) begin
-      wait (test_started);
-      test_spec_planted();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("spec_err_walk_write")) begin
-      wait (test_started);
-      test_spec_err_walk(1'b1);
-      test_ended = 1'b1;
-    end
-
-  // Reset, throttle register, recording and collision tests
-  initial
-    if (test_selected("reset_hold_outputs")) begin
-      wait (test_started);
-      test_reset_hold_outputs();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("kill_threshold")) begin
-      wait (test_started);
-      test_kill_threshold();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("sample_range")) begin
-      wait (test_started);
-      test_sample_range();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("successors_at_once")) begin
-      wait (test_started);
-      test_successors_at_once();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("record_overflow")) begin
-      wait (test_started);
-      test_record_overflow();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("drain_boundary")) begin
-      wait (test_started);
-      test_drain_boundary();
-      test_ended = 1'b1;
-    end
-
-  initial
-    if (test_selected("first_successor_pair")) begin
-      wait (test_started);
-      test_first_successor_pair();
-      test_ended = 1'b1;
-    end
 
 endmodule

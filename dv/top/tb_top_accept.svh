@@ -179,32 +179,3 @@ task automatic test_accept_scan();
   u_score.check_rings(NumCores);
   u_score.check_table(NumCores);
 endtask
-
-// ==========================================================================
-// Test processes
-// ==========================================================================
-
-// The trace of every load, for comparison with the L1-miss trace
-initial
-  if (test_selected("accept_scan_unfiltered")) begin
-    wait (test_started);
-    l1_filter = 1'b0;
-    test_accept_scan();
-    test_ended = 1'b1;
-  end
-
-// Lookahead curve on the L1-miss range scan, one test per pinned value
-localparam int unsigned CurvePoints[7] = '{1, 2, 4, 6, 8, 12, 16};
-
-initial begin
-  int unsigned point = 0;
-  foreach (CurvePoints[i]) begin
-    if (test_selected($sformatf("scan_la%0d", CurvePoints[i]))) point = CurvePoints[i];
-  end
-  if (point != 0) begin
-    wait (test_started);
-    scan_lookahead = point;
-    test_accept_scan();
-    test_ended = 1'b1;
-  end
-end
