@@ -382,20 +382,9 @@ module tb_score
 `endif
 
       // ----------------------------------------------------------------------
-      // Reset window and never-stall ports
+      // Never-stall ports after the reset window
       // ----------------------------------------------------------------------
-      if (since_reset <= QuietCycles) begin
-        if (|lookup_ready_i || |retire_ready_i || |hint_ready_i || snoop_ready_i)
-          tb_error($sformatf("ready high %0d cycles after reset release", since_reset));
-        if (llc_req_i[0].valid || llc_req_i[1].valid)
-          tb_error("LLC request in the cycles after reset release");
-        if (axi_req_i.aw_valid || axi_req_i.w_valid || axi_req_i.ar_valid)
-          tb_error("AXI valid in the cycles after reset release");
-        if (snoop_ack_i || irq_i) tb_error("acknowledge or interrupt in the cycles after reset");
-        for (int c = 0; c < NumCores; c++) begin
-          if (lookup_rsp_i[c].valid) tb_error("lookup response in the cycles after reset");
-        end
-      end else if (since_reset > QuietCycles + 1) begin
+      if (since_reset > QuietCycles + 1) begin
         // One cycle of tolerance: the release cycle may or may not count as one of the three
         if (lookup_ready_i !== '1 || retire_ready_i !== '1 || hint_ready_i !== '1 ||
             snoop_ready_i !== 1'b1)
@@ -1123,5 +1112,77 @@ module tb_score
                 ));
     end
   endfunction
+
+  // ==========================================================================
+  // Ports in reset
+  // ==========================================================================
+
+  // Rising clock edges since rst_ni rose, zero while it is low
+  int unsigned release_edges;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) release_edges <= 0;
+    else if (release_edges < QuietCycles) release_edges <= release_edges + 1;
+  end
+
+  // High while rst_ni is low, in the cycle it rises and in the two cycles after. The third
+  // cycle after the release is not checked (see the never-stall check above).
+  logic quiet;
+  assign quiet = !rst_ni || release_edges < QuietCycles;
+
+  function automatic bit any_lookup_answer(lookup_rsp_t [NumCores-1:0] rsp);
+    for (int c = 0; c < NumCores; c++) if (rsp[c].valid) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit any_llc_request(llc_req_t [NumLlcPorts-1:0] req);
+    for (int p = 0; p < NumLlcPorts; p++) if (req[p].valid) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit any_llc_response(llc_rsp_t [NumLlcPorts-1:0] rsp);
+    for (int p = 0; p < NumLlcPorts; p++) if (rsp[p].valid || rsp[p].credit) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // These run in every test. tb_top enables assertions only once the first clock edge has
+  // passed, because flops behind a synchronizer that starts low are reset only at that edge.
+  a_core_ready_quiet :
+  assert property (@(posedge clk_i)
+    quiet |-> lookup_ready_i == '0 && retire_ready_i == '0 && hint_ready_i == '0)
+  else tb_error($sformatf("core port ready in reset or %0d cycles after its release",
+                          release_edges));
+
+  a_lookup_answer_quiet :
+  assert property (@(posedge clk_i) quiet |-> !any_lookup_answer(lookup_rsp_i))
+  else tb_error("lookup answer in reset or the cycles after its release");
+
+  a_snoop_quiet :
+  assert property (@(posedge clk_i) quiet |-> !snoop_ready_i && !snoop_ack_i)
+  else tb_error("snoop ready or acknowledge in reset or the cycles after its release");
+
+  a_llc_request_quiet :
+  assert property (@(posedge clk_i) quiet |-> !any_llc_request(llc_req_i))
+  else tb_error("LLC request in reset or the cycles after its release");
+
+  // The LLC response port has no ready, so the reset contract is checked on the peer
+  a_llc_response_quiet :
+  assert property (@(posedge clk_i) quiet |-> !any_llc_response(llc_rsp_i))
+  else tb_error("LLC response or credit in reset or the cycles after its release");
+
+  a_axi_quiet :
+  assert property (@(posedge clk_i)
+    quiet |-> !axi_req_i.aw_valid && !axi_req_i.w_valid && !axi_req_i.ar_valid &&
+              !axi_req_i.b_ready && !axi_req_i.r_ready)
+  else tb_error("AXI valid or ready in reset or the cycles after its release");
+
+  a_apb_quiet :
+  assert property (@(posedge clk_i) quiet |-> !apb_rsp_i.pready)
+  else tb_error("APB pready in reset or the cycles after its release");
+
+  a_irq_quiet :
+  assert property (@(posedge clk_i) quiet |-> !irq_i)
+  else tb_error("irq_o high in reset or the cycles after its release");
+
 
 endmodule

@@ -123,6 +123,9 @@ module tb_top
     .snoop_ack_i  (snoop_ack)
   );
 
+  // Stray responses on both ports in the first ready cycle after a reset
+  bit                            stray_at_first_ready;
+
   always_comb begin
     llc_rsp = llc_rsp_model;
     if (stray_port >= 0 && !llc_rsp_model[stray_port].valid) begin
@@ -130,6 +133,14 @@ module tb_top
       llc_rsp[stray_port].id     = stray_rsp.id;
       llc_rsp[stray_port].poison = 1'b0;
       llc_rsp[stray_port].data   = stray_rsp.data;
+    end
+    if (stray_at_first_ready && lookup_ready[0] === 1'b1) begin
+      for (int p = 0; p < NumLlcPorts; p++) begin
+        llc_rsp[p].valid  = 1'b1;
+        llc_rsp[p].id     = stray_rsp.id;
+        llc_rsp[p].poison = 1'b0;
+        llc_rsp[p].data   = stray_rsp.data;
+      end
     end
   end
 

@@ -24,6 +24,8 @@ bit              first_retire                          [   MaxCores];
 bit              first_hint                            [   MaxCores];
 bit              first_snoop;
 bit              first_apb;
+bit              first_axi_ready;
+bit              first_llc_valid;
 
 always @(posedge clk) begin
   if (rst_ni) begin
@@ -53,8 +55,17 @@ always @(posedge clk) begin
         first_retire[c] = retire_req[c].valid && retire_ready[c];
         first_hint[c]   = hint_req[c].valid && hint_ready[c];
       end
-      first_snoop = snoop_req.valid && snoop_ready;
-      first_apb   = apb_req.psel;
+      first_snoop     = snoop_req.valid && snoop_ready;
+      first_apb       = apb_req.psel;
+      first_axi_ready = axi_req.b_ready === 1'b1 && axi_req.r_ready === 1'b1;
+      first_llc_valid = 1'b1;
+      for (int p = 0; p < NumLlcPorts; p++) begin
+        if (llc_rsp[p].valid !== 1'b1) first_llc_valid = 1'b0;
+      end
+      if (stray_at_first_ready) begin
+        llc_strays += NumLlcPorts;
+        stray_at_first_ready <= 1'b0;
+      end
     end
   end
 end
@@ -783,12 +794,16 @@ endtask
 // Even cores present a lookup and a retire, odd cores a hint and a lookup, or the reverse
 task automatic reset_all_ports(input bit swap);
   logic [31:0] id_value;
+  logic [31:0] strays;
   bit          slverr;
   bit          apb_done = 1'b0;
   traffic_stop();
   rst_ni <= 1'b0;
   snoop_q.delete();
   wait_cycles(3);
+  stray_rsp.id         = 7'h2A;
+  stray_rsp.data       = data_random();
+  stray_at_first_ready = 1'b1;
   for (int c = 0; c < NumCores; c++) begin
     if ((c % 2 == 0) != swap) begin
       push_op(c, OpAccessFast, mix_line(15, $urandom, c), 16'h10, 16'h2, 1'b0, 0);
@@ -822,6 +837,14 @@ task automatic reset_all_ports(input bit swap);
   if (first_pready_early) tb_error("APB pready high before the ports left reset");
   if (!first_snoop) tb_error("snoop not accepted in the first ready cycle");
   if (!first_apb) tb_error("APB access not active in the first ready cycle");
+  if (!first_axi_ready) tb_error("AXI b_ready or r_ready low in the first ready cycle");
+  if (!first_llc_valid) tb_error("no stray LLC response presented in the first ready cycle");
+
+  // The stray responses of the first ready cycle are taken and counted
+  reg_read(RegStrayOrError, strays);
+  if (strays != NumLlcPorts)
+    tb_error($sformatf("STRAY_OR_ERROR %0d after a stray response on each LLC port in the first ready cycle",
+                       strays));
   for (int c = 0; c < NumCores; c++) begin
     bit hinted = (c % 2 == 0) == swap;
     if (!first_lookup[c])
