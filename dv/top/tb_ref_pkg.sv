@@ -504,9 +504,14 @@ package tb_ref_pkg;
     sh_drained[core] = 1'b1;
   endfunction
 
+  // Lines written before a ring-register write or a re-enable are stale. A drained core stays
+  // drained until a CORE_CTRL write with rec_enable set.
   function automatic void model_ring_written(int core);
     first_valid_seq[core] = cur_seq[core];
-    sh_drained[core]      = 1'b0;
+  endfunction
+
+  function automatic void model_drain_release(int core);
+    sh_drained[core] = 1'b0;
   endfunction
 
 endpackage

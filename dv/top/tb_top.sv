@@ -390,6 +390,7 @@ module tb_top
       case (offset)
         CoreCtrl: begin
           if (data[8] && !sh_rec_enable[core]) model_ring_written(core);
+          if (data[8]) model_drain_release(core);
           sh_mode[core]       = data[1:0];
           sh_pf_enable[core]  = data[4];
           sh_rec_enable[core] = data[8];
@@ -1904,6 +1905,7 @@ module tb_top
   `include "tb_top_accept.svh"
   `include "tb_top_spec.svh"
   `include "tb_top_audit.svh"
+  `include "tb_top_reset.svh"
 
   // ==========================================================================
   // Main
@@ -2006,6 +2008,7 @@ module tb_top
       "record_overflow":       fork test_record_overflow(); join
       "drain_boundary":        fork test_drain_boundary(); join
       "first_successor_pair":  fork test_first_successor_pair(); join
+      "drain_release":         fork test_drain_release(); join
       "scan_la1":              fork run_curve_point(1); join
       "scan_la2":              fork run_curve_point(2); join
       "scan_la4":              fork run_curve_point(4); join
