@@ -563,41 +563,45 @@ endtask
 // Invalidate-all under traffic
 // ==========================================================================
 
-// From two cycles after the command until recording resumes, no prefetch is issued, so any
-// hit returns a line from before the command. The two cycles follow the flush rule, because
-// the specification gives invalidate-all no bound of its own.
+// Prefetching is off from the cycle after the MAINT_CMD write completes (w) until the command
+// completes, and nothing is recorded before the check ends, so no prefetch may be valid from
+// cycle w+1 on. The specification gives no cycle by which buffer lines are freed, so a lookup
+// handshaked in cycle w or w+1 may still hit a line from before the command.
 longint unsigned inv_quiet_from = 64'hFFFF_FFFF_FFFF_FFFF;
 longint unsigned inv_quiet_until = 64'hFFFF_FFFF_FFFF_FFFF;
+longint unsigned inv_hits_from = 64'hFFFF_FFFF_FFFF_FFFF;
 
 always @(posedge clk) begin
   if (rst_ni && cycle >= inv_quiet_from && cycle < inv_quiet_until) begin
     for (int p = 0; p < NumLlcPorts; p++) begin
       if (llc_req[p].valid === 1'b1)
         tb_error($sformatf(
-                 "core %0d prefetch of %h after the invalidate-all, with nothing recorded since",
+                 "core %0d prefetch of %h in cycle %0d, %0d cycles after the invalidate-all write",
                  llc_req[p].core,
-                 llc_req[p].addr
+                 llc_req[p].addr,
+                 cycle,
+                 cycle - inv_quiet_from + 1
                  ));
     end
   end
 
   // Answers come two cycles after the lookup handshake
-  if (rst_ni && cycle >= inv_quiet_from - 2 && cycle < inv_quiet_until + 2) begin
+  if (rst_ni && cycle + 2 >= inv_hits_from && cycle < inv_quiet_until + 2) begin
     for (int c = 0; c < NumCores; c++) begin
       if (lookup_rsp[c].valid === 1'b1 && lookup_rsp[c].hit === 1'b1) begin
-        if (cycle >= inv_quiet_from + 2) begin
+        if (cycle >= inv_hits_from + 2) begin
           tb_error($sformatf(
                    "core %0d lookup at cycle %0d hit a line from before the invalidate-all of cycle %0d",
                    c,
                    cycle - 2,
-                   inv_quiet_from - 2
+                   inv_quiet_from - 1
                    ));
         end else begin
           tb_info($sformatf(
                   "core %0d lookup at cycle %0d, %0d cycles after the command, hit",
                   c,
                   cycle - 2,
-                  cycle - inv_quiet_from
+                  cycle - 2 - (inv_quiet_from - 1)
                   ));
         end
       end
@@ -714,19 +718,20 @@ task automatic test_invall_traffic();
   if (stat_hits == hits_start) tb_error("no replay lookup hit before the command");
 
   // Buffer lines and fills in flight end with the write, which the reference model applies at
-  // once. Prefetches of the recorded history may still leave in the next two cycles, as the
-  // flush rule allows, so the model keeps vouching for it until then.
+  // once. The model keeps vouching for the recorded history for two more cycles, so that a
+  // prefetch in cycle w+1 is reported once, by the monitor above.
   vouched_before = vouched;
   reg_write(RegMaintCmd, 32'(OpInvAll));
   vouched            = vouched_before;
-  inv_quiet_from     = cycle + 2;
+  inv_quiet_from     = cycle + 1;
+  inv_hits_from      = cycle + 2;
   writes_at_command  = u_axi_check.writes_outstanding();
   flights_at_command = flights.size();
   wait_cycles(2);
   vouched.delete();
   tb_info($sformatf(
           "invalidate-all at cycle %0d with %0d fills in flight, %0d metadata writes outstanding and %0d lines held or pending",
-          inv_quiet_from - 2,
+          inv_quiet_from - 1,
           flights_at_command,
           writes_at_command,
           stale_keys.size()

@@ -221,6 +221,37 @@ task automatic spec_expect(input logic [15:0] addr, input logic [31:0] expected,
     tb_error($sformatf("%s (%h) reads %h, expected %h", name, addr, data, expected));
 endtask
 
+// irq_o by cycle, the last eight cycles
+localparam int unsigned IrqKept = 8;
+logic spec_irq_at[IrqKept];
+
+always @(posedge clk) spec_irq_at[cycle%IrqKept] = irq;
+
+// A write that changes the interrupt. The register takes the write at the end of the cycle
+// the write completes (w), and irq_o follows it one cycle later, so irq_o must hold its old
+// value in cycle w+1 and the new one in cycle w+2.
+task automatic spec_write_irq(input logic [15:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, input bit old_irq, input bit new_irq,
+                              input string name);
+  logic            [31:0] unused;
+  bit                     slverr;
+  int unsigned            access;
+  longint unsigned        done_at;
+  spec_apb_timed(addr, 1'b1, data, strb, 3'b000, unused, slverr, access, done_at);
+  if (slverr || access != 2)
+    tb_error($sformatf("write of %h: PSLVERR %0d after %0d access cycles", addr, slverr, access));
+  wait_cycles(3);
+  if (spec_irq_at[(done_at+1)%IrqKept] !== old_irq || spec_irq_at[(done_at+2)%IrqKept] !== new_irq)
+    tb_error($sformatf(
+             "%s: irq_o %b one cycle and %b two cycles after the write, expected %b and %b",
+             name,
+             spec_irq_at[(done_at+1)%IrqKept],
+             spec_irq_at[(done_at+2)%IrqKept],
+             old_irq,
+             new_irq
+             ));
+endtask
+
 // Written through the raw port, then read back
 task automatic spec_write_expect(input logic [15:0] addr, input logic [31:0] data,
                                  input logic [31:0] expected, input string name);
@@ -531,17 +562,12 @@ task automatic test_spec_registers();
   spec_read(RegIrqStatus, value);
   if (value != 32'h2) tb_error($sformatf("IRQ_STATUS %h after the invalidate-all", value));
   if (irq !== 1'b0) tb_error("irq_o high with maint_done not enabled");
-  spec_write(RegIrqEnable, 32'h2, 4'hF);
-  wait_cycles(2);
-  if (irq !== 1'b1) tb_error("irq_o low with maint_done enabled and set");
-  spec_write(RegIrqStatus, 32'h2, 4'h0);
-  wait_cycles(2);
-  if (irq !== 1'b1) tb_error("irq_o fell after a W1C without strobes");
+  spec_write_irq(RegIrqEnable, 32'h2, 4'hF, 1'b0, 1'b1, "maint_done enabled and set");
+  spec_write_irq(RegIrqStatus, 32'h2, 4'h0, 1'b1, 1'b1, "W1C of maint_done without strobes");
   spec_write(RegMaintStatus, 32'hFFFF_FFFF, 4'hF);
   spec_expect(RegMaintStatus, 32'h1 << StInitDone, "MAINT_STATUS after W1C of every bit");
-  spec_write(RegIrqStatus, 32'h2, 4'h1);
-  wait_cycles(2);
-  if (irq !== 1'b0) tb_error("irq_o high after maint_done cleared");
+  if (irq !== 1'b1) tb_error("irq_o fell after a W1C of MAINT_STATUS");
+  spec_write_irq(RegIrqStatus, 32'h2, 4'h1, 1'b1, 1'b0, "W1C of maint_done");
   spec_expect(RegIrqStatus, 32'h0, "IRQ_STATUS after W1C");
   sh_maint_busy = 1'b0;
 
