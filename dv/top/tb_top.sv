@@ -2009,6 +2009,7 @@ module tb_top
       "drain_boundary":        fork test_drain_boundary(); join
       "first_successor_pair":  fork test_first_successor_pair(); join
       "drain_release":         fork test_drain_release(); join
+      "drain_kills_readers":   fork test_drain_kills_readers(); join
       "scan_la1":              fork run_curve_point(1); join
       "scan_la2":              fork run_curve_point(2); join
       "scan_la4":              fork run_curve_point(4); join
