@@ -421,12 +421,6 @@ fixed.
        decisions and the index contents, EVICTED on the context allocation
        that decides the victim, KILLED on the mismatch counts, and SNOOPED
        and POISONED on whether a line was evicted first.
-   * - Drain in the register shadow
-     - The testbench's register shadow releases a drained core when one of
-       its ring registers is written, while the specification keeps it
-       drained until CORE_CTRL is written with rec_enable set. The drain
-       test presents no retire on a drained core between the two writes, so
-       the difference is not exercised.
    * - Records during invalidate-all
      - The specification does not say whether a record retired while an
        invalidate-all runs enters a discarded open line. The invalidate-all
@@ -446,13 +440,12 @@ fixed.
        outside the 40 to 60 of the other tests, because at 60 cycles two
        issues per cycle keep at most about 122 prefetches in flight.
    * - Invalidate-all timing
-     - The specification gives invalidate-all no cycle by which streams are
-       killed and buffer lines freed. The invalidate-all test applies the
-       flush rule instead, so a lookup handshaked in the two cycles after
-       the MAINT_CMD write may still hit a line from before the command,
-       and no prefetch may be valid from the second cycle on. It sends no
-       snoop between the command and its completion, because the reference
-       model cannot place the cycle at which the lines are freed.
+     - The specification gives invalidate-all no cycle by which buffer lines
+       are freed. The invalidate-all test lets a lookup handshaked in the
+       cycle the MAINT_CMD write completes, or the cycle after, hit a line
+       from before the command, and sends no snoop between the command and
+       its completion, because the reference model cannot place the cycle at
+       which the lines are freed.
    * - Flush fills dropped
      - The flush tests do not check FILLS_DROPPED for bucket fills requested
        while a table walk runs.
@@ -490,13 +483,11 @@ fixed.
        the old answer. A probe counted 4 to 7 such starts in about 4,000
        allocations per unit random run of ``dpf_str``.
    * - Top-level checks in reset
-     - The scoreboard checks no port while ``rst_ni`` is low, and only
-       top/1/reset_hold_outputs watches the ports in reset. The reference
-       model releases a drained core on any ring-register write, where the
-       specification keeps it drained until a CORE_CTRL write with
-       rec_enable set. The invalidate-all test checks that prefetching stops
-       from the second cycle after the command, and the register test checks
-       the interrupt two cycles after a status change, each a cycle later
-       than the specification allows. A top-level test that a drain kills
-       the streams reading the drained core's ring was written but not
-       landed, so only the stream engine's unit test covers it.
+     - The scoreboard checks every port while ``rst_ni`` is low, in the
+       cycle it rises and in the two cycles after, and from the fourth cycle
+       after it that the never-stall ports are ready. The third cycle after
+       the release is checked in neither direction, because the three cycles
+       of section 7 of the interface specification can be counted with or
+       without the release cycle. The check starts after the first clock
+       edge (row First clock edge), and on the LLC response port, which has
+       no ready, it checks the peer.
