@@ -24,6 +24,8 @@ bit              first_retire                          [   MaxCores];
 bit              first_hint                            [   MaxCores];
 bit              first_snoop;
 bit              first_apb;
+bit              first_axi_ready;
+bit              first_llc_valid;
 
 always @(posedge clk) begin
   if (rst_ni) begin
@@ -53,8 +55,17 @@ always @(posedge clk) begin
         first_retire[c] = retire_req[c].valid && retire_ready[c];
         first_hint[c]   = hint_req[c].valid && hint_ready[c];
       end
-      first_snoop = snoop_req.valid && snoop_ready;
-      first_apb   = apb_req.psel;
+      first_snoop     = snoop_req.valid && snoop_ready;
+      first_apb       = apb_req.psel;
+      first_axi_ready = axi_req.b_ready === 1'b1 && axi_req.r_ready === 1'b1;
+      first_llc_valid = 1'b1;
+      for (int p = 0; p < NumLlcPorts; p++) begin
+        if (llc_rsp[p].valid !== 1'b1) first_llc_valid = 1'b0;
+      end
+      if (stray_at_first_ready) begin
+        llc_strays += NumLlcPorts;
+        stray_at_first_ready <= 1'b0;
+      end
     end
   end
 end
@@ -552,41 +563,45 @@ endtask
 // Invalidate-all under traffic
 // ==========================================================================
 
-// From two cycles after the command until recording resumes, no prefetch is issued, so any
-// hit returns a line from before the command. The two cycles follow the flush rule, because
-// the specification gives invalidate-all no bound of its own.
+// Prefetching is off from the cycle after the MAINT_CMD write completes (w) until the command
+// completes, and nothing is recorded before the check ends, so no prefetch may be valid from
+// cycle w+1 on. The specification gives no cycle by which buffer lines are freed, so a lookup
+// handshaked in cycle w or w+1 may still hit a line from before the command.
 longint unsigned inv_quiet_from = 64'hFFFF_FFFF_FFFF_FFFF;
 longint unsigned inv_quiet_until = 64'hFFFF_FFFF_FFFF_FFFF;
+longint unsigned inv_hits_from = 64'hFFFF_FFFF_FFFF_FFFF;
 
 always @(posedge clk) begin
   if (rst_ni && cycle >= inv_quiet_from && cycle < inv_quiet_until) begin
     for (int p = 0; p < NumLlcPorts; p++) begin
       if (llc_req[p].valid === 1'b1)
         tb_error($sformatf(
-                 "core %0d prefetch of %h after the invalidate-all, with nothing recorded since",
+                 "core %0d prefetch of %h in cycle %0d, %0d cycles after the invalidate-all write",
                  llc_req[p].core,
-                 llc_req[p].addr
+                 llc_req[p].addr,
+                 cycle,
+                 cycle - inv_quiet_from + 1
                  ));
     end
   end
 
   // Answers come two cycles after the lookup handshake
-  if (rst_ni && cycle >= inv_quiet_from - 2 && cycle < inv_quiet_until + 2) begin
+  if (rst_ni && cycle + 2 >= inv_hits_from && cycle < inv_quiet_until + 2) begin
     for (int c = 0; c < NumCores; c++) begin
       if (lookup_rsp[c].valid === 1'b1 && lookup_rsp[c].hit === 1'b1) begin
-        if (cycle >= inv_quiet_from + 2) begin
+        if (cycle >= inv_hits_from + 2) begin
           tb_error($sformatf(
                    "core %0d lookup at cycle %0d hit a line from before the invalidate-all of cycle %0d",
                    c,
                    cycle - 2,
-                   inv_quiet_from - 2
+                   inv_quiet_from - 1
                    ));
         end else begin
           tb_info($sformatf(
                   "core %0d lookup at cycle %0d, %0d cycles after the command, hit",
                   c,
                   cycle - 2,
-                  cycle - inv_quiet_from
+                  cycle - 2 - (inv_quiet_from - 1)
                   ));
         end
       end
@@ -703,19 +718,20 @@ task automatic test_invall_traffic();
   if (stat_hits == hits_start) tb_error("no replay lookup hit before the command");
 
   // Buffer lines and fills in flight end with the write, which the reference model applies at
-  // once. Prefetches of the recorded history may still leave in the next two cycles, as the
-  // flush rule allows, so the model keeps vouching for it until then.
+  // once. The model keeps vouching for the recorded history for two more cycles, so that a
+  // prefetch in cycle w+1 is reported once, by the monitor above.
   vouched_before = vouched;
   reg_write(RegMaintCmd, 32'(OpInvAll));
   vouched            = vouched_before;
-  inv_quiet_from     = cycle + 2;
+  inv_quiet_from     = cycle + 1;
+  inv_hits_from      = cycle + 2;
   writes_at_command  = u_axi_check.writes_outstanding();
   flights_at_command = flights.size();
   wait_cycles(2);
   vouched.delete();
   tb_info($sformatf(
           "invalidate-all at cycle %0d with %0d fills in flight, %0d metadata writes outstanding and %0d lines held or pending",
-          inv_quiet_from - 2,
+          inv_quiet_from - 1,
           flights_at_command,
           writes_at_command,
           stale_keys.size()
@@ -783,12 +799,16 @@ endtask
 // Even cores present a lookup and a retire, odd cores a hint and a lookup, or the reverse
 task automatic reset_all_ports(input bit swap);
   logic [31:0] id_value;
+  logic [31:0] strays;
   bit          slverr;
   bit          apb_done = 1'b0;
   traffic_stop();
   rst_ni <= 1'b0;
   snoop_q.delete();
   wait_cycles(3);
+  stray_rsp.id         = 7'h2A;
+  stray_rsp.data       = data_random();
+  stray_at_first_ready = 1'b1;
   for (int c = 0; c < NumCores; c++) begin
     if ((c % 2 == 0) != swap) begin
       push_op(c, OpAccessFast, mix_line(15, $urandom, c), 16'h10, 16'h2, 1'b0, 0);
@@ -822,6 +842,14 @@ task automatic reset_all_ports(input bit swap);
   if (first_pready_early) tb_error("APB pready high before the ports left reset");
   if (!first_snoop) tb_error("snoop not accepted in the first ready cycle");
   if (!first_apb) tb_error("APB access not active in the first ready cycle");
+  if (!first_axi_ready) tb_error("AXI b_ready or r_ready low in the first ready cycle");
+  if (!first_llc_valid) tb_error("no stray LLC response presented in the first ready cycle");
+
+  // The stray responses of the first ready cycle are taken and counted
+  reg_read(RegStrayOrError, strays);
+  if (strays != NumLlcPorts)
+    tb_error($sformatf("STRAY_OR_ERROR %0d after a stray response on each LLC port in the first ready cycle",
+                       strays));
   for (int c = 0; c < NumCores; c++) begin
     bit hinted = (c % 2 == 0) == swap;
     if (!first_lookup[c])

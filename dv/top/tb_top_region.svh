@@ -233,28 +233,3 @@ task automatic test_region_saturation(input longint unsigned window);
           ));
   u_score.check_rings(NumCores);
 endtask
-
-// ==========================================================================
-// Test processes
-// ==========================================================================
-
-initial
-  if (test_selected("region_end_short")) begin
-    wait (test_started);
-    test_region_scan(20);
-    test_ended = 1'b1;
-  end
-
-initial
-  if (test_selected("region_end_long")) begin
-    wait (test_started);
-    test_region_scan(60);
-    test_ended = 1'b1;
-  end
-
-initial
-  if (test_selected("region_end_saturation")) begin
-    wait (test_started);
-    test_region_saturation(2000);
-    test_ended = 1'b1;
-  end
