@@ -66,6 +66,7 @@ module dpf_pfq
   logic          [NumLlcPorts-1:0]                  slot_valid;
   pf_cand_t      [NumLlcPorts-1:0]                  slot;
   core_id_t      [NumLlcPorts-1:0]                  slot_core;
+  logic          [NumLlcPorts-1:0]                  slot_seen;
   logic          [NumLlcPorts-1:0]                  slot_hold;
   logic          [NumLlcPorts-1:0]                  issue_valid_d;
   pfq_issue_t    [NumLlcPorts-1:0]                  issue_d;
@@ -121,9 +122,11 @@ module dpf_pfq
     .port_room_i    (port_room),
     .inflight_room_i(inflight_room),
     .slot_hold_i    (slot_hold),
+    .lookup_i       (lookup_i),
     .slot_valid_o   (slot_valid),
     .slot_o         (slot),
-    .slot_core_o    (slot_core)
+    .slot_core_o    (slot_core),
+    .slot_seen_o    (slot_seen)
   );
 
   // ==========================================================================
@@ -146,6 +149,7 @@ module dpf_pfq
     .slot_valid_i   (slot_valid),
     .slot_i         (slot),
     .slot_core_i    (slot_core),
+    .slot_seen_i    (slot_seen),
     .slot_hold_o    (slot_hold),
     .realloc_i      (realloc_i),
     .kill_i         (kill_i),

@@ -15,6 +15,7 @@ module dpf_pfq_issue
   input  logic            [     NumLlcPorts-1:0]                 slot_valid_i,
   input  pf_cand_t        [     NumLlcPorts-1:0]                 slot_i,
   input  core_id_t        [     NumLlcPorts-1:0]                 slot_core_i,
+  input  logic            [     NumLlcPorts-1:0]                 slot_seen_i,
   output logic            [     NumLlcPorts-1:0]                 slot_hold_o,
   input  stream_realloc_t [StreamAllocLanes-1:0]                 realloc_i,
   input  logic            [  Cfg.NumStreams-1:0]                 kill_i,
@@ -69,7 +70,8 @@ module dpf_pfq_issue
   // ==========================================================================
 
   // A lookup handshaked in this cycle or the one before stops a request of
-  // the next cycle, and the older demand miss check is kept as well
+  // the next cycle, and so does a miss two cycles before. An ordinary
+  // candidate also carries the misses of its whole wait in slot_seen_i.
   function automatic logic demand_hit(logic raw_valid, line_addr_t raw_addr, logic now_valid,
                                       line_addr_t now_addr, logic miss_valid, line_addr_t miss_addr,
                                       line_addr_t addr);
@@ -200,13 +202,13 @@ module dpf_pfq_issue
     // Drop rules for the two slots, then the equal-line rule in port order
     slot_drop[0]   = slot_check[0] &&
                      (filter_hit_i[0] || inflight_hit_i[0] || slot_probe[0] || query_demand[0] ||
-                      slot_eq_head[0]);
+                      slot_seen_i[0] || slot_eq_head[0]);
     slot_select[0] = slot_check[0] && !slot_drop[0];
     slot_twin[0] = slot_eq_head[0];
     slot_twin[1] = slot_eq_head[1] || (slot_select[0] && (slot_i[0].addr == slot_i[1].addr));
     slot_drop[1]   = slot_check[1] &&
                      (filter_hit_i[1] || inflight_hit_i[1] || slot_probe[1] || query_demand[1] ||
-                      slot_twin[1]);
+                      slot_seen_i[1] || slot_twin[1]);
     slot_select[1] = slot_check[1] && !slot_drop[1];
   end
 

@@ -17,9 +17,11 @@ module dpf_pfq_sel
   input  logic            [     NumLlcPorts-1:0]                  port_room_i,
   input  logic            [                 1:0]                  inflight_room_i,
   input  logic            [     NumLlcPorts-1:0]                  slot_hold_i,
+  input  pbuf_lookup_t    [    Cfg.NumCores-1:0]                  lookup_i,
   output logic            [     NumLlcPorts-1:0]                  slot_valid_o,
   output pf_cand_t        [     NumLlcPorts-1:0]                  slot_o,
-  output core_id_t        [     NumLlcPorts-1:0]                  slot_core_o
+  output core_id_t        [     NumLlcPorts-1:0]                  slot_core_o,
+  output logic            [     NumLlcPorts-1:0]                  slot_seen_o
 );
 
   // ==========================================================================
@@ -46,13 +48,16 @@ module dpf_pfq_sel
 
   core_vec_t                        main_valid_q;
   pf_cand_t  [        NumCores-1:0] main_q;
+  core_vec_t                        main_seen_q;
   core_vec_t                        skid_valid_q;
   pf_cand_t  [        NumCores-1:0] skid_q;
+  core_vec_t                        skid_seen_q;
   core_vec_t                        ready_q;
   core_vec_t                        rr_mask_q;
   logic      [     NumLlcPorts-1:0] slot_valid_q;
   pf_cand_t  [     NumLlcPorts-1:0] slot_q;
   core_id_t  [     NumLlcPorts-1:0] slot_core_q;
+  logic      [     NumLlcPorts-1:0] slot_seen_q;
 
   // ==========================================================================
   // Reallocation and kill
@@ -158,6 +163,39 @@ module dpf_pfq_sel
   end
 
   // ==========================================================================
+  // Demand misses during the wait
+  // ==========================================================================
+
+  // A waiting candidate compares its line with each missed lookup of its core
+  // in the cycle after the handshake, and keeps the result in a sticky bit
+  // that moves with it into the port slot. The slot's drop check then covers
+  // every lookup from the take up to cycle r-3 from one flop.
+  core_vec_t                   main_miss;
+  core_vec_t                   skid_miss;
+  logic      [NumLlcPorts-1:0] slot_miss;
+
+  function automatic logic missed_on(pbuf_lookup_t lookup, line_addr_t addr);
+    return lookup.valid && !lookup.hit && (lookup.addr == addr);
+  endfunction
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      main_miss[c] = missed_on(lookup_i[c], main_q[c].addr);
+      skid_miss[c] = missed_on(lookup_i[c], skid_q[c].addr);
+    end
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      pbuf_lookup_t slot_lookup;
+      slot_lookup = '0;
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (slot_core_q[p] == core_id_t'(c)) begin
+          slot_lookup = lookup_i[c];
+        end
+      end
+      slot_miss[p] = missed_on(slot_lookup, slot_q[p].addr);
+    end
+  end
+
+  // ==========================================================================
   // Input stage
   // ==========================================================================
 
@@ -178,16 +216,21 @@ module dpf_pfq_sel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       main_valid_q <= '0;
+      main_seen_q  <= '0;
       skid_valid_q <= '0;
+      skid_seen_q  <= '0;
       ready_q      <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCores; c++) begin
         if (!main_valid_q[c] || leave[c]) begin
           main_valid_q[c] <= keep[c] || accept[c];
+          main_seen_q[c]  <= keep[c] && (skid_seen_q[c] || skid_miss[c]);
           skid_valid_q[c] <= 1'b0;
           ready_q[c]      <= 1'b1;
         end else begin
+          main_seen_q[c]  <= main_seen_q[c] || main_miss[c];
           skid_valid_q[c] <= keep[c] || accept[c];
+          skid_seen_q[c]  <= keep[c] && (skid_seen_q[c] || skid_miss[c]);
           ready_q[c]      <= !(keep[c] || accept[c]);
         end
       end
@@ -220,9 +263,12 @@ module dpf_pfq_sel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
+      slot_seen_q  <= '0;
     end else begin
       for (int unsigned p = 0; p < NumLlcPorts; p++) begin
         slot_valid_q[p] <= take[p] || (slot_valid_q[p] && slot_hold_i[p]);
+        slot_seen_q[p]  <= take[p] ? |(win[p] & (main_seen_q | main_miss)) :
+                                     (slot_seen_q[p] || slot_miss[p]);
       end
     end
   end
@@ -240,6 +286,7 @@ module dpf_pfq_sel
   assign slot_valid_o = slot_valid_q;
   assign slot_o       = slot_q;
   assign slot_core_o  = slot_core_q;
+  assign slot_seen_o  = slot_seen_q;
 
 `ifndef SYNTHESIS
   // ==========================================================================

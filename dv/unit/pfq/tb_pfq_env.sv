@@ -325,12 +325,15 @@ module tb_pfq_env
   int         m_flt_next    [ FltSets];
   bit         m_main_valid  [NumCores];
   pf_cand_t   m_main        [NumCores];
+  int         m_main_take   [NumCores];
   bit         m_skid_valid  [NumCores];
   pf_cand_t   m_skid        [NumCores];
+  int         m_skid_take   [NumCores];
   bit         m_ready       [NumCores];
   bit         m_slot_valid  [       2];
   pf_cand_t   m_slot        [       2];
   int         m_slot_core   [       2];
+  int         m_slot_take   [       2];
   int         m_rr_next;
   bit         m_miss_valid  [NumCores];
   line_addr_t m_miss_addr   [NumCores];
@@ -356,6 +359,15 @@ module tb_pfq_env
   line_addr_t m_fill_addr   [       2];
   int         m_stray;
   bit         m_gnt         [       2];
+
+  // Missed lookups by handshake cycle, kept while a candidate of the core
+  // taken no later than the lookup still waits
+  typedef struct {
+    int         cyc;
+    line_addr_t addr;
+  } miss_rec_t;
+
+  miss_rec_t m_miss_log[NumCores][$];
 
   function automatic int m_free_count();
     int n;
@@ -439,6 +451,30 @@ module tb_pfq_env
            (m_miss_valid[core] && m_miss_addr[core] == addr);
   endfunction
 
+  // A missed lookup of the line handshaked from the candidate's take on. Only
+  // lookups up to two cycles before this one are in the log, because the
+  // log is written at the end of each step with the lookup of the step before.
+  function automatic bit m_wait_miss(int core, int take, line_addr_t addr);
+    foreach (m_miss_log[core][i]) begin
+      if (m_miss_log[core][i].cyc >= take && m_miss_log[core][i].addr == addr) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Oldest take among the core's waiting candidates
+  function automatic int m_oldest_take(int core);
+    int oldest;
+    oldest = cyc + 1;
+    if (m_main_valid[core] && m_main_take[core] < oldest) oldest = m_main_take[core];
+    if (m_skid_valid[core] && m_skid_take[core] < oldest) oldest = m_skid_take[core];
+    for (int p = 0; p < 2; p++) begin
+      if (m_slot_valid[p] && m_slot_core[p] == core && m_slot_take[p] < oldest) begin
+        oldest = m_slot_take[p];
+      end
+    end
+    return oldest;
+  endfunction
+
   // Stream withdrawn this cycle
   function automatic bit m_realloc(stream_id_t stream);
     for (int k = 0; k < StreamAllocLanes; k++) begin
@@ -465,6 +501,7 @@ module tb_pfq_env
       m_ready[c]       = 0;
       m_miss_valid[c]  = 0;
       m_cdrop_valid[c] = 0;
+      m_miss_log[c].delete();
       for (int r = 0; r < FiltReasons; r++) m_filt[c][r] = 0;
     end
     for (int e = 0; e < Entries; e++) begin
@@ -553,6 +590,7 @@ module tb_pfq_env
     bit         next_slot_valid[       2];
     pf_cand_t   next_slot      [       2];
     int         next_slot_core [       2];
+    int         next_slot_take [       2];
 
     free_now = m_free_count();
     held     = m_held();
@@ -605,8 +643,8 @@ module tb_pfq_env
         line_addr_t addr;
         addr = m_slot[p].addr;
         slot_drop[p] = m_flt_hit(core, addr) || m_inflight_hit(addr) || pb_probe(core, addr) ||
-            m_demand(core, addr) || (head_select[0] && head[0].addr == addr) ||
-            (head_select[1] && head[1].addr == addr) ||
+            m_demand(core, addr) || m_wait_miss(core, m_slot_take[p], addr) ||
+            (head_select[0] && head[0].addr == addr) || (head_select[1] && head[1].addr == addr) ||
             (p == 1 && slot_select[0] && m_slot[0].addr == addr);
         slot_select[p] = !slot_drop[p];
         if (slot_drop[p]) begin
@@ -797,10 +835,12 @@ module tb_pfq_env
       next_slot_valid[p] = take[p] || (m_slot_valid[p] && slot_hold[p]);
       next_slot[p]       = take[p] ? m_main[win[p]] : m_slot[p];
       next_slot_core[p]  = take[p] ? win[p] : m_slot_core[p];
+      next_slot_take[p]  = take[p] ? m_main_take[win[p]] : m_slot_take[p];
     end
     m_slot_valid = next_slot_valid;
     m_slot       = next_slot;
     m_slot_core  = next_slot_core;
+    m_slot_take  = next_slot_take;
 
     // Input stage
     for (int c = 0; c < NumCores; c++) begin
@@ -811,14 +851,19 @@ module tb_pfq_env
       if (!m_main_valid[c] || leave[c]) begin
         if (keep) begin
           m_main[c]       = m_skid[c];
+          m_main_take[c]  = m_skid_take[c];
           m_main_valid[c] = 1;
         end else begin
           m_main[c]       = cand[c];
+          m_main_take[c]  = cyc;
           m_main_valid[c] = accept;
         end
         m_skid_valid[c] = 0;
       end else begin
-        if (accept) m_skid[c] = cand[c];
+        if (accept) begin
+          m_skid[c]      = cand[c];
+          m_skid_take[c] = cyc;
+        end
         m_skid_valid[c] = keep || accept;
       end
       m_ready[c] = !m_skid_valid[c];
@@ -831,8 +876,16 @@ module tb_pfq_env
     end
 
     for (int c = 0; c < NumCores; c++) begin
+      int oldest;
       m_miss_valid[c] = lookup[c].valid && !lookup[c].hit;
       m_miss_addr[c]  = lookup[c].addr;
+      if (m_miss_valid[c]) begin
+        m_miss_log[c].push_back('{cyc: cyc - 1, addr: lookup[c].addr});
+      end
+      oldest = m_oldest_take(c);
+      while (m_miss_log[c].size() != 0 && m_miss_log[c][0].cyc < oldest) begin
+        void'(m_miss_log[c].pop_front());
+      end
     end
   endfunction
 
