@@ -72,6 +72,7 @@ module dpf_pbuf
   line_tag_t   [Lines-1:0] tag_q;
   logic        [Lines-1:0] linked_q;
   logic        [Lines-1:0] linked_d;
+  logic        [Lines-1:0] linked_now;
 
   logic        [Lines-1:0] is_invalid;
   logic        [Lines-1:0] is_pending;
@@ -207,7 +208,7 @@ module dpf_pbuf
       .invalid_i (is_invalid[Base+:BankLines]),
       .valid_i   (is_valid[Base+:BankLines]),
       .matched_i (lookup_match[Base+:BankLines] | snoop_match[Base+:BankLines]),
-      .unlinked_i(~linked_q[Base+:BankLines]),
+      .unlinked_i(~linked_now[Base+:BankLines]),
       .alloc_i   (alloc_i[b].valid),
       .victim_o  (bank_victim[b]),
       .found_o   (bank_found[b])
@@ -216,9 +217,7 @@ module dpf_pbuf
     always_comb begin
       victim_idx[b] = '0;
       for (int unsigned i = 0; i < BankLines; i++) begin
-        if (bank_victim[b][i]) begin
-          victim_idx[b] = bank_idx_t'(i);
-        end
+        victim_idx[b] = victim_idx[b] | (bank_victim[b][i] ? bank_idx_t'(i) : '0);
       end
     end
 
@@ -268,56 +267,59 @@ module dpf_pbuf
   end
 
   // ==========================================================================
-  // Cycle 1: next state
+  // Withdrawn streams
   // ==========================================================================
 
-  logic [      Lines-1:0] realloc_hit;
-  logic [      Lines-1:0] kill_hit;
-  logic [NumLlcPorts-1:0] alloc_killed;
-  logic [      Lines-1:0] alloc_unlinked;
-  logic [      Lines-1:0] linked_now;
-  logic [ OwnStreams-1:0] own_kill;
-
+  // Kills and reallocations come late in the cycle from the stream engine, so
+  // they are registered here and applied one cycle later: to the links of
+  // the lines, and to this cycle's events at the event register's output.
   // Only the core's own stream contexts ever own its lines, so the kills of
-  // other cores' contexts are left unused
-  logic                   kill_unused;
+  // other cores' contexts are left unused.
+  typedef logic [OwnStreams-1:0] own_vec_t;
 
-  assign own_kill    = kill_i[OwnBase+:OwnStreams];
+  own_vec_t                               kill_q;
+  stream_realloc_t [StreamAllocLanes-1:0] realloc_q;
+  logic            [           Lines-1:0] gone_line;
+  logic                                   kill_unused;
+
   assign kill_unused = ^kill_i;
 
-  function automatic logic own_killed(logic [OwnStreams-1:0] kill, stream_id_t stream);
-    logic killed;
-    killed = 1'b0;
-    for (int unsigned k = 0; k < OwnStreams; k++) begin
-      if (kill[k] && (stream == stream_id_t'(OwnBase + k))) begin
-        killed = 1'b1;
-      end
-    end
-    return killed;
-  endfunction
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumLlcPorts; b++) begin
-      alloc_killed[b] = own_killed(own_kill, alloc_i[b].stream);
-    end
-    for (int unsigned i = 0; i < Lines; i++) begin
-      realloc_hit[i]    = 1'b0;
-      kill_hit[i]       = own_killed(own_kill, tag_q[i].stream);
-      alloc_unlinked[i] = maint_i.inv_all || alloc_killed[i/BankLines];
-      for (int unsigned k = 0; k < StreamAllocLanes; k++) begin
-        if (realloc_i[k].valid && (realloc_i[k].stream == tag_q[i].stream)) begin
-          realloc_hit[i] = 1'b1;
-        end
-        if (realloc_i[k].valid && (realloc_i[k].stream == alloc_i[i/BankLines].stream)) begin
-          alloc_unlinked[i] = 1'b1;
-        end
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q    <= '0;
+      realloc_q <= '0;
+    end else begin
+      kill_q    <= kill_i[OwnBase+:OwnStreams];
+      realloc_q <= realloc_i;
     end
   end
 
-  // A reallocation or a kill also silences events of its own cycle. A killed
-  // context waits for reallocation, which resets its counts.
-  assign linked_now = linked_q & ~realloc_hit & ~kill_hit;
+  function automatic logic withdrawn(
+      own_vec_t kill, stream_realloc_t [StreamAllocLanes-1:0] realloc, stream_id_t stream);
+    logic gone;
+    gone = 1'b0;
+    for (int unsigned k = 0; k < OwnStreams; k++) begin
+      gone = gone | (kill[k] && (stream == stream_id_t'(OwnBase + k)));
+    end
+    for (int unsigned l = 0; l < StreamAllocLanes; l++) begin
+      gone = gone | (realloc[l].valid && (realloc[l].stream == stream));
+    end
+    return gone;
+  endfunction
+
+  // The tag of this cycle names the owner, so a line allocated in the cycle
+  // of its stream's kill is unlinked one cycle later like every other line
+  always_comb begin
+    for (int unsigned i = 0; i < Lines; i++) begin
+      gone_line[i] = withdrawn(kill_q, realloc_q, tag_q[i].stream);
+    end
+  end
+
+  assign linked_now = linked_q & ~gone_line;
+
+  // ==========================================================================
+  // Cycle 1: next state
+  // ==========================================================================
 
   // State before this cycle's allocations, which only ever take lines that
   // are free in it
@@ -360,7 +362,7 @@ module dpf_pbuf
       // allocation
       if (alloc_line[i]) begin
         state_d[i]  = maint_i.inv_all ? LinePendingDrop : LinePending;
-        linked_d[i] = !alloc_unlinked[i];
+        linked_d[i] = !maint_i.inv_all;
       end
     end
   end
@@ -424,9 +426,7 @@ module dpf_pbuf
     always_comb begin
       read_idx[b] = '0;
       for (int unsigned i = 0; i < BankLines; i++) begin
-        if (hit_line[Base+i]) begin
-          read_idx[b] = bank_idx_t'(i);
-        end
+        read_idx[b] = read_idx[b] | (hit_line[Base+i] ? bank_idx_t'(i) : '0);
       end
     end
 
@@ -559,8 +559,15 @@ module dpf_pbuf
     end
   end
 
-  assign event_o = event_q;
-  assign cnt_o   = cnt_q;
+  // A kill or a reallocation also silences the events of its own cycle
+  always_comb begin
+    for (int unsigned l = 0; l < PbufEventLanes; l++) begin
+      event_o[l]       = event_q[l];
+      event_o[l].valid = event_q[l].valid && !withdrawn(kill_q, realloc_q, event_q[l].stream);
+    end
+  end
+
+  assign cnt_o = cnt_q;
 
   // ==========================================================================
   // Free counts and probes
@@ -569,17 +576,31 @@ module dpf_pbuf
   pbuf_idx_t [NumLlcPorts-1:0] free_d;
   pbuf_idx_t [NumLlcPorts-1:0] free_q;
 
+  // Ones count as a tree of pairwise sums
+  function automatic pbuf_idx_t count_ones(logic [BankLines-1:0] bits);
+    pbuf_idx_t sum[BankLines];
+    for (int unsigned i = 0; i < BankLines; i++) begin
+      sum[i] = pbuf_idx_t'(bits[i]);
+    end
+    for (int unsigned step = 1; step < BankLines; step = step * 2) begin
+      for (int unsigned i = 0; i + step < BankLines; i = i + 2 * step) begin
+        sum[i] = sum[i] + sum[i+step];
+      end
+    end
+    return sum[0];
+  endfunction
+
   // The count leaves out the victim choice, because the victim is always
   // free before its allocation
+  logic [NumLlcPorts-1:0][BankLines-1:0] free_line;
+
   always_comb begin
     for (int unsigned b = 0; b < NumLlcPorts; b++) begin
-      free_d[b] = '0;
       for (int unsigned i = 0; i < BankLines; i++) begin
-        if (state_kept[b*BankLines+i] == LineInvalid || state_kept[b*BankLines+i] == LineValid) begin
-          free_d[b] = free_d[b] + pbuf_idx_t'(1);
-        end
+        free_line[b][i] = (state_kept[b*BankLines+i] == LineInvalid) ||
+                          (state_kept[b*BankLines+i] == LineValid);
       end
-      free_d[b] = free_d[b] - pbuf_idx_t'(alloc_i[b].valid);
+      free_d[b] = count_ones(free_line[b]) - pbuf_idx_t'(alloc_i[b].valid);
     end
   end
 

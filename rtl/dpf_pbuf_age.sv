@@ -42,16 +42,13 @@ module dpf_pbuf_age #(
     return !order[pair_index(j, i)];
   endfunction
 
+  // Lowest set bit, each bit against a reduction of the bits below it
   function automatic logic [Lines-1:0] first_set(logic [Lines-1:0] mask);
     logic [Lines-1:0] result;
-    logic             taken;
-    result = '0;
-    taken  = 1'b0;
+    logic [Lines-1:0] below;
     for (int unsigned i = 0; i < Lines; i++) begin
-      if (mask[i] && !taken) begin
-        result[i] = 1'b1;
-        taken     = 1'b1;
-      end
+      below     = mask & ~({Lines{1'b1}} << i);
+      result[i] = mask[i] && (below == '0);
     end
     return result;
   endfunction
