@@ -17,37 +17,48 @@ module dpf_rr_arb #(
   output logic                valid_o
 );
 
-  logic [N-1:0] mask_q;
-  logic [N-1:0] req_masked;
-  logic [N-1:0] gnt_masked;
-  logic [N-1:0] gnt_plain;
-  logic [N-1:0] mask_next;
-
-  assign req_masked = req_i & mask_q;
-
-  // Lowest set bit, masked requests first
-  assign gnt_masked = req_masked & ~(req_masked - 1'b1);
-  assign gnt_plain  = req_i & ~(req_i - 1'b1);
-  assign gnt_o      = (req_masked != '0) ? gnt_masked : gnt_plain;
-  assign valid_o    = (req_i != '0);
+  assign valid_o = (req_i != '0);
 
   always_comb begin
     gnt_idx_o = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      if (gnt_o[i]) begin
-        gnt_idx_o = IdxWidth'(i);
-      end
+      gnt_idx_o = gnt_idx_o | (gnt_o[i] ? IdxWidth'(i) : '0);
     end
   end
 
-  // Requesters above the granted one keep priority
-  assign mask_next = ~((gnt_o << 1) - 1'b1);
+  // ==========================================================================
+  // Grant
+  // ==========================================================================
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mask_q <= '1;
-    end else if (advance_i && valid_o) begin
-      mask_q <= (mask_next == '0) ? '1 : mask_next;
+  if (N == 1) begin : g_single
+    // A single requester is granted whenever it asks
+    logic unused_advance;
+
+    assign gnt_o          = req_i;
+    assign unused_advance = advance_i;
+  end else begin : g_multi
+    logic [N-1:0] mask_q;
+    logic [N-1:0] req_masked;
+    logic [N-1:0] gnt_masked;
+    logic [N-1:0] gnt_plain;
+    logic [N-1:0] mask_next;
+
+    assign req_masked = req_i & mask_q;
+
+    // Lowest set bit, masked requests first
+    assign gnt_masked = req_masked & ~(req_masked - 1'b1);
+    assign gnt_plain  = req_i & ~(req_i - 1'b1);
+    assign gnt_o      = (req_masked != '0) ? gnt_masked : gnt_plain;
+
+    // Requesters above the granted one keep priority
+    assign mask_next  = ~((gnt_o << 1) - 1'b1);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mask_q <= '1;
+      end else if (advance_i && valid_o) begin
+        mask_q <= (mask_next == '0) ? '1 : mask_next;
+      end
     end
   end
 
