@@ -170,28 +170,39 @@ module dpf_pfq_sel
   // in the cycle after the handshake, and keeps the result in a sticky bit
   // that moves with it into the port slot. The slot's drop check then covers
   // every lookup from the take up to cycle r-3 from one flop.
-  core_vec_t                   main_miss;
-  core_vec_t                   skid_miss;
-  logic      [NumLlcPorts-1:0] slot_miss;
-
-  function automatic logic missed_on(pbuf_lookup_t lookup, line_addr_t addr);
-    return lookup.valid && !lookup.hit && (lookup.addr == addr);
-  endfunction
+  core_vec_t                    main_miss;
+  core_vec_t                    skid_miss;
+  logic       [NumLlcPorts-1:0] slot_miss;
+  core_vec_t                    lookup_miss;
+  line_addr_t [   NumCores-1:0] lookup_addr;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
-      main_miss[c] = missed_on(lookup_i[c], main_q[c].addr);
-      skid_miss[c] = missed_on(lookup_i[c], skid_q[c].addr);
+      lookup_miss[c] = lookup_i[c].valid && !lookup_i[c].hit;
+      lookup_addr[c] = lookup_i[c].addr;
+      main_miss[c]   = lookup_miss[c] && (lookup_addr[c] == main_q[c].addr);
+      skid_miss[c]   = lookup_miss[c] && (lookup_addr[c] == skid_q[c].addr);
     end
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-      pbuf_lookup_t slot_lookup;
-      slot_lookup = '0;
+      logic       slot_lookup_miss;
+      line_addr_t slot_lookup_addr;
+      slot_lookup_miss = 1'b0;
+      slot_lookup_addr = '0;
       for (int unsigned c = 0; c < NumCores; c++) begin
-        if (slot_core_q[p] == core_id_t'(c)) begin
-          slot_lookup = lookup_i[c];
-        end
+        slot_lookup_miss = slot_lookup_miss | (slot_core_vec[p][c] && lookup_miss[c]);
+        slot_lookup_addr = slot_lookup_addr | (slot_core_vec[p][c] ? lookup_addr[c] : '0);
       end
-      slot_miss[p] = missed_on(slot_lookup, slot_q[p].addr);
+      slot_miss[p] = slot_lookup_miss && (slot_lookup_addr == slot_q[p].addr);
+    end
+  end
+
+  // Lookup fields that the wait does not use
+  logic unused_lookup;
+
+  always_comb begin
+    unused_lookup = 1'b0;
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      unused_lookup = unused_lookup ^ (^{lookup_i[c].asid, lookup_i[c].vmid, lookup_i[c].pending});
     end
   end
 
