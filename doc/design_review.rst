@@ -519,13 +519,14 @@ the interface specification.
        r = o+3 when nothing waits, that a first successor has no slot, and a
        demand rule that covers every cycle from the take to the request
        (before r-2 only for a lookup that missed). A lookup in o-1 or earlier
-       still finds the address queued. The arbiter meets the rule when the
-       candidate does not wait. A candidate that waits longer in the
-       arbiter is requested although its core missed on the line while it
-       waited. Listed as a known issue.
+       still finds the address queued. Each waiting candidate keeps a
+       sticky bit, set by a registered compare with every missed lookup of
+       its core, which moves with it into the port slot, so the rule holds
+       however long the candidate waits.
      - unit/pfq/demand_offsets (lookups in r-4 to r-1),
        unit/pfq/p13_wait_lookup (a lookup while the candidate waits for a
-       buffer line), which fails and is a known issue.
+       buffer line), unit/pfq/random and unit/pfq/random_small, whose
+       reference model applies the rule over the whole wait.
    * - P14
      - A context passes from stream A to stream B in cycle n while A's
        candidate Y waits in the second stage. If Y is requested in n+1 its

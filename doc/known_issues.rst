@@ -34,13 +34,6 @@ line gives the test or target, what it shows and the reason.
        out of the RAM macros) and doubles the queue multiplexers, so the
        queues stay at 16. No depth removes drops entirely, because nothing
        bounds how many sampled updates the hash puts on one array.
-   * - unit/pfq/p13_wait_lookup
-     - Review finding P13. An ordinary candidate waits in the arbiter for a
-       buffer line, and its core misses on the line while it waits. Section
-       5.2.2 of the interface specification drops it under the demand rule,
-       but the arbiter compares lookups with a candidate only in cycles r-3
-       to r-1 of its request, so the line is requested after the core
-       fetched it itself.
    * - top/0/accept_scan (make accept)
      - Accuracy. The 16-core range-scan trace, passed through each core's L1
        model (section 13.1 of the interface specification), in hinted mode
@@ -103,7 +96,12 @@ line gives the test or target, what it shows and the reason.
        into the arbiter's selection stage (950 ps). In ``dpf_str`` (92,076
        failing, nearly every flop of the contexts, worst -322.5 ps) the same
        chain fans out to the context state. In ``dpf_pbuf`` 352 endpoints
-       fail by up to 121.3 ps, and these paths were not analysed. The
+       failed by up to 121.3 ps on that run. A timing run of the buffer
+       alone with its kill and reallocation inputs made late points to the
+       line links and event valid bits behind those inputs, which come from
+       the stream engine's context logic. The buffer now registers both
+       inputs, but the whole block has not been synthesized again, so
+       ``make synth`` has not confirmed the fix. The
        stream engine's choice was cut into two registered stages and the
        admission and write-queue paths were fixed, but the chain and the
        arbiter's combinational take of an offer remain. The index cache now
@@ -238,7 +236,7 @@ fixed.
        until layout buffers it (882 ps in the per-unit timing of ``make
        synth``).
    * - Stream policy
-     - Findings P6, P7, P9, P10, P12, P16 and part of P13 of the reviews of the
+     - Findings P6, P7, P9, P10, P12 and P16 of the reviews of the
        run-ahead policy are not fixed (design review, sections 4 and 5), and
        section 5.2 of the interface specification states their outcomes. P6 is
        a consequence of the rule that no line has two prefetches in flight. A
@@ -255,13 +253,18 @@ fixed.
        a mismatch and a trigger. P10 makes misses on lines snooped ahead of the
        demand count towards the kill. P12 lets lookups out of program order
        detach lines and turn removed addresses into triggers, bounded by the
-       held count at twice the lookahead. P13 leaves a waiting candidate
-       unchecked against its core's misses (unit/pfq/p13_wait_lookup). A fix of
-       P13 and P9 was built and passed the unit tests, but it stopped
-       top/0/r5_latency from bringing the in-flight table near full (peak 98 of
-       128, at least 112 needed at the bursts), because the arbiter no longer
-       requested lines that the core had already missed. A stronger stimulus
-       for that test was not found in time, so the fix was left out.
+       held count at twice the lookahead. P13 is fixed in the arbiter alone
+       (unit/pfq/p13_wait_lookup), and with that fix top/0/r5_latency fails
+       its check of the stimulus: the walks bring the in-flight table to at
+       least 90 of 128 at the bursts (peak 98) against the 112 required,
+       because the arbiter no longer requests lines that the core has already
+       missed. Its latency checks pass. Run outside the test list with walk
+       gaps of 6 and 10 cycles in place of 7, the table held at least 68 and
+       65 at the bursts. At the gap of 10 cycles two first successors were
+       requested after 7 cycles, which the revision before the fix did not
+       show at that gap, and this was not analysed. A stimulus that fills the
+       table with lines the cores have not yet looked up is still to be
+       written.
    * - Detached lines
      - A late advance sets the run-ahead count to zero while the events of the
        detached lines still arrive and lower it again. The stream engine now
