@@ -55,6 +55,10 @@ package dpf_pkg;
   localparam int unsigned UpdLanes        = 4;
   localparam int unsigned TrigLanes       = 2;
   localparam int unsigned StreamQueueMatch = 4;
+  localparam int unsigned StreamRetained  = 4;
+  localparam int unsigned StreamLookups   = 8;
+  localparam int unsigned HistReadBound   = 80;
+  localparam int unsigned HistPathCycles  = 16;
   localparam int unsigned PbufEventLanes  = 6;
   localparam int unsigned PbufProbes      = 3;
   localparam int unsigned StreamAllocLanes = 3;
@@ -781,6 +785,7 @@ package dpf_pkg;
     logic [StrKillCountWidth-1:0] killed;
     logic                         late;
     logic                         starved;
+    logic [1:0]                   refused;
   } str_cnt_t;
 
   typedef struct packed {

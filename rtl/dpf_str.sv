@@ -45,10 +45,11 @@ module dpf_str
   localparam int unsigned PopWidth = 3;
   localparam int unsigned RelWidth = 4;
   localparam int unsigned PushWidth = 4;
-  localparam int unsigned OfferSlots = 2;
+  localparam int unsigned OfferSlots = 1;
   localparam int unsigned LocalWidth = (Spc > 1) ? $clog2(Spc) : 1;
   localparam int unsigned Lanes = StreamAllocLanes;
   localparam int unsigned StartLane = TrigLanes;
+  localparam int unsigned SkipWidth = 2;
 
   // ==========================================================================
   // Context state
@@ -64,7 +65,6 @@ module dpf_str
   logic       [NumStreams-1:0][       QIdxWidth-1:0]          tail;
   logic       [NumStreams-1:0][       QCntWidth-1:0]          qcount;
   line_addr_t [NumStreams-1:0][StreamQueueMatch-1:0]          front;
-  logic       [NumStreams-1:0][      IssueWidth-1:0]          issued;
   logic       [NumStreams-1:0][       HeldWidth-1:0]          held;
   hist_slot_t [NumStreams-1:0]                                line_head;
   logic       [NumStreams-1:0][        OutWidth-1:0]          lines_out;
@@ -88,6 +88,23 @@ module dpf_str
   logic       [NumStreams-1:0][      OfferSlots-1:0]          exempt;
   logic       [  NumCores-1:0][           Lanes-1:0]          pick_valid;
   logic       [  NumCores-1:0][           Lanes-1:0][Spc-1:0] pick;
+
+  // Start state and kept addresses
+  logic       [NumStreams-1:0]                                choose;
+  logic       [NumStreams-1:0]                                match;
+  logic       [NumStreams-1:0]                                hist_hit;
+  logic       [NumStreams-1:0]                                dup_kill;
+  logic       [NumStreams-1:0][  StreamRetained-1:0]          retain_clear;
+  logic       [NumStreams-1:0]                                skip_set;
+  logic       [NumStreams-1:0][       SkipWidth-1:0]          skip_value;
+  line_addr_t [NumStreams-1:0][  StreamRetained-1:0]          retained;
+  logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_valid;
+  logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_hist;
+  logic       [NumStreams-1:0][StreamQueueMatch-1:0]          front_hist;
+  logic       [NumStreams-1:0][       SkipWidth-1:0]          skip;
+  logic       [NumStreams-1:0]                                confirmed;
+  logic       [NumStreams-1:0]                                catching;
+  logic       [NumStreams-1:0]                                first_out;
 
   // ==========================================================================
   // Maintenance
@@ -264,20 +281,10 @@ module dpf_str
     assign lane_stream[l] = StreamIdWidth'(32'(lane_core[l]) * Spc) + StreamIdWidth'(lane_local[l]);
     assign lane_head[l] = lane_alloc[l] && (l < StartLane) && (lane_entry[l].succ_count != '0);
 
-    // A head dropped in its own allocation cycle is settled here
-    always_comb begin
-      logic dropped;
-      dropped = 1'b0;
-      for (int m = 0; m < TrigLanes; m++) begin
-        if (head_drop_i[m].valid && (head_drop_i[m].stream == lane_stream[l]) &&
-            (head_drop_i[m].gen == lane_gen[l])) begin
-          dropped = 1'b1;
-        end
-      end
-      lane_issued[l] = (lane_head[l] && !dropped) ? IssueWidth'(1) : '0;
-    end
+    // The arbiter drops a head no earlier than the cycle after its allocation
+    assign lane_issued[l] = lane_head[l] ? IssueWidth'(1) : '0;
 
-    assign realloc_o[l].valid  = lane_alloc[l];
+    assign realloc_o[l].valid = lane_alloc[l];
     assign realloc_o[l].stream = lane_alloc[l] ? lane_stream[l] : '0;
   end
 
@@ -468,6 +475,82 @@ module dpf_str
   end
 
   // ==========================================================================
+  // Catch-up compare
+  // ==========================================================================
+
+  // Last lookups of every core, newest first
+  line_addr_t [NumCores-1:0][StreamLookups-1:0] lookups_q;
+  logic       [NumCores-1:0][StreamLookups-1:0] lookups_valid_q;
+
+  for (genvar c = 0; c < NumCores; c++) begin : g_lookups
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lookups_valid_q[c] <= '0;
+      end else if (lookup_i[c].valid) begin
+        lookups_valid_q[c] <= {lookups_valid_q[c][StreamLookups-2:0], 1'b1};
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (lookup_i[c].valid) begin
+        lookups_q[c] <= {lookups_q[c][StreamLookups-2:0], lookup_i[c].addr};
+      end
+    end
+  end
+
+  // The answering stream's core lookups are taken beside the answer, and
+  // compared with it in the next cycle
+  line_addr_t [StreamLookups-1:0] rsp_lookups_q;
+  logic       [StreamLookups-1:0] rsp_lookups_valid_q;
+  core_id_t                       rsp_core_in;
+
+  assign rsp_core_in = core_id_t'(32'(hist_rsp_i.stream) / Spc);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_lookups_valid_q <= '0;
+    end else if (hist_rsp_i.valid) begin
+      rsp_lookups_valid_q <= lookups_valid_q[rsp_core_in];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hist_rsp_i.valid) begin
+      rsp_lookups_q <= lookups_q[rsp_core_in];
+    end
+  end
+
+  // Most recent lookup found among the queued slots, and the last slot
+  // holding it
+  logic [StreamLookups-1:0][SlotsPerLine-1:0] catch_found;
+  logic                                       rsp_catch_hit;
+  logic [    PushWidth-1:0]                   rsp_catch_skip;
+
+  for (genvar j = 0; j < StreamLookups; j++) begin : g_catch_lookup
+    for (genvar k = 0; k < SlotsPerLine; k++) begin : g_catch_slot
+      assign catch_found[j][k] = rsp_lookups_valid_q[j] && (32'(k) >= 32'(rsp_start)) &&
+                                 (5'(k) < rsp_stop) && (rsp_q.line.slot[k] == rsp_lookups_q[j]);
+    end
+  end
+
+  always_comb begin
+    logic [SlotWidth-1:0] last;
+    rsp_catch_hit = 1'b0;
+    last          = '0;
+    for (int j = StreamLookups - 1; j >= 0; j--) begin
+      if (catch_found[j] != '0) begin
+        rsp_catch_hit = 1'b1;
+        for (int k = 0; k < SlotsPerLine; k++) begin
+          if (catch_found[j][k]) begin
+            last = SlotWidth'(k);
+          end
+        end
+      end
+    end
+    rsp_catch_skip = PushWidth'({1'b0, last} - {1'b0, rsp_start} + 1'b1);
+  end
+
+  // ==========================================================================
   // History requests
   // ==========================================================================
 
@@ -529,6 +612,14 @@ module dpf_str
       .confirm_i       (confirm[s]),
       .refund_i        (refund[s]),
       .advance_i       (advance[s]),
+      .choose_i        (choose[s]),
+      .match_i         (match[s]),
+      .hist_hit_i      (hist_hit[s]),
+      .dup_kill_i      (dup_kill[s]),
+      .lookup_i        (lookup_i[C].valid),
+      .retain_clear_i  (retain_clear[s]),
+      .skip_set_i      (skip_set[s]),
+      .skip_value_i    (skip_value[s]),
       .hist_grant_i    (hist_grant[s]),
       .hist_take_i     (hist_take[s]),
       .hist_drop_i     (hist_drop[s]),
@@ -544,6 +635,8 @@ module dpf_str
       .rsp_push_count_i(rsp_push_count),
       .rsp_push_mask_i (rsp_push_mask),
       .rsp_push_data_i (rsp_push_data),
+      .rsp_catch_hit_i (rsp_catch_hit),
+      .rsp_catch_skip_i(rsp_catch_skip),
       .active_o        (active[s]),
       .gen_o           (gen[s]),
       .asid_o          (asid[s]),
@@ -554,7 +647,6 @@ module dpf_str
       .tail_o          (tail[s]),
       .qcount_o        (qcount[s]),
       .front_o         (front[s]),
-      .issued_o        (issued[s]),
       .held_o          (held[s]),
       .ahead_o         (ahead[s]),
       .depth_o         (depth[s]),
@@ -567,7 +659,15 @@ module dpf_str
       .hist_first_o    (hist_first[s]),
       .hist_pend_o     (hist_pend[s]),
       .reading_o       (reading[s]),
-      .kill_o          (kill[s])
+      .kill_o          (kill[s]),
+      .retained_o      (retained[s]),
+      .retained_valid_o(retained_valid[s]),
+      .retained_hist_o (retained_hist[s]),
+      .front_hist_o    (front_hist[s]),
+      .skip_o          (skip[s]),
+      .confirmed_o     (confirmed[s]),
+      .catching_o      (catching[s]),
+      .first_out_o     (first_out[s])
     );
   end
 
@@ -586,40 +686,54 @@ module dpf_str
       .Cfg (Cfg),
       .Core(c)
     ) u_core (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .pf_active_i (pf_active_i[c]),
-      .lookahead_i (lookahead_i[c]),
-      .lookup_i    (lookup_i[c]),
-      .trig_o      (trig_o[c]),
-      .mismatch_o  (mismatch[c]),
-      .late_o      (late[c]),
-      .active_i    (active[Hi:Lo]),
-      .gen_i       (gen[Hi:Lo]),
-      .qcount_i    (qcount[Hi:Lo]),
-      .front_i     (front[Hi:Lo]),
-      .issued_i    (issued[Hi:Lo]),
-      .held_i      (held[Hi:Lo]),
-      .reading_i   (reading[Hi:Lo]),
-      .alloc_i     (alloc[Hi:Lo]),
-      .kill_i      (kill[Hi:Lo]),
-      .pop_o       (pop[Hi:Lo]),
-      .issue_o     (issue[Hi:Lo]),
-      .release_o   (release_count[Hi:Lo]),
-      .confirm_o   (confirm[Hi:Lo]),
-      .refund_o    (refund[Hi:Lo]),
-      .advance_o   (advance[Hi:Lo]),
-      .ahead_i     (ahead[Hi:Lo]),
-      .depth_i     (depth[Hi:Lo]),
-      .exempt_i    (exempt[Hi:Lo]),
-      .starved_o   (starved[c]),
-      .pick_valid_o(pick_valid[c]),
-      .pick_o      (pick[c]),
-      .cand_o      (cand_o[c]),
-      .cand_ready_i(cand_ready_i[c]),
-      .pbuf_event_i(pbuf_event_i[c]),
-      .cand_drop_i (cand_drop_i[c]),
-      .head_drop_i (head_drop_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .pf_active_i     (pf_active_i[c]),
+      .lookahead_i     (lookahead_i[c]),
+      .lookup_i        (lookup_i[c]),
+      .trig_o          (trig_o[c]),
+      .mismatch_o      (mismatch[c]),
+      .late_o          (late[c]),
+      .active_i        (active[Hi:Lo]),
+      .gen_i           (gen[Hi:Lo]),
+      .qcount_i        (qcount[Hi:Lo]),
+      .front_i         (front[Hi:Lo]),
+      .held_i          (held[Hi:Lo]),
+      .reading_i       (reading[Hi:Lo]),
+      .alloc_i         (alloc[Hi:Lo]),
+      .kill_i          (kill[Hi:Lo]),
+      .pop_o           (pop[Hi:Lo]),
+      .issue_o         (issue[Hi:Lo]),
+      .release_o       (release_count[Hi:Lo]),
+      .confirm_o       (confirm[Hi:Lo]),
+      .refund_o        (refund[Hi:Lo]),
+      .advance_o       (advance[Hi:Lo]),
+      .choose_o        (choose[Hi:Lo]),
+      .match_o         (match[Hi:Lo]),
+      .hist_hit_o      (hist_hit[Hi:Lo]),
+      .dup_kill_o      (dup_kill[Hi:Lo]),
+      .retain_clear_o  (retain_clear[Hi:Lo]),
+      .skip_set_o      (skip_set[Hi:Lo]),
+      .skip_value_o    (skip_value[Hi:Lo]),
+      .retained_i      (retained[Hi:Lo]),
+      .retained_valid_i(retained_valid[Hi:Lo]),
+      .retained_hist_i (retained_hist[Hi:Lo]),
+      .front_hist_i    (front_hist[Hi:Lo]),
+      .skip_i          (skip[Hi:Lo]),
+      .confirmed_i     (confirmed[Hi:Lo]),
+      .catching_i      (catching[Hi:Lo]),
+      .first_out_i     (first_out[Hi:Lo]),
+      .ahead_i         (ahead[Hi:Lo]),
+      .depth_i         (depth[Hi:Lo]),
+      .exempt_i        (exempt[Hi:Lo]),
+      .starved_o       (starved[c]),
+      .pick_valid_o    (pick_valid[c]),
+      .pick_o          (pick[c]),
+      .cand_o          (cand_o[c]),
+      .cand_ready_i    (cand_ready_i[c]),
+      .pbuf_event_i    (pbuf_event_i[c]),
+      .cand_drop_i     (cand_drop_i[c]),
+      .head_drop_i     (head_drop_i)
     );
   end
 
@@ -631,12 +745,14 @@ module dpf_str
   logic [NumCores-1:0]                        late_q;
   logic [NumCores-1:0]                        starved_q;
   logic [NumCores-1:0][                  1:0] started_q;
+  logic [NumCores-1:0][                  1:0] refused_q;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_cnt
     localparam int unsigned Lo = c * Spc;
 
     logic [StrKillCountWidth-1:0] killed_now;
     logic [                  1:0] started_now;
+    logic [                  1:0] refused_now;
 
     always_comb begin
       killed_now = '0;
@@ -644,9 +760,13 @@ module dpf_str
         killed_now = killed_now + StrKillCountWidth'(kill[Lo+i]);
       end
       started_now = '0;
+      refused_now = '0;
       for (int l = 0; l < Lanes; l++) begin
         if (lane_alloc[l] && (32'(lane_core[l]) == c)) begin
           started_now = started_now + 1'b1;
+        end
+        if (lane_want[l] && !lane_alloc[l] && (32'(lane_core[l]) == c)) begin
+          refused_now = refused_now + 1'b1;
         end
       end
     end
@@ -657,11 +777,13 @@ module dpf_str
         late_q[c]    <= 1'b0;
         starved_q[c] <= 1'b0;
         started_q[c] <= '0;
+        refused_q[c] <= '0;
       end else begin
         killed_q[c]  <= killed_now;
         late_q[c]    <= late[c];
         starved_q[c] <= starved[c];
         started_q[c] <= started_now;
+        refused_q[c] <= refused_now;
       end
     end
 
@@ -670,6 +792,7 @@ module dpf_str
     assign cnt_o[c].killed   = killed_q[c];
     assign cnt_o[c].late     = late_q[c];
     assign cnt_o[c].starved  = starved_q[c];
+    assign cnt_o[c].refused  = refused_q[c];
   end
 
   // ==========================================================================

@@ -13,8 +13,8 @@ module dpf_str_core
   localparam int unsigned HeldWidth  = 6,
   localparam int unsigned PopWidth   = 3,
   localparam int unsigned RelWidth   = 4,
-  localparam int unsigned OfferSlots = 2,
-  localparam int unsigned PickLanes  = StreamAllocLanes
+  localparam int unsigned PickLanes  = StreamAllocLanes,
+  localparam int unsigned SkipWidth  = 2
 ) (
   input logic       clk_i,
   input logic       rst_ni,
@@ -32,7 +32,6 @@ module dpf_str_core
   input  gen_t       [Spc-1:0]                       gen_i,
   input  logic       [Spc-1:0][       QCntWidth-1:0] qcount_i,
   input  line_addr_t [Spc-1:0][StreamQueueMatch-1:0] front_i,
-  input  logic       [Spc-1:0][      IssueWidth-1:0] issued_i,
   input  logic       [Spc-1:0][       HeldWidth-1:0] held_i,
   input  logic       [Spc-1:0]                       reading_i,
   input  logic       [Spc-1:0]                       alloc_i,
@@ -43,9 +42,24 @@ module dpf_str_core
   output logic       [Spc-1:0][        RelWidth-1:0] confirm_o,
   output logic       [Spc-1:0][        RelWidth-1:0] refund_o,
   output logic       [Spc-1:0]                       advance_o,
+  output logic       [Spc-1:0]                       choose_o,
+  output logic       [Spc-1:0]                       match_o,
+  output logic       [Spc-1:0]                       hist_hit_o,
+  output logic       [Spc-1:0]                       dup_kill_o,
+  output logic       [Spc-1:0][  StreamRetained-1:0] retain_clear_o,
+  output logic       [Spc-1:0]                       skip_set_o,
+  output logic       [Spc-1:0][       SkipWidth-1:0] skip_value_o,
+  input  line_addr_t [Spc-1:0][  StreamRetained-1:0] retained_i,
+  input  logic       [Spc-1:0][  StreamRetained-1:0] retained_valid_i,
+  input  logic       [Spc-1:0][  StreamRetained-1:0] retained_hist_i,
+  input  logic       [Spc-1:0][StreamQueueMatch-1:0] front_hist_i,
+  input  logic       [Spc-1:0][       SkipWidth-1:0] skip_i,
+  input  logic       [Spc-1:0]                       confirmed_i,
+  input  logic       [Spc-1:0]                       catching_i,
+  input  logic       [Spc-1:0]                       first_out_i,
   input  logic       [Spc-1:0][      IssueWidth-1:0] ahead_i,
   input  logic       [Spc-1:0][      IssueWidth-1:0] depth_i,
-  input  logic       [Spc-1:0][      OfferSlots-1:0] exempt_i,
+  input  logic       [Spc-1:0]                       exempt_i,
   output logic                                       starved_o,
 
   // Replacement order for new streams
@@ -66,25 +80,40 @@ module dpf_str_core
   localparam int unsigned EvLanes = PbufEventLanes + 1 + TrigLanes;
   localparam int unsigned StreamBase = Core * Spc;
 
-  logic [Spc-1:0]                       credit;
+  logic [Spc-1:0] credit;
 
   // ==========================================================================
   // Queue match against the lookup
   // ==========================================================================
 
+  localparam int unsigned SkipDistance = (Cfg.NumCores / NumLlcPorts + 3) / 3;
+
   logic [Spc-1:0][StreamQueueMatch-1:0] addr_match;
+  logic [Spc-1:0][  StreamRetained-1:0] kept_match;
+  logic [Spc-1:0]                       front_any;
+  logic [Spc-1:0]                       kept_any;
   logic [Spc-1:0]                       addr_match_any;
   logic [Spc-1:0]                       late_hit;
   logic [Spc-1:0][        PopWidth-1:0] late_pop;
+  logic [Spc-1:0][  StreamRetained-1:0] kept_clear;
+  logic [Spc-1:0][       SkipWidth-1:0] kept_skip;
   logic                                 lookup_miss;
   logic                                 trigger;
+
+  assign lookup_miss = lookup_i.valid && !lookup_i.hit;
 
   for (genvar s = 0; s < Spc; s++) begin : g_match
     for (genvar k = 0; k < StreamQueueMatch; k++) begin : g_slot
       assign addr_match[s][k] = lookup_i.valid && active_i[s] && (32'(qcount_i[s]) > k) &&
                                 (front_i[s][k] == lookup_i.addr);
     end
-    assign addr_match_any[s] = |addr_match[s];
+    for (genvar j = 0; j < StreamRetained; j++) begin : g_kept
+      assign kept_match[s][j] = lookup_i.valid && active_i[s] && retained_valid_i[s][j] &&
+                                (retained_i[s][j] == lookup_i.addr);
+    end
+    assign front_any[s]      = |addr_match[s];
+    assign kept_any[s]       = |kept_match[s];
+    assign addr_match_any[s] = front_any[s] || kept_any[s];
 
     // The first matching position and every address ahead of it leave
     always_comb begin
@@ -95,13 +124,61 @@ module dpf_str_core
         end
       end
     end
+
+    // The oldest kept match, the kept addresses before it, and the distance
+    // still to skip beyond those chosen or skipped after it
+    always_comb begin
+      kept_clear[s] = '0;
+      kept_skip[s]  = SkipWidth'(SkipDistance);
+      for (int j = 0; j < StreamRetained; j++) begin
+        if (kept_match[s][j]) begin
+          kept_clear[s] = ~((StreamRetained'(1) << j) - 1'b1);
+          kept_skip[s]  = (j >= SkipDistance) ? '0 : SkipWidth'(SkipDistance - j);
+        end
+      end
+    end
+
+    assign hist_hit_o[s] = |(addr_match[s] & front_hist_i[s]) ||
+                           |(kept_match[s] & retained_hist_i[s]);
+    assign match_o[s] = addr_match_any[s];
+
+    // A miss on a kept address advances from there and skips again. A hit
+    // only retires the kept addresses up to it.
+    assign late_hit[s] = lookup_miss && addr_match_any[s];
+    assign retain_clear_o[s] = kept_any[s] ? kept_clear[s] : late_hit[s] ? '1 : '0;
+    assign skip_set_o[s] = late_hit[s];
+    assign skip_value_o[s] = kept_any[s] ? kept_skip[s] : SkipWidth'(SkipDistance);
   end
 
-  assign lookup_miss = lookup_i.valid && !lookup_i.hit;
-  assign late_hit    = lookup_miss ? addr_match_any : '0;
-  assign late_o      = |late_hit;
-  assign mismatch_o  = lookup_miss && !lookup_i.pending && !late_o;
-  assign trigger     = mismatch_o && pf_active_i;
+  // Streams started in allocation order, so that of two on one walk the
+  // younger is killed. younger_q[i][j] is set when i was allocated after j.
+  logic [Spc-1:0][Spc-1:0] younger_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      younger_q <= '0;
+    end else begin
+      for (int i = 0; i < Spc; i++) begin
+        for (int j = 0; j < Spc; j++) begin
+          if (i != j) begin
+            if (alloc_i[i] && !alloc_i[j]) begin
+              younger_q[i][j] <= 1'b1;
+            end else if (!alloc_i[i] && alloc_i[j]) begin
+              younger_q[i][j] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < Spc; s++) begin : g_dup
+    assign dup_kill_o[s] = addr_match_any[s] && !alloc_i[s] &&
+                           ((addr_match_any & ~alloc_i & younger_q[s]) != '0);
+  end
+  assign late_o     = |late_hit;
+  assign mismatch_o = lookup_miss && !lookup_i.pending && !late_o;
+  assign trigger    = mismatch_o && pf_active_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,57 +260,71 @@ module dpf_str_core
     end
   end
 
-  // Free context first, lowest index, else the oldest credit
-  function automatic logic [Spc-1:0] choose(logic [Spc-1:0] avail, logic [Spc-1:0] free,
-                                            logic [Spc-1:0][Spc-1:0] older);
-    logic [Spc-1:0] free_avail;
-    logic [Spc-1:0] oldest;
-    free_avail = avail & free;
-    oldest     = '0;
-    if (free_avail != '0) begin
-      return free_avail & ~(free_avail - 1'b1);
-    end
-    for (int i = 0; i < Spc; i++) begin
-      oldest[i] = avail[i];
-      for (int j = 0; j < Spc; j++) begin
-        if ((i != j) && avail[j] && !older[i][j]) begin
-          oldest[i] = 1'b0;
-        end
+  // ==========================================================================
+  // Context for a new stream
+  // ==========================================================================
+
+  // A stream still waiting for its first line is replaced unless confirmed.
+  // Otherwise a free context is taken first, then the oldest credit among
+  // those that are not confirmed and catching up. One start per cycle.
+  logic [Spc-1:0] waiting;
+  logic [Spc-1:0] free;
+  logic [Spc-1:0] open;
+  logic [Spc-1:0] lowest_free;
+  logic [Spc-1:0] oldest;
+  logic [Spc-1:0] pick;
+
+  assign waiting     = active_i & first_out_i;
+  assign free        = ~active_i;
+  assign open        = active_i & ~(confirmed_i & catching_i);
+  assign lowest_free = free & ~(free - 1'b1);
+
+  for (genvar i = 0; i < Spc; i++) begin : g_oldest
+    logic [Spc-1:0] beaten;
+
+    for (genvar j = 0; j < Spc; j++) begin : g_pair
+      if (i == j) begin : g_self
+        assign beaten[j] = 1'b0;
+      end else begin : g_other
+        assign beaten[j] = open[j] && !older_q[i][j];
       end
     end
-    return oldest;
-  endfunction
+    assign oldest[i] = open[i] && (beaten == '0);
+  end
 
-  logic [PickLanes-1:0][Spc-1:0] pick_avail;
-
-  assign pick_avail[0] = '1;
-
-  for (genvar p = 0; p < PickLanes; p++) begin : g_pick
-    assign pick_o[p]       = choose(pick_avail[p], ~active_i, older_q);
-    assign pick_valid_o[p] = (pick_o[p] != '0);
-    if (p + 1 < PickLanes) begin : g_next
-      assign pick_avail[p+1] = pick_avail[p] & ~pick_o[p];
+  always_comb begin
+    if (waiting != '0) begin
+      pick = waiting & ~confirmed_i;
+    end else if (free != '0) begin
+      pick = lowest_free;
+    end else begin
+      pick = oldest;
     end
+  end
+
+  assign pick_o[0]       = pick;
+  assign pick_valid_o[0] = (pick != '0);
+  for (genvar p = 1; p < PickLanes; p++) begin : g_no_pick
+    assign pick_o[p]       = '0;
+    assign pick_valid_o[p] = 1'b0;
   end
 
   // ==========================================================================
   // Ordinary candidate
   // ==========================================================================
 
+  // An address leaves the queue when it is chosen and stays matchable among
+  // the kept addresses, so a lookup after its take is still a late match.
   pf_cand_t                  cand_q;
-  logic                      staged_q;
   logic     [LocalWidth-1:0] cand_local;
   logic                      handshake;
   logic                      cand_kill;
   logic                      load;
-  logic     [       Spc-1:0] staged_pop;
   logic     [       Spc-1:0] eligible;
   logic     [       Spc-1:0] gnt;
   logic     [LocalWidth-1:0] gnt_idx;
   logic                      gnt_valid;
   logic     [IssueWidth-1:0] limit;
-  logic                      staged_next;
-  logic     [       Spc-1:0] clear;
   logic     [       Spc-1:0] starved;
 
   assign cand_local = LocalWidth'(cand_q.stream - StreamIdWidth'(StreamBase));
@@ -247,38 +338,29 @@ module dpf_str_core
                                                                    IssueWidth'(lookahead_i);
 
   for (genvar s = 0; s < Spc; s++) begin : g_cand
-    logic                  is_staged;
-    logic [IssueWidth-1:0] issued_next;
-    logic [ QCntWidth-1:0] qcount_next;
+    logic                  is_cand;
     logic [IssueWidth-1:0] ahead_next;
     logic                  within_limits;
     logic                  held_room;
-    logic                  exempt;
 
-    assign is_staged = (cand_local == LocalWidth'(s));
-    assign staged_pop[s] = handshake && staged_q && is_staged;
-    assign issue_o[s] = handshake && is_staged && (cand_q.gen == gen_i[s]);
-    assign issued_next = issued_i[s] + IssueWidth'(issue_o[s]);
-    assign qcount_next = qcount_i[s] - QCntWidth'(staged_pop[s]);
+    assign is_cand = (cand_local == LocalWidth'(s));
+    assign issue_o[s] = handshake && is_cand && (cand_q.gen == gen_i[s]);
     assign ahead_next = ahead_i[s] + IssueWidth'(issue_o[s]);
-    assign within_limits = (issued_next < limit) && (ahead_next < limit) &&
-                           (ahead_next < depth_i[s]);
+    assign within_limits = (ahead_next < limit) && (ahead_next < depth_i[s]);
     // Detached lines included, a stream holds at most twice its lookahead
     assign held_room = (held_i[s] + HeldWidth'(issue_o[s])) < {limit, 1'b0};
 
     // Allowed to issue, nothing queued, and a history read under way
     assign starved[s] = active_i[s] && (qcount_i[s] == '0) && reading_i[s] &&
-                        (issued_i[s] < limit) && (ahead_i[s] < limit) && (ahead_i[s] < depth_i[s]);
+                        (ahead_i[s] < limit) && (ahead_i[s] < depth_i[s]);
 
     // The second stored successor goes whatever the counts
-    assign exempt = staged_pop[s] ? exempt_i[s][1] : exempt_i[s][0];
-
     assign eligible[s] = active_i[s] && !alloc_i[s] && !kill_i[s] && !addr_match_any[s] &&
-                         (qcount_next != '0) && ((within_limits && held_room) || exempt);
+                         (qcount_i[s] != '0) && (skip_i[s] == '0) &&
+                         ((within_limits && held_room) || exempt_i[s]);
     assign advance_o[s] = late_hit[s];
-
-    // A late match removes the staged address along with the ones behind it
-    assign pop_o[s] = late_hit[s] ? late_pop[s] : PopWidth'(staged_pop[s]);
+    assign choose_o[s] = load && gnt[s];
+    assign pop_o[s] = (late_hit[s] && !kept_any[s]) ? late_pop[s] : '0;
   end
 
   if (Spc > 1) begin : g_arb
@@ -299,28 +381,15 @@ module dpf_str_core
     assign gnt_valid = eligible[0];
   end
 
-  assign clear = kill_i | alloc_i | late_hit;
-  always_comb begin
-    if (load && gnt_valid) begin
-      staged_next = ((clear & gnt) == '0);
-    end else begin
-      staged_next = staged_q && !handshake && !clear[cand_local];
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_q   <= '0;
-      staged_q <= 1'b0;
-    end else begin
-      staged_q <= staged_next;
-      if (load) begin
-        cand_q.valid <= gnt_valid;
-        if (gnt_valid) begin
-          cand_q.addr   <= front_i[gnt_idx][staged_pop[gnt_idx]?1 : 0];
-          cand_q.stream <= StreamIdWidth'(StreamBase) + StreamIdWidth'(gnt_idx);
-          cand_q.gen    <= gen_i[gnt_idx];
-        end
+      cand_q <= '0;
+    end else if (load) begin
+      cand_q.valid <= gnt_valid;
+      if (gnt_valid) begin
+        cand_q.addr   <= front_i[gnt_idx][0];
+        cand_q.stream <= StreamIdWidth'(StreamBase) + StreamIdWidth'(gnt_idx);
+        cand_q.gen    <= gen_i[gnt_idx];
       end
     end
   end
@@ -340,9 +409,12 @@ module dpf_str_core
   a_cand_own: assert property (@(posedge clk_i) disable iff (!rst_ni)
     cand_q.valid |-> (32'(cand_q.stream) - StreamBase) < Spc)
     else $error("dpf_str_core: candidate of another core");
-  a_staged_front: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cand_q.valid && staged_q |-> front_i[cand_local][0] == cand_q.addr)
-    else $error("dpf_str_core: staged candidate is not at the queue front");
+  a_one_waiting: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(waiting))
+    else $error("dpf_str_core: two streams wait for their first line");
+  a_pick_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(pick))
+    else $error("dpf_str_core: two contexts picked");
   a_no_trigger_on_hit: assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_i.valid && (lookup_i.hit || lookup_i.pending) |-> !trigger)
     else $error("dpf_str_core: trigger on a buffer hit or pending line");

@@ -15,8 +15,9 @@ module dpf_str_ctx
   localparam int unsigned HeldWidth  = 6,
   localparam int unsigned PopWidth   = 3,
   localparam int unsigned RelWidth   = 4,
-  localparam int unsigned OfferSlots = 2,
-  localparam int unsigned PushWidth  = 4
+  localparam int unsigned OfferSlots = 1,
+  localparam int unsigned PushWidth  = 4,
+  localparam int unsigned SkipWidth  = 2
 ) (
   input logic                       clk_i,
   input logic                       rst_ni,
@@ -37,6 +38,16 @@ module dpf_str_ctx
   input logic [RelWidth-1:0] confirm_i,
   input logic [RelWidth-1:0] refund_i,
   input logic                advance_i,
+  input logic                choose_i,
+  input logic                match_i,
+  input logic                hist_hit_i,
+  input logic                dup_kill_i,
+  input logic                lookup_i,
+
+  // Matchable addresses that have left the queue
+  input logic [StreamRetained-1:0] retain_clear_i,
+  input logic                      skip_set_i,
+  input logic [     SkipWidth-1:0] skip_value_i,
 
   // History requests
   input logic hist_grant_i,
@@ -56,6 +67,8 @@ module dpf_str_ctx
   input logic       [ PushWidth-1:0] rsp_push_count_i,
   input logic       [QueueDepth-1:0] rsp_push_mask_i,
   input line_addr_t [QueueDepth-1:0] rsp_push_data_i,
+  input logic                        rsp_catch_hit_i,
+  input logic       [ PushWidth-1:0] rsp_catch_skip_i,
 
   // State
   output logic                              active_o,
@@ -68,7 +81,6 @@ module dpf_str_ctx
   output logic       [       QIdxWidth-1:0] tail_o,
   output logic       [       QCntWidth-1:0] qcount_o,
   output line_addr_t [StreamQueueMatch-1:0] front_o,
-  output logic       [      IssueWidth-1:0] issued_o,
   output logic       [       HeldWidth-1:0] held_o,
   output logic       [      IssueWidth-1:0] ahead_o,
   output logic       [      IssueWidth-1:0] depth_o,
@@ -81,7 +93,17 @@ module dpf_str_ctx
   output logic                              hist_first_o,
   output logic                              hist_pend_o,
   output logic                              reading_o,
-  output logic                              kill_o
+  output logic                              kill_o,
+
+  // Start state and addresses kept matchable
+  output line_addr_t [  StreamRetained-1:0] retained_o,
+  output logic       [  StreamRetained-1:0] retained_valid_o,
+  output logic       [  StreamRetained-1:0] retained_hist_o,
+  output logic       [StreamQueueMatch-1:0] front_hist_o,
+  output logic       [       SkipWidth-1:0] skip_o,
+  output logic                              confirmed_o,
+  output logic                              catching_o,
+  output logic                              first_out_o
 );
 
   localparam int unsigned DepthStart = 2;
@@ -90,6 +112,11 @@ module dpf_str_ctx
   localparam int unsigned BankRows = QueueDepth / Banks;
   localparam int unsigned RowWidth = QIdxWidth - BankWidth;
   localparam int unsigned RoomWidth = QCntWidth + 2;
+  localparam int unsigned HoldLimit = 2 + QueueDepth;
+  localparam int unsigned LookupWidth = $clog2(HoldLimit + 2);
+  localparam int unsigned FirstBound = HistReadBound + HistPathCycles;
+  localparam int unsigned FirstWidth = $clog2(FirstBound + 2);
+  localparam int unsigned SkipDistance = (Cfg.NumCores / NumLlcPorts + 3) / 3;
 
   typedef logic [QIdxWidth-1:0] qidx_t;
 
@@ -121,25 +148,46 @@ module dpf_str_ctx
   logic                             rd_wait_q;
   logic                             end_q;
   logic       [KillThreshWidth-1:0] mismatch_q;
-  logic       [     IssueWidth-1:0] issued_q;
   logic       [     IssueWidth-1:0] ahead_q;
   logic       [     IssueWidth-1:0] depth_q;
   qidx_t                            head_q;
   logic       [      QCntWidth-1:0] qcount_q;
   line_addr_t [     QueueDepth-1:0] queue_q;
 
+  // Start state
+  logic                             confirmed_q;
+  logic                             catching_q;
+  logic                             compared_q;
+  logic                             chosen_hist_q;
+  logic                             first_out_q;
+  hist_slot_t                       first_slot_q;
+  logic       [     FirstWidth-1:0] first_age_q;
+  logic       [    LookupWidth-1:0] lookups_q;
+  logic       [      SkipWidth-1:0] skip_q;
+  logic       [      QCntWidth-1:0] succ_left_q;
+
+  // Addresses chosen or skipped, newest first
+  line_addr_t [ StreamRetained-1:0] retained_q;
+  logic       [ StreamRetained-1:0] retained_valid_q;
+  logic       [ StreamRetained-1:0] retained_hist_q;
+
   // Line slots, oldest first
   hist_slot_t                       line_head_q;
   logic       [       OutWidth-1:0] lines_out_q;
   logic       [      LineSlots-1:0] filled_q;
   logic       [      LineSlots-1:0] line_end_q;
-  logic       [      PushWidth-1:0] line_len_q      [LineSlots];
+  logic       [      PushWidth-1:0] line_len_q       [LineSlots];
   logic       [      LineSlots-1:0] busy_q;
+  logic       [      LineSlots-1:0] line_catch_q;
+  logic       [      PushWidth-1:0] line_skip_q      [LineSlots];
   logic                             pend_q;
   logic                             first_q;
 
   logic                             confirmed;
   logic                             mismatch_kill;
+  logic                             catch_kill;
+  logic                             mismatch_full;
+  logic                             can_ask;
   logic                             end_kill;
   logic                             kill;
   logic       [  KillThreshWidth:0] mismatch_inc;
@@ -174,11 +222,19 @@ module dpf_str_ctx
 
   assign confirmed = (confirm_i != '0) || advance_i;
   assign mismatch_inc = {1'b0, mismatch_q} + 1'b1;
-  assign mismatch_kill = mismatch_i && !confirmed && (kill_threshold_i != '0) &&
+  assign mismatch_kill = mismatch_i && !confirmed && !catching_q && (kill_threshold_i != '0) &&
                          (mismatch_inc >= {1'b0, kill_threshold_i});
   assign end_kill = end_q && (qcount_q == '0);
-  assign kill = active_q && !alloc_i && (kill_i || mismatch_kill || end_kill ||
-                                         (rsp_here_i && rsp_match_i && rsp_bad_i));
+  assign mismatch_full = (kill_threshold_i != '0) && (mismatch_q >= kill_threshold_i);
+
+  // Catching up: every line compared with the mismatch count at the
+  // threshold, the walk passed, or the first line too late
+  assign catch_kill = catching_q && ((mismatch_full && compared_q && (lines_out_q == '0) && !can_ask) ||
+                                     (32'(lookups_q) > HoldLimit) ||
+                                     (first_out_q && (32'(first_age_q) >= FirstBound)));
+
+  assign kill = active_q && !alloc_i && (kill_i || mismatch_kill || end_kill || dup_kill_i ||
+                                         catch_kill || (rsp_here_i && rsp_match_i && rsp_bad_i));
 
   // ==========================================================================
   // History answers
@@ -198,8 +254,25 @@ module dpf_str_ctx
   logic                       cancel;
   logic                       take;
   hist_slot_t                 alloc_slot;
+  hist_slot_t                 start_slot;
+  logic                       catch_here;
+  logic                       apply_flush;
+  logic       [PushWidth-1:0] apply_skip;
+  logic                       flush;
 
   assign alloc_slot = slot_step(line_head_q, lines_out_q);
+
+  // A new stream starts on a slot with no read outstanding, and not on the
+  // one whose read is taken in the allocation cycle. With none free it keeps
+  // its slot and waits for that read's answer.
+  always_comb begin
+    start_slot = line_head_q;
+    for (int i = LineSlots - 1; i >= 0; i--) begin
+      if (!busy_q[i] && !(hist_take_i && (alloc_slot == hist_slot_t'(i)))) begin
+        start_slot = hist_slot_t'(i);
+      end
+    end
+  end
 
   assign rsp_ok = rsp_here_i && rsp_match_i && !rsp_bad_i && !rsp_unwritten_i;
   assign rsp_oldest = (rsp_dist_i == '0);
@@ -221,6 +294,12 @@ module dpf_str_ctx
   assign apply_len = stored_ready ? line_len_q[line_head_q] : rsp_push_count_i;
   assign apply_end = stored_ready ? line_end_q[line_head_q] : rsp_end_i;
   assign apply_partial = !stored_ready && rsp_partial;
+
+  // Catch-up match in an arriving line, applied when the line joins
+  assign catch_here = rsp_keep && catching_q && rsp_catch_hit_i;
+  assign apply_flush = stored_ready ? line_catch_q[line_head_q] : catch_here;
+  assign apply_skip = stored_ready ? line_skip_q[line_head_q] : rsp_catch_skip_i;
+  assign flush = apply && apply_flush;
 
   assign cancel = kill || alloc_i || rsp_cut;
   assign take = hist_take_i && !cancel;
@@ -299,14 +378,16 @@ module dpf_str_ctx
   // whatever the occupant, so that every token is unique while outstanding.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_head_q <= '0;
-      lines_out_q <= '0;
-      filled_q    <= '0;
-      line_end_q  <= '0;
-      line_len_q  <= '{default: '0};
-      busy_q      <= '0;
-      pend_q      <= 1'b0;
-      first_q     <= 1'b0;
+      line_head_q  <= '0;
+      lines_out_q  <= '0;
+      filled_q     <= '0;
+      line_end_q   <= '0;
+      line_len_q   <= '{default: '0};
+      line_catch_q <= '0;
+      line_skip_q  <= '{default: '0};
+      busy_q       <= '0;
+      pend_q       <= 1'b0;
+      first_q      <= 1'b0;
     end else begin
       for (int unsigned i = 0; i < LineSlots; i++) begin
         if (hist_take_i && (alloc_slot == hist_slot_t'(i))) begin
@@ -320,12 +401,7 @@ module dpf_str_ctx
         lines_out_q <= '0;
         pend_q      <= 1'b0;
         first_q     <= 1'b1;
-        // Slot with no read outstanding
-        for (int i = LineSlots - 1; i >= 0; i--) begin
-          if (!busy_q[i]) begin
-            line_head_q <= hist_slot_t'(i);
-          end
-        end
+        line_head_q <= start_slot;
       end else if (kill) begin
         lines_out_q <= '0;
         pend_q      <= 1'b0;
@@ -340,9 +416,11 @@ module dpf_str_ctx
           first_q              <= 1'b0;
         end
         if (rsp_keep && !rsp_oldest) begin
-          filled_q[rsp_slot_i]   <= 1'b1;
-          line_end_q[rsp_slot_i] <= rsp_end_i;
-          line_len_q[rsp_slot_i] <= rsp_push_count_i;
+          filled_q[rsp_slot_i]     <= 1'b1;
+          line_end_q[rsp_slot_i]   <= rsp_end_i;
+          line_len_q[rsp_slot_i]   <= rsp_push_count_i;
+          line_catch_q[rsp_slot_i] <= catch_here;
+          line_skip_q[rsp_slot_i]  <= rsp_catch_skip_i;
         end
         if (stored_ready) begin
           filled_q[line_head_q] <= 1'b0;
@@ -361,25 +439,7 @@ module dpf_str_ctx
   // Issue counts
   // ==========================================================================
 
-  // Issued but unresolved lines
-  logic [ IssueWidth:0] issued_sum;
   logic [HeldWidth-1:0] held_q;
-
-  assign issued_sum = {1'b0, issued_q} + (IssueWidth + 1)'(issue_i);
-
-  // A late advance detaches every line issued so far. Events of detached
-  // lines cannot be told from later ones, so the count stops at zero.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issued_q <= '0;
-    end else if (alloc_i) begin
-      issued_q <= alloc_issued_i;
-    end else if (advance_i || ((IssueWidth + 1)'(release_i) >= issued_sum)) begin
-      issued_q <= '0;
-    end else begin
-      issued_q <= IssueWidth'(issued_sum - (IssueWidth + 1)'(release_i));
-    end
-  end
 
   // Every line ends in exactly one event, so the lines held, detached ones
   // included, are counted exactly
@@ -431,7 +491,7 @@ module dpf_str_ctx
   logic [QIdxWidth-1:0] exempt_slot_q;
   logic [  QIdxWidth:0] head_after_pop;
 
-  assign head_after_pop = {1'b0, head_q} + (QIdxWidth + 1)'(pop_i);
+  assign head_after_pop = {1'b0, head_q} + (QIdxWidth + 1)'(pop_total);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -440,7 +500,7 @@ module dpf_str_ctx
     end else if (alloc_i) begin
       exempt_q      <= (succ_count == 2'd2);
       exempt_slot_q <= alloc_start_i ? QIdxWidth'(1) : '0;
-    end else if (kill || (head_after_pop > {1'b0, exempt_slot_q})) begin
+    end else if (kill || flush || (head_after_pop > {1'b0, exempt_slot_q})) begin
       exempt_q <= 1'b0;
     end
   end
@@ -453,6 +513,11 @@ module dpf_str_ctx
   // Address queue
   // ==========================================================================
 
+  qidx_t tail;
+
+  assign tail = qwrap({1'b0, head_q} + (QIdxWidth + 1)'(qcount_q));
+
+  // A catch-up match drops everything queued before it, earlier lines too
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q   <= '0;
@@ -462,9 +527,119 @@ module dpf_str_ctx
       qcount_q <= init_count;
     end else if (kill) begin
       qcount_q <= '0;
+    end else if (flush) begin
+      head_q   <= qwrap({1'b0, tail} + (QIdxWidth + 1)'(apply_skip));
+      qcount_q <= QCntWidth'(apply_len - apply_skip);
     end else begin
       head_q   <= qwrap(head_after_pop);
-      qcount_q <= qcount_q - QCntWidth'(pop_i) + (apply ? QCntWidth'(apply_len) : '0);
+      qcount_q <= qcount_q - QCntWidth'(pop_total) + (apply ? QCntWidth'(apply_len) : '0);
+    end
+  end
+
+  // ==========================================================================
+  // Start state, skip and matchable addresses
+  // ==========================================================================
+
+  logic                 skip_pop;
+  logic [ PopWidth-1:0] pop_total;
+  logic                 retain_push;
+  logic [QCntWidth-1:0] succ_pop;
+
+  // Skipped addresses leave one per cycle when nothing else pops
+  assign skip_pop    = (skip_q != '0) && (qcount_q != '0) && (pop_i == '0) && !choose_i;
+  assign pop_total   = (pop_i != '0) ? pop_i : PopWidth'(choose_i || skip_pop);
+  assign retain_push = choose_i || skip_pop;
+  assign succ_pop    = (QCntWidth'(pop_total) > succ_left_q) ? succ_left_q : QCntWidth'(pop_total);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      confirmed_q   <= 1'b0;
+      catching_q    <= 1'b0;
+      compared_q    <= 1'b0;
+      chosen_hist_q <= 1'b0;
+      first_out_q   <= 1'b0;
+      first_slot_q  <= '0;
+      first_age_q   <= '0;
+      lookups_q     <= '0;
+      skip_q        <= '0;
+      succ_left_q   <= '0;
+    end else if (alloc_i) begin
+      confirmed_q   <= 1'b0;
+      catching_q    <= 1'b1;
+      compared_q    <= 1'b0;
+      chosen_hist_q <= 1'b0;
+      first_out_q   <= 1'b1;
+      first_slot_q  <= start_slot;
+      first_age_q   <= '0;
+      lookups_q     <= '0;
+      skip_q        <= '0;
+      succ_left_q   <= init_count;
+    end else if (kill) begin
+      confirmed_q <= 1'b0;
+      catching_q  <= 1'b0;
+      first_out_q <= 1'b0;
+      skip_q      <= '0;
+      succ_left_q <= '0;
+    end else begin
+      if (match_i || confirmed) begin
+        confirmed_q <= 1'b1;
+      end
+      if (hist_hit_i || ((confirm_i != '0) && chosen_hist_q) || catch_here) begin
+        catching_q <= 1'b0;
+      end
+      if (rsp_keep && catching_q && !rsp_catch_hit_i) begin
+        compared_q <= 1'b1;
+      end
+      if (choose_i && (succ_left_q == '0)) begin
+        chosen_hist_q <= 1'b1;
+      end
+      if (rsp_here_i && rsp_match_i && (rsp_slot_i == first_slot_q)) begin
+        first_out_q <= 1'b0;
+      end
+      if (first_out_q && (first_age_q != '1)) begin
+        first_age_q <= first_age_q + 1'b1;
+      end
+      if (lookup_i && (lookups_q != '1)) begin
+        lookups_q <= lookups_q + 1'b1;
+      end
+
+      if (flush) begin
+        skip_q <= SkipWidth'(SkipDistance);
+      end else if (skip_set_i) begin
+        skip_q <= skip_value_i;
+      end else if (skip_pop) begin
+        skip_q <= skip_q - 1'b1;
+      end
+
+      succ_left_q <= flush ? '0 : succ_left_q - succ_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retained_valid_q <= '0;
+      retained_hist_q  <= '0;
+    end else if (alloc_i) begin
+      retained_valid_q <= StreamRetained'(alloc_issued_i != '0);
+      retained_hist_q  <= '0;
+    end else if (kill || flush) begin
+      retained_valid_q <= '0;
+    end else if (retain_push) begin
+      retained_valid_q <= {
+        retained_valid_q[StreamRetained-2:0] & ~retain_clear_i[StreamRetained-2:0], 1'b1
+      };
+      retained_hist_q <= {retained_hist_q[StreamRetained-2:0], succ_left_q == '0};
+    end else begin
+      retained_valid_q <= retained_valid_q & ~retain_clear_i;
+    end
+  end
+
+  // Retained payload, not reset
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      retained_q[0] <= alloc_entry_i.succ0;
+    end else if (retain_push) begin
+      retained_q <= {retained_q[StreamRetained-2:0], front_o[0]};
     end
   end
 
@@ -488,27 +663,38 @@ module dpf_str_ctx
   // Outputs
   // ==========================================================================
 
-  assign active_o      = active_q;
-  assign gen_o         = gen_q;
-  assign asid_o        = asid_q;
-  assign vmid_o        = vmid_q;
-  assign ring_o        = ring_q;
-  assign seq_o         = seq_q;
-  assign slot_o        = slot_q;
-  assign tail_o        = qwrap({1'b0, head_q} + (QIdxWidth + 1)'(qcount_q));
-  assign qcount_o      = qcount_q;
-  assign issued_o      = issued_q;
-  assign held_o        = held_q;
-  assign ahead_o       = ahead_q;
-  assign depth_o       = depth_q;
-  assign kill_o        = kill;
-  assign line_head_o   = line_head_q;
-  assign lines_out_o   = lines_out_q;
-  assign line_filled_o = filled_q;
-  assign hist_slot_o   = alloc_slot;
-  assign hist_first_o  = first_q;
-  assign hist_pend_o   = pend_q;
-  assign reading_o     = (lines_out_q != '0);
+  assign active_o         = active_q;
+  assign gen_o            = gen_q;
+  assign asid_o           = asid_q;
+  assign vmid_o           = vmid_q;
+  assign ring_o           = ring_q;
+  assign seq_o            = seq_q;
+  assign slot_o           = slot_q;
+  assign tail_o           = tail;
+  assign qcount_o         = qcount_q;
+  assign held_o           = held_q;
+  assign ahead_o          = ahead_q;
+  assign depth_o          = depth_q;
+  assign kill_o           = kill;
+  assign line_head_o      = line_head_q;
+  assign lines_out_o      = lines_out_q;
+  assign line_filled_o    = filled_q;
+  assign hist_slot_o      = alloc_slot;
+  assign hist_first_o     = first_q;
+  assign hist_pend_o      = pend_q;
+  assign reading_o        = (lines_out_q != '0);
+
+  assign retained_o       = retained_q;
+  assign retained_valid_o = retained_valid_q;
+  assign retained_hist_o  = retained_hist_q;
+  assign skip_o           = skip_q;
+  assign confirmed_o      = confirmed_q;
+  assign catching_o       = catching_q;
+  assign first_out_o      = first_out_q;
+
+  for (genvar k = 0; k < StreamQueueMatch; k++) begin : g_front_hist
+    assign front_hist_o[k] = (QCntWidth'(k) >= succ_left_q);
+  end
 
   // The front is read through interleaved banks, so that each entry feeds one
   // small multiplexer rather than every front read port.
@@ -541,9 +727,9 @@ module dpf_str_ctx
   assign room_need = RoomWidth'(qcount_q) + RoomWidth'(SlotsPerLine) * RoomWidth'(lines_out_q + 1'b1)
                    - RoomWidth'(slot_q);
 
-  assign hist_want_o = active_q && rd_pending_q && !rd_wait_q && !pend_q &&
-                       (32'(lines_out_q) < LineSlots) && !busy_q[alloc_slot] &&
-                       (room_need <= RoomWidth'(QueueDepth));
+  assign can_ask = rd_pending_q && !rd_wait_q && (32'(lines_out_q) < LineSlots) &&
+                   (room_need <= RoomWidth'(QueueDepth));
+  assign hist_want_o = active_q && can_ask && !pend_q && !busy_q[alloc_slot];
 
   // ==========================================================================
   // Assertions
@@ -572,9 +758,6 @@ module dpf_str_ctx
   end
 
   // verilog_format: off
-  a_issued_no_wrap: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !alloc_i |-> 33'(issued_q) + 33'(issue_i) < 33'(2 ** IssueWidth))
-    else $error("dpf_str_ctx: issued count wrapped (%0d + %0d)", issued_q, issue_i);
   a_release_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !alloc_i |-> 33'(unresolved) + 33'(issue_i) >= 33'(release_i))
     else $error("dpf_str_ctx: %0d releases against %0d + %0d issued lines", release_i, unresolved,
@@ -586,7 +769,7 @@ module dpf_str_ctx
     unresolved <= 2 * LookaheadMax)
     else $error("dpf_str_ctx: %0d unresolved lines", unresolved);
   a_pop_within: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !alloc_i && !kill |-> 32'(pop_i) <= 32'(qcount_q))
+    !alloc_i && !kill |-> 32'(pop_total) <= 32'(qcount_q))
     else $error("dpf_str_ctx: pop beyond queued addresses");
   a_queue_fits: assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(qcount_q) + SlotsPerLine * 32'(lines_out_q) - 32'(slot_q) <= QueueDepth ||
@@ -610,14 +793,15 @@ module dpf_str_ctx
   a_exempt_near_head: assert property (@(posedge clk_i) disable iff (!rst_ni)
     exempt_q |-> head_q <= exempt_slot_q)
     else $error("dpf_str_ctx: exempt successor behind the queue head");
+  a_flush_within: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flush |-> apply_skip <= apply_len)
+    else $error("dpf_str_ctx: catch-up match beyond the line");
+  a_one_pop_source: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(choose_i && (pop_i != '0)))
+    else $error("dpf_str_ctx: chosen and advanced in one cycle");
   a_ahead_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(ahead_q) <= LookaheadMax)
     else $error("dpf_str_ctx: run-ahead count %0d above the maximum lookahead", ahead_q);
-  // Every event that lowers the run-ahead count also lowers the unresolved
-  // count, so the unresolved limit never decides an offer
-  a_unresolved_within_ahead: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    active_q |-> issued_q <= ahead_q)
-    else $error("dpf_str_ctx: unresolved count %0d above run-ahead count %0d", issued_q, ahead_q);
   // verilog_format: on
 `endif
 

@@ -17,6 +17,7 @@ module tb_str;
   localparam int unsigned QCntWidth = $clog2(Cfg.StreamQueueDepth + 1);
   localparam int unsigned LaneCandDrop = PbufEventLanes;
   localparam int unsigned LaneHeadDrop = PbufEventLanes + 1;
+  localparam int SkipDist = (NumCores / NumLlcPorts + 3) / 3;
 
   // ==========================================================================
   // Clock, reset and design
@@ -107,7 +108,6 @@ module tb_str;
     .cnt_o           (cnt),
     .dut_active      (dut.active),
     .dut_gen         (dut.gen),
-    .dut_issued      (dut.issued),
     .dut_ahead       (dut.ahead),
     .dut_depth       (dut.depth),
     .dut_qcount      (dut.qcount),

@@ -16,7 +16,11 @@ module tb_str_model
   localparam int          LineSlots  = Cfg.StreamQueueDepth / SlotsPerLine,
   localparam int          DepthStart = 2,
   localparam int          DepthMax   = 16,
-  localparam int          HeldMax    = 32
+  localparam int          HeldMax    = 32,
+  localparam int          Kept       = StreamRetained,
+  localparam int          HoldLimit  = 2 + QueueDepth,
+  localparam int          FirstBound = HistReadBound + HistPathCycles,
+  localparam int          SkipDist   = (Cfg.NumCores / NumLlcPorts + 3) / 3
 ) (
   input logic                                                         clk_i,
   input logic                                                         rst_ni,
@@ -42,7 +46,6 @@ module tb_str_model
   // Probes of the design state
   input logic            [      NumStreams-1:0]                       dut_active,
   input gen_t            [      NumStreams-1:0]                       dut_gen,
-  input logic            [      NumStreams-1:0][                 4:0] dut_issued,
   input logic            [      NumStreams-1:0][                 4:0] dut_ahead,
   input logic            [      NumStreams-1:0][                 4:0] dut_depth,
   input logic            [      NumStreams-1:0][       QCntWidth-1:0] dut_qcount,
@@ -57,37 +60,57 @@ module tb_str_model
   typedef struct {
     line_addr_t addr;
     int         id;
+    bit         hist;
+    bit         skipped;
   } qentry_t;
 
-  bit         m_active   [NumStreams];
-  gen_t       m_gen      [NumStreams];
-  asid_t      m_asid     [NumStreams];
-  vmid_t      m_vmid     [NumStreams];
-  int         m_ring     [NumStreams];
-  seq_t       m_seq      [NumStreams];
-  int         m_slot     [NumStreams];
-  qentry_t    m_q        [NumStreams] [        $];
-  int         m_issued   [NumStreams];
-  int         m_ahead    [NumStreams];
-  int         m_depth    [NumStreams];
-  int         m_exempt   [NumStreams];
-  int         m_mism     [NumStreams];
-  longint     m_age      [NumStreams];
-  bit         m_pend     [NumStreams];
-  bit         m_wait     [NumStreams];
-  bit         m_end      [NumStreams];
-  bit         m_first    [NumStreams];
-  bit         m_detached [NumStreams];
-  int         m_held     [NumStreams];
+  bit         m_active     [NumStreams];
+  gen_t       m_gen        [NumStreams];
+  asid_t      m_asid       [NumStreams];
+  vmid_t      m_vmid       [NumStreams];
+  int         m_ring       [NumStreams];
+  seq_t       m_seq        [NumStreams];
+  int         m_slot       [NumStreams];
+  qentry_t    m_q          [NumStreams] [        $];
+  int         m_issued     [NumStreams];
+  int         m_ahead      [NumStreams];
+  int         m_depth      [NumStreams];
+  int         m_exempt     [NumStreams];
+  int         m_mism       [NumStreams];
+  longint     m_age        [NumStreams];
+  bit         m_pend       [NumStreams];
+  bit         m_wait       [NumStreams];
+  bit         m_end        [NumStreams];
+  bit         m_first      [NumStreams];
+  bit         m_detached   [NumStreams];
+  int         m_held       [NumStreams];
+
+  // Start state and kept addresses (newest first)
+  qentry_t    m_kept       [NumStreams] [        $];
+  int         m_skip       [NumStreams];
+  bit         m_confirmed  [NumStreams];
+  bit         m_catching   [NumStreams];
+  bit         m_compared   [NumStreams];
+  bit         m_chosen_hist[NumStreams];
+  bit         m_first_out  [NumStreams];
+  int         m_first_slot [NumStreams];
+  int         m_first_age  [NumStreams];
+  int         m_lookups    [NumStreams];
+  longint     m_alloc_cyc  [NumStreams];
+  bit         m_flushed    [NumStreams];
+  bit         m_ln_catch   [NumStreams] [LineSlots];
+  int         m_ln_skip    [NumStreams] [LineSlots];
+  line_addr_t m_lk         [  NumCores] [        $];
+  line_addr_t m_lk_snap    [         $];
 
   // Line slots, oldest first
-  int         m_ln_head  [NumStreams];
-  int         m_ln_out   [NumStreams];
-  bit         m_ln_filled[NumStreams] [LineSlots];
-  bit         m_ln_end   [NumStreams] [LineSlots];
-  line_addr_t m_ln_data  [NumStreams] [LineSlots] [$];
-  bit         m_busy     [NumStreams] [LineSlots];
-  int         m_want_age [NumStreams];
+  int         m_ln_head    [NumStreams];
+  int         m_ln_out     [NumStreams];
+  bit         m_ln_filled  [NumStreams] [LineSlots];
+  bit         m_ln_end     [NumStreams] [LineSlots];
+  line_addr_t m_ln_data    [NumStreams] [LineSlots] [$];
+  bit         m_busy       [NumStreams] [LineSlots];
+  int         m_want_age   [NumStreams];
 
   // History request log
   typedef struct {
@@ -117,12 +140,20 @@ module tb_str_model
 
   // Totals
   int                       errors;
+  bit                       debug_on;
   longint                   cyc;
   int                       m_cnt_trig       [NumCores];
   int                       m_cnt_started    [NumCores];
   int                       m_cnt_killed     [NumCores];
   int                       m_cnt_late       [NumCores];
   int                       m_cnt_starved    [NumCores];
+  int                       m_cnt_refused    [NumCores];
+  int                       d_cnt_refused    [NumCores];
+  int                       n_kills_catch;
+  int                       n_kills_dup;
+  int                       n_catch_hits;
+  int                       n_kept_late;
+  int                       n_refused;
   int                       d_cnt_starved    [NumCores];
   int                       d_cnt_trig       [NumCores];
   int                       d_cnt_started    [NumCores];
@@ -224,6 +255,22 @@ module tb_str_model
         m_busy[s][k]      = 0;
         m_ln_data[s][k].delete();
       end
+      m_kept[s].delete();
+      m_skip[s]        = 0;
+      m_confirmed[s]   = 0;
+      m_catching[s]    = 0;
+      m_compared[s]    = 0;
+      m_chosen_hist[s] = 0;
+      m_first_out[s]   = 0;
+      m_first_slot[s]  = 0;
+      m_first_age[s]   = 0;
+      m_lookups[s]     = 0;
+      m_alloc_cyc[s]   = 0;
+      m_flushed[s]     = 0;
+      for (int k = 0; k < LineSlots; k++) begin
+        m_ln_catch[s][k] = 0;
+        m_ln_skip[s][k]  = 0;
+      end
       m_ahead[s]  = 0;
       m_depth[s]  = 0;
       m_exempt[s] = -1;
@@ -233,7 +280,9 @@ module tb_str_model
       m_wait[s]   = 0;
       m_end[s]    = 0;
     end
+    m_lk_snap.delete();
     for (int c = 0; c < NumCores; c++) begin
+      m_lk[c].delete();
       m_staged[c]       = -1;
       exp_trig[c]       = '0;
       cand_load_prev[c] = 0;
@@ -250,9 +299,10 @@ module tb_str_model
   endfunction
 
   initial begin
-    errors  = 0;
-    next_id = 1;
-    cyc     = 0;
+    errors   = 0;
+    debug_on = $test$plusargs("DEBUG");
+    next_id  = 1;
+    cyc      = 0;
     for (int c = 0; c < NumCores; c++) begin
       m_cnt_trig[c]    = 0;
       m_cnt_started[c] = 0;
@@ -260,6 +310,8 @@ module tb_str_model
       m_cnt_late[c]    = 0;
       m_cnt_starved[c] = 0;
       d_cnt_starved[c] = 0;
+      m_cnt_refused[c] = 0;
+      d_cnt_refused[c] = 0;
       d_cnt_trig[c]    = 0;
       d_cnt_started[c] = 0;
       d_cnt_killed[c]  = 0;
@@ -275,6 +327,11 @@ module tb_str_model
     n_unwritten      = 0;
     n_partial        = 0;
     n_ignored        = 0;
+    n_kills_catch    = 0;
+    n_kills_dup      = 0;
+    n_catch_hits     = 0;
+    n_kept_late      = 0;
+    n_refused        = 0;
     reset_model();
   end
 
@@ -302,7 +359,15 @@ module tb_str_model
     int                       confirm         [NumStreams];
     int                       refund          [NumStreams];
     bit                       inc             [NumStreams];
-    bit                       hs_pop          [NumStreams];
+    bit                       adv             [NumStreams];
+    bit                       any_match       [NumStreams];
+    bit                       hist_hit        [NumStreams];
+    int                       kept_cut        [NumStreams];
+    int                       skip_new        [NumStreams];
+    bit                       dup_k           [NumStreams];
+    bit                       catch_here;
+    int                       catch_skip;
+    int                       refused_now     [  NumCores];
     bit                       mism_core       [  NumCores];
     bit                       late_core       [  NumCores];
     bit                       addr_hit        [NumStreams];
@@ -330,6 +395,52 @@ module tb_str_model
     cyc++;
 
     // ------------------------------------------------------------------------
+    // Choices of the previous cycle
+    // ------------------------------------------------------------------------
+    // New candidates
+    for (int c = 0; c < NumCores; c++) begin
+      if (cand_load_prev[c]) begin
+        if (cand_o[c].valid) begin
+          int s;
+          s = int'(cand_o[c].stream);
+          if (s >= NumStreams || !cand_ok_prev[c][s]) begin
+            fail($sformatf("core %0d candidate from stream %0d not eligible", c, s));
+            m_staged[c] = -1;
+          end else begin
+            if (cand_o[c].addr !== cand_exp_prev[c][s].addr || cand_o[c].gen !== cand_exp_prev[c][s].gen)
+              fail($sformatf(
+                   "core %0d candidate %h gen %0d, model %h gen %0d",
+                   c,
+                   cand_o[c].addr,
+                   cand_o[c].gen,
+                   cand_exp_prev[c][s].addr,
+                   cand_exp_prev[c][s].gen
+                   ));
+            m_staged[c] = cand_id_prev[c][s];
+            // The chosen address leaves the queue and is kept matchable,
+            // unless a catch-up match replaced the queue in that cycle
+            if (!m_flushed[s]) begin
+              if (m_q[s].size() == 0 || m_q[s][0].id != cand_id_prev[c][s]) begin
+                fail($sformatf("stream %0d chosen address not at the queue head", s));
+              end else begin
+                qentry_t e;
+                e = m_q[s].pop_front();
+                if (e.hist) m_chosen_hist[s] = 1;
+                if (e.id == m_exempt[s]) m_exempt[s] = -1;
+                m_kept[s].push_front(e);
+                if (m_kept[s].size() > Kept) void'(m_kept[s].pop_back());
+              end
+            end
+          end
+        end else begin
+          m_staged[c] = -1;
+          if (cand_must_prev[c]) fail($sformatf("core %0d candidate withheld", c));
+        end
+      end
+    end
+
+
+    // ------------------------------------------------------------------------
     // Design state against the model
     // ------------------------------------------------------------------------
     for (int s = 0; s < NumStreams; s++) begin
@@ -337,8 +448,6 @@ module tb_str_model
         fail($sformatf("stream %0d active %0b, model %0b", s, dut_active[s], m_active[s]));
       if (dut_gen[s] !== m_gen[s])
         fail($sformatf("stream %0d gen %0d, model %0d", s, dut_gen[s], m_gen[s]));
-      if (int'(dut_issued[s]) != m_issued[s])
-        fail($sformatf("stream %0d issued %0d, model %0d", s, dut_issued[s], m_issued[s]));
       if (m_active[s] && int'(dut_ahead[s]) != m_ahead[s])
         fail($sformatf("stream %0d run-ahead %0d, model %0d", s, dut_ahead[s], m_ahead[s]));
       if (m_active[s] && int'(dut_depth[s]) != m_depth[s])
@@ -390,34 +499,6 @@ module tb_str_model
     hist_prev      = hist_req_o;
     hist_exp_valid = 0;
 
-    // New candidates
-    for (int c = 0; c < NumCores; c++) begin
-      if (cand_load_prev[c]) begin
-        if (cand_o[c].valid) begin
-          int s;
-          s = int'(cand_o[c].stream);
-          if (s >= NumStreams || !cand_ok_prev[c][s]) begin
-            fail($sformatf("core %0d candidate from stream %0d not eligible", c, s));
-            m_staged[c] = -1;
-          end else begin
-            if (cand_o[c].addr !== cand_exp_prev[c][s].addr || cand_o[c].gen !== cand_exp_prev[c][s].gen)
-              fail($sformatf(
-                   "core %0d candidate %h gen %0d, model %h gen %0d",
-                   c,
-                   cand_o[c].addr,
-                   cand_o[c].gen,
-                   cand_exp_prev[c][s].addr,
-                   cand_exp_prev[c][s].gen
-                   ));
-            m_staged[c] = cand_id_prev[c][s];
-          end
-        end else begin
-          m_staged[c] = -1;
-          if (cand_must_prev[c]) fail($sformatf("core %0d candidate withheld", c));
-        end
-      end
-    end
-
     // Counters seen at the ports
     for (int c = 0; c < NumCores; c++) begin
       d_cnt_trig[c] += int'(cnt_o[c].triggers);
@@ -425,6 +506,7 @@ module tb_str_model
       d_cnt_killed[c] += int'(cnt_o[c].killed);
       d_cnt_late[c] += int'(cnt_o[c].late);
       d_cnt_starved[c] += int'(cnt_o[c].starved);
+      d_cnt_refused[c] += int'(cnt_o[c].refused);
     end
 
     // Streams that may issue with nothing queued while a line is read
@@ -469,13 +551,19 @@ module tb_str_model
       confirm[s]   = 0;
       refund[s]    = 0;
       inc[s]       = 0;
-      hs_pop[s]    = 0;
       addr_hit[s]  = 0;
       push_now[s]  = 0;
+      adv[s]       = 0;
+      any_match[s] = 0;
+      hist_hit[s]  = 0;
+      kept_cut[s]  = -1;
+      skip_new[s]  = -1;
+      dup_k[s]     = 0;
     end
     for (int c = 0; c < NumCores; c++) begin
       started_now[c] = 0;
       killed_now[c]  = 0;
+      refused_now[c] = 0;
     end
     drain_start = maint_i.drain & ~drain_prev;
 
@@ -489,13 +577,29 @@ module tb_str_model
           int s;
           s = c * Spc + i;
           if (!m_active[s]) continue;
+          // Kept addresses come before the queue. The oldest match decides.
+          for (int j = 0; j < m_kept[s].size(); j++) begin
+            if (m_kept[s][j].addr == lookup_i[c].addr) begin
+              addr_hit[s] = 1;
+              kept_cut[s] = j;
+              if (m_kept[s][j].hist) hist_hit[s] = 1;
+            end
+          end
           for (int k = 0; k < StreamQueueMatch && k < m_q[s].size(); k++) begin
             if (m_q[s][k].addr == lookup_i[c].addr) begin
               addr_hit[s] = 1;
-              if (!lookup_i[c].hit && late_pop[s] == 0) late_pop[s] = k + 1;
+              if (m_q[s][k].hist) hist_hit[s] = 1;
+              if (!lookup_i[c].hit && late_pop[s] == 0 && kept_cut[s] < 0) late_pop[s] = k + 1;
             end
           end
-          if (late_pop[s] != 0) late_core[c] = 1;
+          any_match[s] = addr_hit[s];
+          if (!lookup_i[c].hit && addr_hit[s]) begin
+            adv[s] = 1;
+            skip_new[s] = (kept_cut[s] >= 0) ? ((kept_cut[s] >= SkipDist) ? 0 : SkipDist - kept_cut[s]) :
+                                               SkipDist;
+            if (kept_cut[s] >= 0) n_kept_late++;
+          end
+          if (adv[s]) late_core[c] = 1;
         end
         if (!lookup_i[c].hit && !lookup_i[c].pending && !late_core[c]) begin
           mism_core[c] = 1;
@@ -544,8 +648,6 @@ module tb_str_model
         s = int'(cand_o[c].stream);
         if (s < NumStreams) begin
           if (cand_o[c].gen == m_gen[s]) inc[s] = 1;
-          if (m_staged[c] >= 0 && m_q[s].size() > 0 && m_q[s][0].id == m_staged[c] && late_pop[s] == 0)
-            hs_pop[s] = 1;
         end
       end
     end
@@ -587,25 +689,53 @@ module tb_str_model
       end
 
       begin
-        int     free_list[$];
-        int     busy_list[$];
+        int     pick_list[$];
         int     s;
         bit     ok;
+        bit     refuse;
+        int     waiting;
         longint oldest;
+        // One start per core and cycle. A stream waiting for its first line
+        // is replaced unless confirmed, otherwise a free context is taken,
+        // then the oldest credit among those not confirmed and catching up.
+        refuse  = (taken[c].size() != 0);
+        waiting = -1;
         for (int i = 0; i < Spc; i++) begin
           int t;
-          bit used;
-          t    = c * Spc + i;
-          used = 0;
-          foreach (taken[c][j]) if (taken[c][j] == t) used = 1;
-          if (used) continue;
-          if (!m_active[t]) free_list.push_back(t);
-          else busy_list.push_back(t);
+          t = c * Spc + i;
+          if (m_active[t] && m_first_out[t]) waiting = t;
         end
-        if (free_list.size() == 0 && busy_list.size() == 0) begin
-          if (realloc_o[l].valid) fail($sformatf("lane %0d allocated with no context left", l));
+        if (!refuse) begin
+          if (waiting >= 0) begin
+            if (m_confirmed[waiting]) refuse = 1;
+            else pick_list.push_back(waiting);
+          end else begin
+            for (int i = 0; i < Spc; i++) if (!m_active[c*Spc+i]) pick_list.push_back(c * Spc + i);
+            if (pick_list.size() == 0) begin
+              int open_list[$];
+              for (int i = 0; i < Spc; i++) begin
+                int t;
+                t = c * Spc + i;
+                if (!(m_confirmed[t] && m_catching[t])) open_list.push_back(t);
+              end
+              if (open_list.size() != 0) begin
+                oldest = m_age[open_list[0]];
+                foreach (open_list[j])
+                if (m_age[open_list[j]] < oldest) oldest = m_age[open_list[j]];
+                foreach (open_list[j])
+                if (m_age[open_list[j]] == oldest) pick_list.push_back(open_list[j]);
+              end
+            end
+            if (pick_list.size() == 0) refuse = 1;
+          end
+        end
+        taken[c].push_back(-1);
+        if (refuse) begin
+          if (realloc_o[l].valid) fail($sformatf("lane %0d allocated although refused", l));
           if (!is_start && head_o[l].issue)
-            fail($sformatf("lane %0d head issued with no context", l));
+            fail($sformatf("lane %0d head issued although refused", l));
+          refused_now[c]++;
+          n_refused++;
           continue;
         end
         if (!realloc_o[l].valid) begin
@@ -614,20 +744,12 @@ module tb_str_model
         end
         s  = int'(realloc_o[l].stream);
         ok = 0;
-        if (free_list.size() != 0) begin
-          foreach (free_list[j]) if (free_list[j] == s) ok = 1;
-          if (!ok) fail($sformatf("lane %0d took stream %0d while a free context existed", l, s));
-        end else begin
-          oldest = busy_list[0] >= 0 ? m_age[busy_list[0]] : 0;
-          foreach (busy_list[j]) if (m_age[busy_list[j]] < oldest) oldest = m_age[busy_list[j]];
-          foreach (busy_list[j]) if (busy_list[j] == s && m_age[s] == oldest) ok = 1;
-          if (!ok) fail($sformatf("lane %0d took stream %0d, not the oldest credit", l, s));
-        end
+        foreach (pick_list[j]) if (pick_list[j] == s) ok = 1;
+        if (!ok) fail($sformatf("lane %0d took stream %0d against the context rules", l, s));
         if (s >= NumStreams || core_of(s) != c) begin
           fail($sformatf("lane %0d stream %0d outside core %0d", l, s, c));
           continue;
         end
-        taken[c].push_back(s);
         alloc_now[s] = 1;
         started_now[c]++;
 
@@ -647,10 +769,7 @@ module tb_str_model
                                head_o[l].gen !== new_gen))
               fail($sformatf("lane %0d head fields", l));
           end
-          dropped = 0;
-          for (int m = 0; m < TrigLanes; m++)
-          if (head_drop_i[m].valid && int'(head_drop_i[m].stream) == s && head_drop_i[m].gen == new_gen)
-            dropped = 1;
+          dropped     = 0;
 
           // Context reset
           sc          = (e.succ_count > 2) ? 2 : int'(e.succ_count);
@@ -669,28 +788,45 @@ module tb_str_model
           end
           m_q[s].delete();
           if (is_start) begin
-            if (sc >= 1) m_q[s].push_back('{e.succ0, next_id++});
-            if (sc >= 2) m_q[s].push_back('{e.succ1, next_id++});
+            if (sc >= 1) m_q[s].push_back('{e.succ0, next_id++, 0, 0});
+            if (sc >= 2) m_q[s].push_back('{e.succ1, next_id++, 0, 0});
           end else if (sc == 2) begin
-            m_q[s].push_back('{e.succ1, next_id++});
+            m_q[s].push_back('{e.succ1, next_id++, 0, 0});
           end
 
+          // The head on its path stays matchable from allocation on
+          m_kept[s].delete();
+          if (head_issue) m_kept[s].push_back('{e.succ0, next_id++, 0, 0});
+          m_skip[s]        = 0;
+          m_confirmed[s]   = 0;
+          m_catching[s]    = 1;
+          m_compared[s]    = 0;
+          m_chosen_hist[s] = 0;
+          m_first_out[s]   = 1;
+          m_first_age[s]   = 0;
+          m_lookups[s]     = 0;
+          m_alloc_cyc[s]   = cyc;
+
           // The second stored successor is offered whatever the counts.
-          m_exempt[s]   = (sc == 2) ? m_q[s][m_q[s].size()-1].id : -1;
-          m_issued[s]   = (head_issue && !dropped) ? 1 : 0;
-          m_detached[s] = 0;
-          m_held[s]     = m_issued[s];
-          m_ahead[s]    = m_issued[s];
-          m_depth[s]    = DepthStart;
-          m_mism[s]     = 0;
-          m_pend[s]     = 1;
-          m_wait[s]     = 0;
-          m_end[s]      = 0;
-          m_first[s]    = 1;
-          m_ln_out[s]   = 0;
-          m_want_age[s] = 0;
-          for (int k = LineSlots - 1; k >= 0; k--) if (!m_busy[s][k]) m_ln_head[s] = k;
-          m_age[s] = cyc;
+          m_exempt[s]      = (sc == 2) ? m_q[s][m_q[s].size()-1].id : -1;
+          m_issued[s]      = (head_issue && !dropped) ? 1 : 0;
+          m_detached[s]    = 0;
+          m_held[s]        = m_issued[s];
+          m_ahead[s]       = m_issued[s];
+          m_depth[s]       = DepthStart;
+          m_mism[s]        = 0;
+          m_pend[s]        = 1;
+          m_wait[s]        = 0;
+          m_end[s]         = 0;
+          m_first[s]       = 1;
+          m_ln_out[s]      = 0;
+          m_want_age[s]    = 0;
+          // Not on the slot whose read is taken in this cycle
+          for (int k = LineSlots - 1; k >= 0; k--)
+          if (!m_busy[s][k] && !(dut_take[s] && k == slot_step(snap_head[s], snap_out[s])))
+            m_ln_head[s] = k;
+          m_first_slot[s] = m_ln_head[s];
+          m_age[s]        = cyc;
           for (int cc = 0; cc < NumCores; cc++)
           if (m_staged[cc] >= 0 && cand_o[cc].valid && int'(cand_o[cc].stream) == s)
             m_staged[cc] = -1;
@@ -709,6 +845,8 @@ module tb_str_model
     push_end        = 0;
     push_complete   = 0;
     push_next_slot  = 0;
+    catch_here      = 0;
+    catch_skip      = -1;
     if (rsp_pipe.valid) begin
       int s;
       s = int'(rsp_pipe.stream);
@@ -739,9 +877,20 @@ module tb_str_model
           lim           = push_complete ? SlotsPerLine : int'(rsp_pipe.filled);
           k             = start;
           while (k < lim && rsp_pipe.line.slot[k] != EmptySlot) begin
-            push_list.push_back('{rsp_pipe.line.slot[k], 0});
+            push_list.push_back('{rsp_pipe.line.slot[k], 0, 1, 0});
             k++;
           end
+
+          // Catch-up compare: the most recent lookup found, at its last slot
+          for (int j = 0; j < m_lk_snap.size() && !catch_here; j++) begin
+            foreach (push_list[i]) begin
+              if (push_list[i].addr == m_lk_snap[j]) begin
+                catch_skip = i + 1;
+                catch_here = 1;
+              end
+            end
+          end
+          catch_here     = catch_here && m_catching[s];
           push_end       = push_complete && (k < SlotsPerLine);
           push_next_slot = (k > start) ? k : start;
           if (!push_complete) n_partial++;
@@ -750,8 +899,7 @@ module tb_str_model
     end
 
     // Mismatch count cleared
-    for (int s = 0; s < NumStreams; s++)
-      on_path[s] = credit[s] || late_seen[s] || (late_pop[s] != 0);
+    for (int s = 0; s < NumStreams; s++) on_path[s] = credit[s] || late_seen[s] || adv[s];
 
     // Kills
     for (int s = 0; s < NumStreams; s++) begin
@@ -762,14 +910,48 @@ module tb_str_model
       if (!m_active[s] || alloc_now[s]) continue;
       maint_k = maint_i.inv_all || (maint_i.flush_start && flush_hit(m_asid[s], m_vmid[s])) ||
           drain_start[c] || drain_start[m_ring[s]] || !pf_active_i[c];
-      mism_k  = mism_core[c] && !on_path[s] && (cfg_i.kill_threshold != 0) &&
+      mism_k  = mism_core[c] && !on_path[s] && !m_catching[s] && (cfg_i.kill_threshold != 0) &&
                 (m_mism[s] + 1 >= int'(cfg_i.kill_threshold));
-      if (maint_k) n_kills_maint++;
-      else if (mism_k) n_kills_mismatch++;
-      else if (s == rsp_kill_stream) n_kills_hist++;
-      else if (m_end[s] && m_q[s].size() == 0) n_kills_end++;
-      kill_now[s] = maint_k || mism_k || (s == rsp_kill_stream) || (m_end[s] && m_q[s].size() == 0);
+
+      // Of two streams matched by one lookup, the younger goes
+      for (int i = 0; i < Spc; i++) begin
+        int t;
+        t = c * Spc + i;
+        if (t != s && any_match[s] && any_match[t] && !alloc_now[t] && m_alloc_cyc[s] > m_alloc_cyc[t])
+          dup_k[s] = 1;
+      end
+      begin
+        bit catch_k;
+        bit can_ask;
+        can_ask = m_pend[s] && !m_wait[s] && (m_ln_out[s] < LineSlots) && line_room(s);
+        catch_k = m_catching[s] && ((cfg_i.kill_threshold != 0 && m_mism[s] >= int'(cfg_i.kill_threshold) &&
+                                     m_compared[s] && m_ln_out[s] == 0 && !can_ask) ||
+                                    (m_lookups[s] > HoldLimit) ||
+                                    (m_first_out[s] && m_first_age[s] >= FirstBound));
+        if (maint_k) n_kills_maint++;
+        else if (mism_k) n_kills_mismatch++;
+        else if (s == rsp_kill_stream) n_kills_hist++;
+        else if (m_end[s] && m_q[s].size() == 0) n_kills_end++;
+        else if (dup_k[s]) n_kills_dup++;
+        else if (catch_k) n_kills_catch++;
+        kill_now[s] = dup_k[s] || catch_k;
+      end
+      kill_now[s] = kill_now[s] || maint_k || mism_k || (s == rsp_kill_stream) ||
+                    (m_end[s] && m_q[s].size() == 0);
       if (kill_now[s]) killed_now[c]++;
+      if (kill_now[s] && debug_on)
+        $display(
+            "cycle %0d model kill stream %0d maint %0b mismatch %0b history %0b end %0b dup %0b catch-up %0b",
+            cyc,
+            s,
+            maint_k,
+            mism_k,
+            s == rsp_kill_stream,
+            m_end[s] && m_q[s].size() == 0,
+            dup_k[s],
+            kill_now[s] && !(maint_k || mism_k || s == rsp_kill_stream ||
+                 (m_end[s] && m_q[s].size() == 0) || dup_k[s])
+        );
     end
 
     // Candidate choices
@@ -787,15 +969,17 @@ module tb_str_model
         bit exempt;
         s                  = c * Spc + i;
         cand_ok_prev[c][s] = 0;
-        if (!m_active[s] || alloc_now[s] || kill_now[s]) continue;
-        pops = (late_pop[s] != 0) ? late_pop[s] : int'(hs_pop[s]);
+        // Skipped addresses are passed over, and a stream matched by the
+        // lookup chooses nothing in that cycle
+        if (!m_active[s] || alloc_now[s] || kill_now[s] || addr_hit[s] || m_skip[s] != 0) continue;
+        pops = 0;
         if (m_q[s].size() <= pops) continue;
         exempt = (m_q[s][pops].id == m_exempt[s]);
         if (!exempt && (m_held[s] + int'(inc[s]) >= 2 * la_limit(c))) continue;
         if (!exempt && (ahead_next(
-                s, inc[s], confirm[s], refund[s], late_pop[s] != 0
+                s, inc[s], confirm[s], refund[s], adv[s]
             ) >= min_int(
-                la_limit(c), depth_next(s, confirm[s], late_pop[s] != 0)
+                la_limit(c), depth_next(s, confirm[s], adv[s])
             )))
           continue;
         cand_ok_prev[c][s]         = 1;
@@ -883,25 +1067,31 @@ module tb_str_model
       // Only events of detached lines may outnumber the lines issued.
       if (!m_detached[s] && m_issued[s] + int'(inc[s]) - rel[s] < 0)
         fail($sformatf("stream %0d issued count below zero", s));
-      if (late_pop[s] == 0 && m_issued[s] + int'(inc[s]) - rel[s] < 0)
+      if (!adv[s] && m_issued[s] + int'(inc[s]) - rel[s] < 0)
         n_absorbed += rel[s] - m_issued[s] - int'(inc[s]);
-      m_issued[s] = issued_next(s, inc[s], rel[s], late_pop[s] != 0);
-      if (late_pop[s] != 0) m_detached[s] = 1;
+      m_issued[s] = issued_next(s, inc[s], rel[s], adv[s]);
+      if (adv[s]) m_detached[s] = 1;
 
       // Every line ends in one event, so the lines held are exact.
       m_held[s] = m_held[s] + int'(inc[s]) - rel[s];
       if (m_held[s] < 0) fail($sformatf("stream %0d holds fewer than zero lines", s));
       if (m_held[s] > HeldMax) fail($sformatf("stream %0d holds %0d lines", s, m_held[s]));
-      m_ahead[s] = ahead_next(s, inc[s], confirm[s], refund[s], late_pop[s] != 0);
-      m_depth[s] = depth_next(s, confirm[s], late_pop[s] != 0);
+      m_ahead[s]   = ahead_next(s, inc[s], confirm[s], refund[s], adv[s]);
+      m_depth[s]   = depth_next(s, confirm[s], adv[s]);
+      m_flushed[s] = 0;
       if (kill_now[s]) begin
         m_active[s] = 0;
         m_q[s].delete();
-        m_pend[s]   = 0;
-        m_wait[s]   = 0;
-        m_end[s]    = 0;
-        m_mism[s]   = 0;
-        m_ln_out[s] = 0;
+        m_kept[s].delete();
+        m_skip[s]      = 0;
+        m_confirmed[s] = 0;
+        m_catching[s]  = 0;
+        m_first_out[s] = 0;
+        m_pend[s]      = 0;
+        m_wait[s]      = 0;
+        m_end[s]       = 0;
+        m_mism[s]      = 0;
+        m_ln_out[s]    = 0;
         continue;
       end
       if (credit[s]) m_age[s] = cyc;
@@ -910,12 +1100,41 @@ module tb_str_model
       end else if (mism_core[c] && m_active[s] && m_mism[s] < 15) begin
         m_mism[s]++;
       end
+
+      // Start state
+      begin
+        bit keep_here;
+        keep_here = (s == push_stream) && !r_unwritten && (push_complete || r_dist == 0);
+        if (keep_here && m_catching[s] && !catch_here) m_compared[s] = 1;
+        if (any_match[s] || confirm[s] != 0 || adv[s]) m_confirmed[s] = 1;
+        if (hist_hit[s] || (confirm[s] != 0 && m_chosen_hist[s]) || (keep_here && catch_here))
+          m_catching[s] = 0;
+        if (m_first_out[s] && m_first_age[s] < 127) m_first_age[s]++;
+        if (r_match && s == int'(rsp_pipe.stream) && int'(rsp_pipe.slot) == m_first_slot[s])
+          m_first_out[s] = 0;
+        if (lookup_i[c].valid && m_lookups[s] < 63) m_lookups[s]++;
+      end
+
+      // Matched, chosen and skipped addresses
       if (late_pop[s] != 0) begin
         n_late_pops++;
         repeat (late_pop[s]) void'(m_q[s].pop_front());
-      end else if (hs_pop[s]) begin
-        void'(m_q[s].pop_front());
       end
+      if (kept_cut[s] >= 0) begin
+        while (m_kept[s].size() > kept_cut[s]) void'(m_kept[s].pop_back());
+      end else if (adv[s]) begin
+        m_kept[s].delete();
+      end
+      if (m_skip[s] != 0 && m_q[s].size() != 0 && late_pop[s] == 0) begin
+        qentry_t e;
+        e         = m_q[s].pop_front();
+        e.skipped = 1;
+        if (e.id == m_exempt[s]) m_exempt[s] = -1;
+        m_kept[s].push_front(e);
+        if (m_kept[s].size() > Kept) void'(m_kept[s].pop_back());
+        if (skip_new[s] < 0) m_skip[s]--;
+      end
+      if (skip_new[s] >= 0) m_skip[s] = skip_new[s];
       begin
         bit stored;
         bit keep;
@@ -938,6 +1157,8 @@ module tb_str_model
           slot                 = int'(rsp_pipe.slot);
           m_ln_filled[s][slot] = 1;
           m_ln_end[s][slot]    = push_end;
+          m_ln_catch[s][slot]  = catch_here;
+          m_ln_skip[s][slot]   = catch_skip;
           m_ln_data[s][slot].delete();
           foreach (push_list[j]) m_ln_data[s][slot].push_back(push_list[j].addr);
         end
@@ -947,17 +1168,34 @@ module tb_str_model
           line_addr_t data    [$];
           bit         ends;
           bit         partial;
+          bit         flush;
+          int         skip;
           if (stored) begin
             data                 = m_ln_data[s][head];
             ends                 = m_ln_end[s][head];
             partial              = 0;
+            flush                = m_ln_catch[s][head];
+            skip                 = m_ln_skip[s][head];
             m_ln_filled[s][head] = 0;
           end else begin
             foreach (push_list[j]) data.push_back(push_list[j].addr);
             ends    = push_end;
             partial = !push_complete;
+            flush   = catch_here;
+            skip    = catch_skip;
           end
-          foreach (data[j]) m_q[s].push_back('{data[j], next_id++});
+
+          // A catch-up match replaces the queue with what follows it
+          if (flush) begin
+            n_catch_hits++;
+            m_q[s].delete();
+            m_kept[s].delete();
+            m_exempt[s]  = -1;
+            m_skip[s]    = SkipDist;
+            m_flushed[s] = 1;
+            repeat (skip) void'(data.pop_front());
+          end
+          foreach (data[j]) m_q[s].push_back('{data[j], next_id++, 1, 0});
           n_pushes += data.size();
           if (partial) begin
             m_slot[s] = push_next_slot;
@@ -978,7 +1216,7 @@ module tb_str_model
         end
         if (cut && push_end) m_pend[s] = 0;
         if (cut && !push_end) m_wait[s] = 1;
-        else if (confirm[s] != 0 || late_pop[s] != 0) m_wait[s] = 0;
+        else if (confirm[s] != 0 || adv[s]) m_wait[s] = 0;
       end
       if (m_q[s].size() > QueueDepth) fail($sformatf("stream %0d queue over %0d", s, QueueDepth));
     end
@@ -990,6 +1228,17 @@ module tb_str_model
       m_cnt_started[c] += started_now[c];
       m_cnt_killed[c] += killed_now[c];
       m_cnt_late[c] += int'(late_core[c]);
+      m_cnt_refused[c] += refused_now[c];
+    end
+
+    // Lookups of the answering stream's core, taken beside the answer
+    if (hist_rsp_i.valid && int'(hist_rsp_i.stream) < NumStreams)
+      m_lk_snap = m_lk[core_of(int'(hist_rsp_i.stream))];
+    for (int c = 0; c < NumCores; c++) begin
+      if (lookup_i[c].valid) begin
+        m_lk[c].push_front(lookup_i[c].addr);
+        if (m_lk[c].size() > StreamLookups) void'(m_lk[c].pop_back());
+      end
     end
 
     rsp_pipe   = hist_rsp_i;
@@ -1013,6 +1262,9 @@ module tb_str_model
              ));
       if (d_cnt_late[c] != m_cnt_late[c])
         fail($sformatf("core %0d late counted %0d, model %0d", c, d_cnt_late[c], m_cnt_late[c]));
+      if (d_cnt_refused[c] != m_cnt_refused[c])
+        fail($sformatf(
+             "core %0d refused counted %0d, model %0d", c, d_cnt_refused[c], m_cnt_refused[c]));
       if (d_cnt_starved[c] != m_cnt_starved[c])
         fail($sformatf(
              "core %0d starved counted %0d, model %0d", c, d_cnt_starved[c], m_cnt_starved[c]));

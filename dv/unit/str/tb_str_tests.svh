@@ -67,8 +67,9 @@ task automatic expect_list(string what, line_addr_t got[$], line_addr_t want[$])
   end
 endtask
 
+// Lines issued and not yet ended, detached ones included
 function automatic int issued_of(int s);
-  return int'(dut.issued[s]);
+  return int'(dut.held[s]);
 endfunction
 
 // ==========================================================================
@@ -105,33 +106,36 @@ task automatic test_trigger();
   e = make_entry(q[0], 2, 50, 0, q[1], q[2]);
   start_stream(2, e, s);
   tick(30);
-  check(int'(dut.qcount[s]) == 23, $sformatf("queue holds %0d, expected 23", dut.qcount[s]));
 
-  // Second queued: late
+  // The first successor is chosen, so it has left the queue and is kept
+  check(int'(dut.qcount[s]) == 22, $sformatf("queue holds %0d, expected 22", dut.qcount[s]));
+
+  // Second queued: late, then the skip distance passes over the next ones
   do_lookup(2, q[3]);
   tick();
   check(!trig[2].valid, "queued address triggered");
   check(cnt[2].late, "late advance not counted");
-  tick();
-  check(int'(dut.qcount[s]) == 20, $sformatf("late advance left %0d queued", dut.qcount[s]));
-  check(dut.front[s][0] == q[4], "late advance front");
+  tick(SkipDist + 1);
+  check(int'(dut.qcount[s]) == 20 - SkipDist, $sformatf(
+        "late advance left %0d queued, expected %0d", dut.qcount[s], 20 - SkipDist));
+  check(dut.front[s][0] == q[4+SkipDist], "late advance front");
 
   // Beyond first four: trigger
-  do_lookup(2, q[9]);
+  do_lookup(2, q[12]);
   tick();
   check(trig[2].valid, "address beyond the first four did not trigger");
 
   // Front hit
-  do_lookup(2, q[4], 1'b1, 1'b0);
+  do_lookup(2, q[4+SkipDist], 1'b1, 1'b0);
   tick(2);
-  check(int'(dut.qcount[s]) == 20, "buffer hit moved the queue");
+  check(int'(dut.qcount[s]) == 20 - SkipDist, "buffer hit moved the queue");
 
   // Front pending: late advance
-  do_lookup(2, q[4], 1'b0, 1'b1);
+  do_lookup(2, q[4+SkipDist], 1'b0, 1'b1);
   tick();
   check(!trig[2].valid, "pending queued line triggered");
-  tick();
-  check(int'(dut.qcount[s]) == 19, "pending match did not advance");
+  tick(SkipDist + 1);
+  check(int'(dut.qcount[s]) == 19 - 2 * SkipDist, "pending match did not advance");
   t = cyc;
   release_and_drain(100);
 endtask
@@ -142,6 +146,7 @@ endtask
 
 task automatic test_alloc();
   line_addr_t q   [$];
+  line_addr_t walk[8];
   idx_entry_t e   [8];
   int         s   [8];
   int         seen[int];
@@ -151,14 +156,20 @@ task automatic test_alloc();
   for (int i = 0; i < 8; i++) begin
     run_addrs(10 + i, 30, q);
     record_run(0, 100 + 10 * i, q, 0, e[i]);
+    walk[i] = q[3];
   end
 
-  // Free contexts first
+  // Free contexts first. Each stream gets its first line before the next
+  // trigger, and the walk then reaches its first recorded address.
   for (int i = 0; i < 4; i++) begin
     trigger_stream(1, e[i], s[i]);
     check(s[i] >= 4 && s[i] < 8, $sformatf("core 1 took stream %0d", s[i]));
     check(!seen.exists(s[i]), "context allocated twice");
     seen[s[i]] = 1;
+    tick(20);
+    do_lookup(1, walk[i]);
+    tick(2);
+    check(dut.active[s[i]] && !dut.catching[s[i]], "stream still catching up");
   end
 
   // Second stream made oldest
@@ -170,12 +181,16 @@ task automatic test_alloc();
   tick(3);
   trigger_stream(1, e[4], s[4]);
   check(s[4] == s[1], $sformatf("replacement took %0d, oldest credit is %0d", s[4], s[1]));
+  tick(20);
+  do_lookup(1, walk[4]);
+  tick(2);
 
   // First stream next
   trigger_stream(1, e[5], s[5]);
   check(s[5] == s[0], $sformatf("replacement took %0d, expected %0d", s[5], s[0]));
 
-  // Three contexts in one cycle
+  // Two index hits and a start of one core in one cycle: the first lane
+  // allocates and the others are refused
   r       = '0;
   r.valid = 1'b1;
   r.hit   = 1'b1;
@@ -186,19 +201,16 @@ task automatic test_alloc();
   idx_due[cyc].push_back(r);
   begin
     int prior;
-    prior = alloc_log.size();
+    int refused;
+    prior   = alloc_log.size();
+    refused = model.d_cnt_refused[3];
     do_start(3, e[0]);
     tick(3);
-    check(alloc_log.size() == prior + 3, $sformatf(
-          "%0d allocations, expected 3", alloc_log.size() - prior));
-    if (alloc_log.size() == prior + 3) begin
-      check(
-          alloc_log[prior].stream != alloc_log[prior + 1].stream &&
-              alloc_log[prior].stream != alloc_log[prior + 2].stream &&
-              alloc_log[prior + 1].stream != alloc_log[prior + 2].stream,
-          "one context for two lanes");
-      check(alloc_log[prior].cycle == alloc_log[prior+2].cycle, "lanes not in one cycle");
-    end
+    check(alloc_log.size() == prior + 1, $sformatf(
+          "%0d allocations, expected 1", alloc_log.size() - prior));
+    if (alloc_log.size() == prior + 1) check(alloc_log[prior].lane == 0, "lane 0 did not allocate");
+    check(model.d_cnt_refused[3] == refused + 2, $sformatf(
+          "%0d refusals, expected 2", model.d_cnt_refused[3] - refused));
   end
   release_and_drain(200);
 endtask
@@ -437,7 +449,8 @@ task automatic test_lookahead();
   tick(40);
   check(int'(dut.depth[s]) == 16, $sformatf("depth %0d after twelve hits, expected 16", dut.depth[s]
         ));
-  check(issued_of(s) == 16, $sformatf("issued %0d at lookahead 16", issued_of(s)));
+  // Sixteen since the late advance, and the one line it detached
+  check(issued_of(s) == 17, $sformatf("%0d lines held at lookahead 16, expected 17", issued_of(s)));
 
   // Lowered limit
   lookahead[0] = 5'd2;
@@ -548,6 +561,12 @@ task automatic test_mismatch();
   trigger_stream(1, e, s);
   tick(20);
 
+  // A catching-up stream is charged nothing, so the walk first reaches a
+  // recorded address
+  do_lookup(1, q[3]);
+  tick(2);
+  check(!dut.catching[s], "late match on a recorded address left the stream catching up");
+
   do_lookup(1, la_of(1000));
   tick(2);
   do_lookup(1, la_of(1001));
@@ -577,6 +596,10 @@ task automatic test_mismatch();
   cfg.kill_threshold = 4'd0;
   e.addr             = q[20];
   trigger_stream(1, e, t);
+  tick(20);
+  do_lookup(1, q[4]);
+  tick(2);
+  check(!dut.catching[t], "second stream still catching up");
   for (int i = 0; i < 20; i++) begin
     do_lookup(1, la_of(2000 + i));
     tick(2);
@@ -677,13 +700,22 @@ task automatic test_gen();
   int         s       [6];
   gen_t       old_gen;
   int         prior;
+  line_addr_t walk    [6];
 
   cand_ready_pct = 0;
   for (int i = 0; i < 6; i++) begin
     run_addrs(100 + i, 40, q);
     record_run(0, 1000 + 10 * i, q, 0, e[i]);
+    walk[i] = q[3];
   end
-  for (int i = 0; i < 4; i++) trigger_stream(2, e[i], s[i]);
+
+  // Each stream gets its first line and leaves catching up before the next
+  for (int i = 0; i < 4; i++) begin
+    trigger_stream(2, e[i], s[i]);
+    tick(20);
+    do_lookup(2, walk[i]);
+    tick(2);
+  end
   tick(20);
 
   // Held candidate, context replaced
@@ -692,6 +724,9 @@ task automatic test_gen();
   trigger_stream(2, e[4], s[4]);
   check(s[4] == s[0], "replacement did not take the oldest context");
   check(dut.gen[s[0]] == old_gen + 1'b1, "generation did not advance");
+  tick(20);
+  do_lookup(2, walk[4]);
+  tick(2);
 
   // Old events ignored
   prior = issued_of(s[0]);
@@ -734,6 +769,11 @@ task automatic test_maint();
     e.asid          = asid_t'(16'h100 + i % 2);
     idx_map[e.addr] = e;
     trigger_stream(i / 2, e, s[i]);
+    // A core has one stream waiting for its first line, so the walk reaches
+    // a recorded address before the next trigger of the core
+    tick(20);
+    do_lookup(i / 2, q[3]);
+    tick(2);
   end
   tick(10);
 
@@ -898,9 +938,11 @@ task automatic test_p1_l1_lines();
     else if (lookup[0].pending) late++;
     tick(40);
   end
-  check(model.m_cnt_late[0] == 1, $sformatf(
-        "%0d late advances in the walk, expected 1", model.m_cnt_late[0]));
-  check(hits == 26 && late == 0, $sformatf(
+  // The advance skips the next SkipDist addresses, whose lookups are late
+  // matches of the kept addresses
+  check(model.m_cnt_late[0] == 1 + SkipDist, $sformatf(
+        "%0d late advances in the walk, expected %0d", model.m_cnt_late[0], 1 + SkipDist));
+  check(hits == 26 - SkipDist && late == 0, $sformatf(
         "%0d hits and %0d pending lines in the walk of 26 lines after the advance", hits, late));
   check(dut.active[s], "walked stream was killed");
 
@@ -908,7 +950,8 @@ task automatic test_p1_l1_lines();
   pbuf_flush_all();
   tick(30);
   check(dut.active[s], "stream killed by the evictions");
-  check(issued_of(s) == 0, $sformatf("issued count %0d after the evictions", issued_of(s)));
+  check(issued_of(s) == held_lines(0, s), $sformatf(
+        "%0d lines held after the evictions, %0d in the buffer", issued_of(s), held_lines(0, s)));
   for (int round = 0; round < 100 && (dut.qcount[s] != 0 || held_lines(0, s) != 0); round++) begin
     pbuf_flush_all();
     tick(30);
@@ -1010,9 +1053,11 @@ task automatic test_late_clears_mismatch();
   int         late1;
   int         kills0;
   int         unrelated;
+  int         lost;
 
   coherent_pbuf = 1;
   llc_latency   = 60;
+  lost          = 0;
   run_addrs(170, 120, q);
   record_run(0, 1700, q, 0, e);
   trigger_stream(0, e, s);
@@ -1023,20 +1068,29 @@ task automatic test_late_clears_mismatch();
   pending   = 0;
   unrelated = 0;
   for (int i = 1; i <= 12; i++) begin
+    int late_before;
+    bit found;
+    late_before = model.m_cnt_late[0];
     do_lookup(0, q[i]);
     tick();
+    found = lookup[0].hit || lookup[0].pending;
     if (lookup[0].hit) hits++;
     else if (lookup[0].pending) pending++;
-    tick(4);
+    tick(2);
+    if (!found && model.m_cnt_late[0] == late_before) lost++;
+    tick(2);
     do_lookup(0, la_of(6000 + i));
     tick();
     unrelated++;
     if (unrelated == 4) begin
       check(hits == 0, $sformatf("%0d path hits before the fourth unrelated miss", hits));
-      check(pending + model.m_cnt_late[0] - late0 == 4, $sformatf(
-            "%0d pending and %0d late path misses of 4 before the fourth unrelated miss",
-            pending,
-            model.m_cnt_late[0] - late0
+      // A path miss on a kept or queued address is late even when it also
+      // finds its line pending, so none of the four is a mismatch
+      // The address skipped after the late match of the second successor
+      // can be pushed out of the kept addresses by the burst that follows,
+      // and its miss is then a mismatch
+      check(lost <= SkipDist, $sformatf(
+            "%0d of 4 path misses neither pending nor late before the fourth unrelated miss", lost
             ));
       check(dut.active[s], "stream killed at the fourth unrelated miss of a late walk");
     end
@@ -1368,18 +1422,20 @@ task automatic test_v3_late_front();
   e = make_entry(q[0], 2, 950, 0, q[1], q[2]);
   start_stream(2, e, s);
   tick(40);
-  check(dut.front[s][3] == q[4], "front before the advance");
+
+  // The first successor is chosen and kept, so q[2] to q[5] are the front
+  check(dut.front[s][3] == q[5], "front before the advance");
   late0 = model.m_cnt_late[2];
   trig0 = model.m_cnt_trig[2];
-  do_lookup(2, q[4]);
-  tick();
   do_lookup(2, q[5]);
+  tick();
+  do_lookup(2, q[6]);
   tick();
   tick(3);
   check(model.m_cnt_late[2] - late0 == 2, $sformatf(
         "%0d late advances, expected 2", model.m_cnt_late[2] - late0));
   check(model.m_cnt_trig[2] == trig0, "miss on the next address triggered");
-  check(dut.front[s][0] == q[6], "front after the two advances");
+  check(dut.front[s][0] == q[7+SkipDist], "front after the two advances and the skip");
   release_and_drain(200);
 endtask
 
@@ -1387,7 +1443,7 @@ endtask
 // First lines ahead of read-ahead
 // ==========================================================================
 
-// Sixteen triggers, two per cycle, while the combiner takes no request. Once
+// One trigger per core, two per cycle, while the combiner takes no request. Once
 // it takes them, every first line must be requested before any read-ahead.
 task automatic test_v4_first_line();
   line_addr_t q          [$];
@@ -1401,7 +1457,9 @@ task automatic test_v4_first_line();
   tick(2);
   prior = alloc_log.size();
   start = model.hreq_log.size();
-  for (int i = 0; i < 16; i++) begin
+  // A core has one stream waiting for its first line at a time, so one
+  // trigger per core
+  for (int i = 0; i < NumCores; i++) begin
     run_addrs(200 + i, 40, q);
     record_run(i % NumCores, 1200 + 10 * i, q, 0, e);
     idx_map[e.addr] = e;
@@ -1409,8 +1467,8 @@ task automatic test_v4_first_line();
     if (i % 2 == 1) tick();
   end
   tick(10);
-  check(alloc_log.size() == prior + 16, $sformatf(
-        "%0d streams started, expected 16", alloc_log.size() - prior));
+  check(alloc_log.size() == prior + NumCores, $sformatf(
+        "%0d streams started, expected %0d", alloc_log.size() - prior, NumCores));
   hist_ready_pct = 100;
   tick(80);
   firsts     = 0;
@@ -1424,7 +1482,7 @@ task automatic test_v4_first_line();
       ahead_seen = 1;
     end
   end
-  check(firsts == 16, $sformatf("%0d first lines requested, expected 16", firsts));
+  check(firsts == NumCores, $sformatf("%0d first lines requested, expected %0d", firsts, NumCores));
   check(ahead_seen, "no read-ahead requested");
   auto_events = 1;
   tick(300);
@@ -1487,16 +1545,19 @@ task automatic watch_lookup(int c, int n, output int late, output int trigs);
   end
 endtask
 
-// A miss that is third in the queues of two streams advances both and adds one
-// to the core's late count.
+// A miss that is queued in two streams of its core kills the younger one and
+// advances the older, and adds one to the core's late count. The second start
+// comes after the first stream's first line, because a core has one stream
+// waiting for its first line at a time.
 task automatic test_p18_late_once();
-  line_addr_t qa    [$];
-  line_addr_t qb    [$];
+  line_addr_t qa     [$];
+  line_addr_t qb     [$];
   idx_entry_t e;
   int         sa;
   int         sb;
   int         late;
   int         trigs;
+  int         kills0;
 
   cand_ready_pct = 0;
   run_addrs(230, 36, qa);
@@ -1504,18 +1565,24 @@ task automatic test_p18_late_once();
   qb[3] = qa[3];
   record_run(0, 2300, qa, 0, e);
   start_stream(2, e, sa);
+  tick(20);
+  check(!dut.first_out[sa], "first line of the first stream not answered");
   record_run(1, 2310, qb, 0, e);
   start_stream(2, e, sb);
   tick(30);
-  check(dut.front[sa][2] == qa[3] && dut.front[sb][2] == qa[3],
-        "the shared address is not third in both queues");
+  check(sa != sb && dut.active[sa] && dut.active[sb], "two streams not running on core 2");
 
+  // The first stream's first successor is its chosen candidate and kept
+  check(dut.front[sa][1] == qa[3] && dut.front[sb][2] == qa[3],
+        "the shared address is not queued in both streams");
+  kills0 = model.n_kills_dup;
   do_lookup(2, qa[3]);
   watch_lookup(2, 4, late, trigs);
   check(late == 1, $sformatf("one lookup added %0d to the late count", late));
   check(trigs == 0, "a queued address triggered");
-  check(dut.front[sa][0] == qa[4], "first stream not advanced past the shared address");
-  check(dut.front[sb][0] == qb[4], "second stream not advanced past the shared address");
+  check(dut.active[sa] && !dut.active[sb], "the younger stream on the walk was not the one killed");
+  check(model.n_kills_dup == kills0 + 1, "duplicate kill not seen by the model");
+  check(dut.front[sa][0] == qa[4+SkipDist], "older stream not advanced past the shared address");
 
   release_and_drain(300);
 endtask
@@ -1535,7 +1602,8 @@ task automatic test_p19_killed_no_match();
   e.asid = 16'h0240;
   start_stream(1, e, s);
   tick(30);
-  check(dut.front[s][0] == q[1], "queue front is not the first successor");
+  check(cand[1].valid && cand[1].addr == q[1] && dut.front[s][0] == q[2],
+        "first successor not chosen");
 
   mt.flush          = 1'b1;
   mt.flush_use_asid = 1'b1;
@@ -1582,11 +1650,10 @@ task automatic test_p8_alloc_cycle();
   record_run(0, 2500, q, 0, e);
   trigger_stream(1, e, t);
   check(head_count == 1, "trigger did not issue the first successor");
-  check(int'(dut.ahead[t]) == 1 && int'(dut.issued[t]) == 1, $sformatf(
-        "after a head, run-ahead %0d and unresolved %0d, expected 1 and 1",
-        dut.ahead[t],
-        dut.issued[t]
-        ));
+  check(
+      int'(dut.ahead[t]) == 1 && int'(dut.held[t]) == 1, $sformatf(
+      "after a head, run-ahead %0d and unresolved %0d, expected 1 and 1", dut.ahead[t], dut.held[t]
+      ));
 
   // Core 0 contexts busy
   cand_ready_pct = 100;
@@ -1594,14 +1661,15 @@ task automatic test_p8_alloc_cycle();
     run_addrs(251 + i, 36, q);
     record_run(1 + i % 3, 2510 + 10 * i, q, 0, e);
     start_stream(0, e, s[i]);
+    // First line answered, so the next start takes a context of its own
+    tick(20);
   end
   tick(40);
   cand_ready_pct = 0;
   tick(4);
   for (int i = 0; i < 4; i++) begin
-    check(int'(dut.issued[s[i]]) == 2, $sformatf(
-          "stream %0d holds %0d lines before the reallocation, expected 2", s[i], dut.issued[s[i]]
-          ));
+    check(int'(dut.held[s[i]]) == 2, $sformatf(
+          "stream %0d holds %0d lines before the reallocation, expected 2", s[i], dut.held[s[i]]));
   end
 
   // Start, lookup and hit
@@ -1616,11 +1684,11 @@ task automatic test_p8_alloc_cycle();
   tick();
   check(alloc_log.size() == prior + 1 && alloc_log[prior].stream == s[0],
         "start did not take the oldest context");
-  check(int'(dut.ahead[s[0]]) == 0 && int'(dut.issued[s[0]]) == 0 && int'(dut.depth[s[0]]) == 2,
+  check(int'(dut.ahead[s[0]]) == 0 && int'(dut.held[s[0]]) == 0 && int'(dut.depth[s[0]]) == 2,
         $sformatf(
         "new stream run-ahead %0d, unresolved %0d, depth %0d, expected 0, 0, 2",
         dut.ahead[s[0]],
-        dut.issued[s[0]],
+        dut.held[s[0]],
         dut.depth[s[0]]
         ));
   check(int'(dut.qcount[s[0]]) == 2 && dut.front[s[0]][0] == q[1],
@@ -1652,16 +1720,25 @@ task automatic test_p10_snooped_ahead();
   tick(30);
   check(cand_log[s].size() == 2 && cand_log[s][0] == q[1] && cand_log[s][1] == q[2],
         "a new stream did not issue exactly its two stored successors");
+
+  // Both successors hit, the walk reaches q[3], and the stream issues on
+  // until q[5] and q[6] are no longer kept
+  send_event(3, 0, EvUsed, s, dut.gen[s]);
+  tick();
+  send_event(3, 0, EvUsed, s, dut.gen[s]);
+  tick(10);
+  do_lookup(3, q[3]);
+  tick(20);
+  check(!dut.catching[s] && cand_log[s].size() >= 10, "stream did not issue past q[9]");
   send_event(3, 1, EvSnooped, s, dut.gen[s]);
   tick();
   send_event(3, 1, EvSnooped, s, dut.gen[s]);
   tick(4);
-  check(dut.front[s][0] == q[3], "queue front is not the line after the successors");
 
-  do_lookup(3, q[1]);
+  do_lookup(3, q[5]);
   watch_lookup(3, 3, late, trigs);
   check(dut.active[s] && trigs == 1 && late == 0, "first snooped line's miss is no mismatch");
-  do_lookup(3, q[2]);
+  do_lookup(3, q[6]);
   watch_lookup(3, 3, late, trigs);
   check(!dut.active[s] && trigs == 1 && late == 0,
         "second snooped line's miss did not kill the stream at threshold 2");
@@ -1671,9 +1748,9 @@ task automatic test_p10_snooped_ahead();
   wait_quiet();
 endtask
 
-// A lookup seen in the cycle after the arbiter took its address finds the
-// address gone from the queue, so it is a mismatch and a trigger. The drop
-// that follows returns the line as dropped.
+// A lookup seen in the cycle after the arbiter took its address, before its
+// request can be valid, matches the kept address. It is a late advance and
+// no trigger. The drop that follows returns the line as dropped.
 task automatic test_p9_taken_lookup();
   line_addr_t q     [$];
   idx_entry_t e;
@@ -1697,14 +1774,14 @@ task automatic test_p9_taken_lookup();
   do_lookup(1, q[1]);
   watch_lookup(1, 3, late, trigs);
   check(cand_log[s].size() == 1 && cand_log[s][0] == q[1], "address not taken by the arbiter");
-  check(dut.front[s][0] == q[2], "taken address still queued");
-  check(late == 0 && trigs == 1, $sformatf(
-        "lookup of a taken address: late %0d, triggers %0d, expected 0 and 1", late, trigs));
-  check(model.m_mism[s] == mism + 1, "lookup of a taken address did not raise the mismatch count");
-  check(int'(dut.ahead[s]) == 1, "run-ahead count of the taken address");
+  check(late == 1 && trigs == 0, $sformatf(
+        "lookup of a taken address: late %0d, triggers %0d, expected 1 and 0", late, trigs));
+  check(model.m_mism[s] == 0 && mism == 0, "lookup of a taken address raised the mismatch count");
+  check(int'(dut.ahead[s]) == 0, "late advance left a run-ahead count");
+  check(dut.front[s][0] == q[2+SkipDist], "skip after the late match of a taken address");
   send_event(1, LaneCandDrop, EvDropped, s, dut.gen[s]);
   tick(3);
-  check(int'(dut.ahead[s]) == 0 && int'(dut.issued[s]) == 0, "drop did not end the taken line");
+  check(int'(dut.ahead[s]) == 0 && int'(dut.held[s]) == 0, "drop did not end the taken line");
 
   release_and_drain(300);
 endtask
