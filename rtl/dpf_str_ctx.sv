@@ -158,6 +158,7 @@ module dpf_str_ctx
   logic                             confirmed_q;
   logic                             catching_q;
   logic                             compared_q;
+  logic                             caught_q;
   logic                             chosen_hist_q;
   logic                             first_out_q;
   hist_slot_t                       first_slot_q;
@@ -295,8 +296,10 @@ module dpf_str_ctx
   assign apply_end = stored_ready ? line_end_q[line_head_q] : rsp_end_i;
   assign apply_partial = !stored_ready && rsp_partial;
 
-  // Catch-up match in an arriving line, applied when the line joins
-  assign catch_here = rsp_keep && catching_q && rsp_catch_hit_i;
+  // Catch-up match in an arriving line, applied when the line joins. Lines
+  // are compared until a lookup matches the stream again, so that a later
+  // line holding more recent lookups moves the queue further.
+  assign catch_here = rsp_keep && (catching_q || caught_q) && rsp_catch_hit_i;
   assign apply_flush = stored_ready ? line_catch_q[line_head_q] : catch_here;
   assign apply_skip = stored_ready ? line_skip_q[line_head_q] : rsp_catch_skip_i;
   assign flush = apply && apply_flush;
@@ -342,7 +345,8 @@ module dpf_str_ctx
       mismatch_q   <= '0;
     end else begin
       // Mismatch count
-      if (confirmed) begin
+      // A catch-up match clears the count raised while catching up
+      if (confirmed || catch_here) begin
         mismatch_q <= '0;
       end else if (mismatch_i && active_q && (mismatch_q != '1)) begin
         mismatch_q <= mismatch_inc[KillThreshWidth-1:0];
@@ -556,6 +560,7 @@ module dpf_str_ctx
       confirmed_q   <= 1'b0;
       catching_q    <= 1'b0;
       compared_q    <= 1'b0;
+      caught_q      <= 1'b0;
       chosen_hist_q <= 1'b0;
       first_out_q   <= 1'b0;
       first_slot_q  <= '0;
@@ -567,6 +572,7 @@ module dpf_str_ctx
       confirmed_q   <= 1'b0;
       catching_q    <= 1'b1;
       compared_q    <= 1'b0;
+      caught_q      <= 1'b0;
       chosen_hist_q <= 1'b0;
       first_out_q   <= 1'b1;
       first_slot_q  <= start_slot;
@@ -577,6 +583,7 @@ module dpf_str_ctx
     end else if (kill) begin
       confirmed_q <= 1'b0;
       catching_q  <= 1'b0;
+      caught_q    <= 1'b0;
       first_out_q <= 1'b0;
       skip_q      <= '0;
       succ_left_q <= '0;
@@ -589,6 +596,11 @@ module dpf_str_ctx
       end
       if (rsp_keep && catching_q && !rsp_catch_hit_i) begin
         compared_q <= 1'b1;
+      end
+      if (catch_here) begin
+        caught_q <= 1'b1;
+      end else if (match_i) begin
+        caught_q <= 1'b0;
       end
       if (choose_i && (succ_left_q == '0)) begin
         chosen_hist_q <= 1'b1;

@@ -890,6 +890,13 @@ module tb_str;
       "p19_killed_no_match":    test_p19_killed_no_match();
       "p16_drop_after_advance": test_p16_drop_after_advance();
       "p12_out_of_order":       test_p12_out_of_order();
+      "first_succ_cycle4":      test_first_succ_cycle4();
+      "level_skip":             test_level_skip();
+      "catch_two_lines":        test_catch_two_lines();
+      "catch_no_match":         test_catch_no_match();
+      "one_first_line":         test_one_first_line();
+      "w3_diverging":           test_w3_diverging();
+      "start_slot_race":        test_start_slot_race();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});

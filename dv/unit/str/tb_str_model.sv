@@ -91,6 +91,7 @@ module tb_str_model
   bit         m_confirmed  [NumStreams];
   bit         m_catching   [NumStreams];
   bit         m_compared   [NumStreams];
+  bit         m_caught     [NumStreams];
   bit         m_chosen_hist[NumStreams];
   bit         m_first_out  [NumStreams];
   int         m_first_slot [NumStreams];
@@ -260,6 +261,7 @@ module tb_str_model
       m_confirmed[s]   = 0;
       m_catching[s]    = 0;
       m_compared[s]    = 0;
+      m_caught[s]      = 0;
       m_chosen_hist[s] = 0;
       m_first_out[s]   = 0;
       m_first_slot[s]  = 0;
@@ -801,6 +803,7 @@ module tb_str_model
           m_confirmed[s]   = 0;
           m_catching[s]    = 1;
           m_compared[s]    = 0;
+          m_caught[s]      = 0;
           m_chosen_hist[s] = 0;
           m_first_out[s]   = 1;
           m_first_age[s]   = 0;
@@ -890,7 +893,7 @@ module tb_str_model
               end
             end
           end
-          catch_here     = catch_here && m_catching[s];
+          catch_here     = catch_here && (m_catching[s] || m_caught[s]);
           push_end       = push_complete && (k < SlotsPerLine);
           push_next_slot = (k > start) ? k : start;
           if (!push_complete) n_partial++;
@@ -1086,6 +1089,7 @@ module tb_str_model
         m_skip[s]      = 0;
         m_confirmed[s] = 0;
         m_catching[s]  = 0;
+        m_caught[s]    = 0;
         m_first_out[s] = 0;
         m_pend[s]      = 0;
         m_wait[s]      = 0;
@@ -1095,7 +1099,8 @@ module tb_str_model
         continue;
       end
       if (credit[s]) m_age[s] = cyc;
-      if (on_path[s]) begin
+      if (on_path[s] || ((s == push_stream) && !r_unwritten && (push_complete || r_dist == 0) &&
+                         catch_here)) begin
         m_mism[s] = 0;
       end else if (mism_core[c] && m_active[s] && m_mism[s] < 15) begin
         m_mism[s]++;
@@ -1106,6 +1111,8 @@ module tb_str_model
         bit keep_here;
         keep_here = (s == push_stream) && !r_unwritten && (push_complete || r_dist == 0);
         if (keep_here && m_catching[s] && !catch_here) m_compared[s] = 1;
+        if (keep_here && catch_here) m_caught[s] = 1;
+        else if (any_match[s]) m_caught[s] = 0;
         if (any_match[s] || confirm[s] != 0 || adv[s]) m_confirmed[s] = 1;
         if (hist_hit[s] || (confirm[s] != 0 && m_chosen_hist[s]) || (keep_here && catch_here))
           m_catching[s] = 0;

@@ -1901,3 +1901,307 @@ task automatic test_p12_out_of_order();
   tick(300);
   wait_quiet();
 endtask
+
+// ==========================================================================
+// Stream start behind a fast core
+// ==========================================================================
+
+// The core looks up the first successor four cycles after the trigger, while
+// its prefetch is on the head path. The lookup is a late match of the new
+// stream, not a trigger.
+task automatic test_first_succ_cycle4();
+  line_addr_t q     [$];
+  idx_entry_t e;
+  int         late;
+  int         trigs;
+  int         prior;
+  int         s;
+  longint     seen0;
+
+  run_addrs(300, 36, q);
+  record_run(1, 3000, q, 0, e);
+  idx_map[e.addr] = e;
+  prior           = alloc_log.size();
+  do_lookup(1, q[0]);
+  tick();
+  seen0 = cyc;
+  tick(3);
+  do_lookup(1, q[1]);
+  watch_lookup(1, 4, late, trigs);
+  check(alloc_log.size() == prior + 1 && alloc_log[prior].cycle == seen0 + 2, $sformatf(
+        "stream allocated in cycle %0d, trigger lookup seen in cycle %0d",
+        alloc_log.size() > prior ? alloc_log[prior].cycle : -1,
+        seen0
+        ));
+  s = (alloc_log.size() == prior + 1) ? alloc_log[prior].stream : 0;
+  check(late == 1 && trigs == 0, $sformatf(
+        "lookup of the first successor in cycle 4: late %0d, triggers %0d, expected 1 and 0",
+        late,
+        trigs
+        ));
+  check(dut.active[s] && dut.confirmed[s], "first successor lookup did not confirm the stream");
+  release_and_drain(200);
+endtask
+
+// A core walks a recorded run at one lookup every four cycles while the
+// arbiter takes one candidate of the core every NumCores/2 cycles. Once the
+// stream has caught up, no lookup of the walk is a trigger, and no address is
+// taken within the demand rule's window before its lookup (a lookup
+// handshaked from the take cycle o to o+2 would drop it).
+task automatic test_level_skip();
+  line_addr_t q     [          $];
+  idx_entry_t e;
+  int         grant;
+  int         s;
+  int         trigs;
+  int         takes;
+  int         close;
+  longint     seen  [line_addr_t];
+  int         first;
+
+  grant          = int'(NumCores) / int'(NumLlcPorts);
+  coherent_pbuf  = 1;
+  llc_latency    = 40;
+  lookahead[1]   = 5'd16;
+  cand_ready_pct = 0;
+  run_addrs(310, 160, q);
+  record_run(2, 3100, q, 0, e);
+  trigger_stream(1, e, s);
+  first = issued_log.size();
+  trigs = 0;
+  for (int i = 1; i < 140; i++) begin
+    do_lookup(1, q[i]);
+    for (int k = 0; k < 4; k++) begin
+      cand_ready[1] = 1'b0;
+      tick();
+      if (lookup[1].valid) seen[lookup[1].addr] = cyc;
+      if (i >= 20 && trig[1].valid) trigs++;
+      // One take per grant period, from the cycle counter
+      if ((cyc % longint'(grant)) == 0) cand_ready_pct = 100;
+      else cand_ready_pct = 0;
+    end
+  end
+  cand_ready_pct = 0;
+  takes          = 0;
+  close          = 0;
+  for (int i = first; i < issued_log.size(); i++) begin
+    if (issued_log[i].is_head || issued_log[i].stream != s) continue;
+    takes++;
+    if (seen.exists(
+            issued_log[i].addr
+        ) && seen[issued_log[i].addr] > issued_log[i].cycle &&
+            seen[issued_log[i].addr] <= issued_log[i].cycle + 3)
+      close++;
+  end
+  check(dut.active[s], "stream of the walk was killed");
+  check(trigs == 0, $sformatf("%0d triggers from the walk after it was caught up", trigs));
+  check(takes >= 130 / grant, $sformatf("%0d takes, expected at least %0d", takes, 130 / grant));
+  check(close == 0, $sformatf("%0d addresses taken within the demand window of their lookup", close
+        ));
+  $display("level walk: %0d takes, grant every %0d cycles, skip distance %0d", takes, grant,
+           SkipDist);
+  release_and_drain(300);
+  for (int round = 0; round < 100 && held_lines(1, s) != 0; round++) begin
+    pbuf_flush_all();
+    tick(30);
+  end
+  coherent_pbuf = 0;
+  wait_quiet();
+endtask
+
+// The history reads wait until the core has walked past the successors and
+// into the second line. The first line that arrives is compared with the last
+// eight lookups, the queue advances past the most recent one found, and the
+// next lookups of the walk are late matches.
+task automatic test_catch_two_lines();
+  line_addr_t q     [$];
+  idx_entry_t e;
+  int         s;
+  int         late;
+  int         trigs;
+  int         hits0;
+
+  cand_ready_pct = 0;
+  hist_ready_pct = 0;
+  hist_lat_min   = 6;
+  hist_lat_max   = 6;
+  run_addrs(320, 60, q);
+  record_run(0, 3200, q, 0, e);
+  trigger_stream(0, e, s);
+  for (int i = 1; i <= 16; i++) begin
+    do_lookup(0, q[i]);
+    tick(4);
+  end
+  check(dut.active[s] && dut.catching[s], "stream not catching up while its lines are held");
+  hits0          = model.n_catch_hits;
+  hist_ready_pct = 100;
+  tick(40);
+  $display("after catch-up: queue %0d front %h %h kept %h %0b", dut.qcount[s], dut.front[s][0],
+           dut.front[s][1], dut.retained[s][0], dut.retained_valid[s]);
+  check(model.n_catch_hits > hits0, "no catch-up match in the lines");
+  check(dut.active[s] && !dut.catching[s], "stream still catching up after its lines");
+  for (int i = 17; i <= 24; i++) begin
+    do_lookup(0, q[i]);
+    watch_lookup(0, 4, late, trigs);
+    check(late == 1 && trigs == 0, $sformatf(
+          "lookup %0d after the catch-up: late %0d, triggers %0d", i, late, trigs));
+  end
+  release_and_drain(200);
+endtask
+
+// A stream whose lines hold none of the core's lookups is killed once every
+// line it asked for has been compared and its mismatch count has reached the
+// threshold. A new trigger of the core then gets a context.
+task automatic test_catch_no_match();
+  line_addr_t q      [  $];
+  line_addr_t r      [  $];
+  idx_entry_t e      [Spc];
+  idx_entry_t f;
+  int         s      [Spc];
+  int         t;
+  int         kills0;
+
+  cand_ready_pct     = 0;
+  cfg.kill_threshold = 4'd4;
+  kills0             = model.n_kills_catch;
+  for (int i = 0; i < int'(Spc); i++) begin
+    run_addrs(330 + i, 36, q);
+    record_run(1, 3300 + 10 * i, q, 0, e[i]);
+    trigger_stream(3, e[i], s[i]);
+    // Both successors found, then the walk goes elsewhere
+    do_lookup(3, q[1]);
+    tick(4);
+    do_lookup(3, q[2]);
+    tick(20);
+    check(dut.active[s[i]] && dut.confirmed[s[i]] && dut.catching[s[i]],
+          "short walk's stream not confirmed and catching up");
+  end
+  run_addrs(340, 36, r);
+  record_run(1, 3400, r, 0, f);
+  idx_map[f.addr] = f;
+  for (int i = 0; i < 6; i++) begin
+    do_lookup(3, la_of(7000 + i));
+    tick(4);
+  end
+  for (int i = 0; i < int'(Spc); i++) check(!dut.active[s[i]], "diverged stream not killed");
+  check(model.n_kills_catch == kills0 + int'(Spc), $sformatf(
+        "%0d catch-up kills, expected %0d", model.n_kills_catch - kills0, Spc));
+  trigger_stream(3, f, t);
+  check(t >= 0 && dut.active[t], "new trigger got no context");
+  release_and_drain(200);
+endtask
+
+// A core has one stream waiting for its first line. A further index hit
+// replaces it while it is not confirmed, and is refused and counted once it
+// is.
+task automatic test_one_first_line();
+  line_addr_t q       [$];
+  idx_entry_t e       [3];
+  int         s       [3];
+  int         refused;
+  int         prior;
+  int         heads;
+
+  hist_ready_pct = 0;
+  cand_ready_pct = 0;
+  for (int i = 0; i < 3; i++) begin
+    run_addrs(350 + i, 36, q);
+    record_run(0, 3500 + 10 * i, q, 0, e[i]);
+  end
+  trigger_stream(2, e[0], s[0]);
+  check(dut.first_out[s[0]], "stream not waiting for its first line");
+  refused = model.d_cnt_refused[2];
+  trigger_stream(2, e[1], s[1]);
+  check(s[1] == s[0], "unconfirmed waiting stream not replaced");
+  check(model.d_cnt_refused[2] == refused, "replacement counted as a refusal");
+
+  // The lookup of the new stream's first successor confirms it
+  do_lookup(2, e[1].succ0);
+  tick(3);
+  check(dut.confirmed[s[1]], "first successor lookup did not confirm");
+  prior              = alloc_log.size();
+  heads              = head_count;
+  idx_map[e[2].addr] = e[2];
+  do_lookup(2, e[2].addr);
+  tick(6);
+  check(alloc_log.size() == prior, "index hit allocated beside a confirmed waiting stream");
+  check(head_count == heads, "refused index hit issued its first successor");
+  check(model.d_cnt_refused[2] == refused + 1, $sformatf(
+        "%0d refusals counted, expected 1", model.d_cnt_refused[2] - refused));
+  check(dut.active[s[1]], "confirmed waiting stream lost");
+  hist_ready_pct = 100;
+  release_and_drain(200);
+endtask
+
+// Four short walks, each a trigger and its two stored successors, go on
+// elsewhere, then a long walk starts. The short walks' streams are confirmed
+// and catching up, so they are protected, but once their lines have been
+// compared without a match they are killed, and the long walk gets a stream
+// within its next few lookups.
+task automatic test_w3_diverging();
+  line_addr_t q          [  $];
+  line_addr_t l          [  $];
+  idx_entry_t e;
+  idx_entry_t f;
+  int         s          [Spc];
+  longint     quiet_at;
+  longint     started_at;
+  int         prior;
+
+  cand_ready_pct     = 0;
+  cfg.kill_threshold = 4'd4;
+  for (int i = 0; i < int'(Spc); i++) begin
+    run_addrs(360 + i, 36, q);
+    record_run(2, 3600 + 10 * i, q, 0, e);
+    trigger_stream(1, e, s[i]);
+    do_lookup(1, q[1]);
+    tick(4);
+    do_lookup(1, q[2]);
+    tick(14);
+  end
+
+  // The long walk: every address is an index hit until a stream holds it
+  run_addrs(370, 80, l);
+  for (int i = 0; i < 60; i++) begin
+    record_run(3, 3700, l, i, f);
+    idx_map[l[i]] = f;
+  end
+  prior      = alloc_log.size();
+  quiet_at   = -1;
+  started_at = -1;
+  for (int i = 0; i < 60 && started_at < 0; i++) begin
+    do_lookup(1, l[i]);
+    repeat (4) begin
+      tick();
+      if (quiet_at < 0 && hpend.size() == 0 && !hist_req.valid) quiet_at = cyc;
+      if (started_at < 0 && alloc_log.size() > prior) started_at = cyc;
+    end
+  end
+  check(started_at >= 0, "the long walk got no stream");
+  check(quiet_at >= 0 && started_at <= quiet_at + 4 * 4 + 8, $sformatf(
+        "long walk started in cycle %0d, the short walks' lines were all back in cycle %0d",
+        started_at,
+        quiet_at
+        ));
+  release_and_drain(300);
+endtask
+
+// Starts on one core in consecutive cycles with the combiner taking history
+// requests at random. A context reallocated in the cycle its staged read is
+// taken must not start on that read's line slot.
+task automatic test_start_slot_race();
+  line_addr_t q [$];
+  idx_entry_t e;
+
+  hist_ready_pct = 50;
+  cand_ready_pct = 50;
+  auto_events    = 1;
+  for (int i = 0; i < 400; i++) begin
+    run_addrs(400 + i % 40, 36, q);
+    record_run(1 + i % 3, 4000 + 10 * (i % 40), q, 0, e);
+    do_start(0, e);
+    tick(1 + (i % 3));
+  end
+  hist_ready_pct = 100;
+  release_and_drain(300);
+endtask
