@@ -454,15 +454,15 @@ written however busy the other rings are.
 ------------------------
 
 A lookup that misses the buffer is a trigger when it hits no line with a fill
-in flight and matches none of the first four queued addresses of the core's
-streams, and prefetching of the core is active. At most two triggers are
+in flight and matches no matchable address of the core's streams (below), and
+prefetching of the core is active. At most two triggers are
 admitted per cycle over all cores, and at most one per core in a build with
 one stream context per core. A trigger that cannot be admitted is
 refused and counted. An admitted trigger hits the index when an entry's
 address and VMID equal the lookup's.
 
-On an index hit a stream context of the core is allocated, and the first
-successor is requested from the LLC. The LLC request for it is valid no later
+On an index hit a stream context of the core is allocated (unless the hit is
+refused, below), and the first successor is requested from the LLC. The LLC request for it is valid no later
 than cycle 6, counting the lookup handshake as cycle 0, unless the successor is
 filtered: already in flight for any core, held by the core's buffer,
 recently prefetched for the core, or looked up by the core just before
@@ -478,7 +478,34 @@ addresses, or received it from a history read). A successor of the trigger
 line requested after that request is an ordinary issue of that stream, and
 the bound does not apply to it.
 
-A stream offers its queued addresses in order, one per cycle at most. It
+A new stream takes a context of its core by the rules below, in order. They
+apply alike to index hits and to starts after a bucket fill.
+
+1. A core allocates at most one context per cycle. A second allocation of
+   the core in the same cycle (the later trigger lane, or the start lane) is
+   refused.
+2. A core has at most one stream whose first history line is outstanding
+   (from its allocation until the answer for that line is accepted). While
+   it has one, a new stream replaces it if that stream is not confirmed, and
+   is refused if it is.
+3. Otherwise a free context is taken, and then the context with the oldest
+   credit (hit or allocation) among those that are not both confirmed and
+   catching up. When every context is confirmed and catching up, the new
+   stream is refused.
+
+A refused allocation issues no first successor and is counted in REFUSED of
+its core.
+
+A stream is confirmed when a lookup of its core matches one of its addresses
+(a late advance, or a lookup that hits or finds pending a line it issued). A
+stream is catching up from its allocation until a lookup of its core matches
+an address that came from a history line, one of its hit or pending events
+arrives after it has chosen such an address, or a catch-up compare
+(section 5.2.1) finds one of its lines on the core's walk.
+
+A stream offers its queued addresses in order, one per cycle at most. An
+address leaves the queue in the cycle it is chosen as the stream's
+candidate, and is kept matchable from then on (below). It
 keeps a run-ahead count and a depth, which change only as the table below
 lists, and a held count, which is the number of its issued lines that have
 not yet ended in an event. The run-ahead count stands for the lines the
@@ -537,8 +564,8 @@ stream's counts, depth and queue. The first successor requested for an index
 hit is counted there and not as an address taken by the arbiter. Events,
 takes and drops of that cycle concern the context's previous occupant and
 leave the new stream unchanged. A lookup matched in that cycle is matched
-against the previous occupant's queue (below), so it can be a late advance,
-which then counts as late and is no trigger.
+against the previous occupant's matchable addresses (below), so it can be a
+late advance, which then counts as late and is no trigger.
 
 Lines that go unused give nothing back, so a stream that has left the
 demand's path issues at most its depth in further lines, with two
@@ -548,23 +575,75 @@ up to two more lines. A line taken before a late advance and dropped after
 it takes one from the run-ahead count, so it lets the stream issue one more
 line.
 
-A lookup is matched against the queues of its core's streams in the cycle
-after its handshake. A demand miss that matches one of the first four queued
-addresses of a stream removes that address and those before it from the
-stream and counts as late. This late advance means that every line the
-stream has issued lies behind the demand. A miss that matches the queues of
-several streams advances each of them. The lookup adds one to LATE and to
+A stream's matchable addresses are its first four queued addresses and up to
+four kept addresses. An address is kept from the cycle it leaves the queue,
+chosen as the candidate or skipped (below), and the first successor of an
+index hit is kept from the allocation on, because it is requested on the
+head path. A fifth kept address pushes out the oldest. A kept address was
+chosen or skipped before every queued one, so the stream's order is the
+kept addresses, oldest first, then the queue.
+
+Kept addresses cover the request path. An address chosen in cycle c is taken
+in a cycle o > c, and its request is valid in cycle o+3 when nothing waits
+(section 5.2.2). Four later choices or skips take at least until the end of
+cycle o+3, one per cycle, so a lookup handshaked up to cycle o+2 matches the
+kept address, and a lookup handshaked from o+3 on finds its line pending.
+The first successor of an index hit is therefore matched by a lookup
+handshaked 4 or more cycles after the trigger, and the new stream, not the
+context's previous occupant, is matched from that cycle.
+
+A lookup is matched against the matchable addresses of its core's streams in
+the cycle after its handshake. A demand miss that matches removes the first
+matching address in the stream's order and every address before it, kept or
+queued, and counts as late. This late advance means that every line the
+stream has issued lies behind the demand. A buffer hit that matches a kept
+address removes it and the older kept addresses, and is not late. A hit that
+matches a queued address changes nothing. The lookup adds one to LATE and to
 the late count of the core's throttle window (section 10) however many
 streams it advances, and one more when it also finds its line pending in
 the buffer. A demand miss that matches nothing raises the mismatch count of
-the core's active streams. A hit on a line of a stream, a demand
-lookup that finds one of its lines pending and a late advance of the stream
-each clear that stream's count, and they outweigh an unmatched miss in the
-same cycle. A stream is killed when its mismatch count reaches
-``kill_threshold`` (0 disables the rule), when a history line it waits for is
-answered as stale or failed or carries the wrong tag (section 5.2.1), when it
-reaches an empty slot in a complete line, and by maintenance. A partial or
-not-yet-written answer does not kill the stream (section 5.4).
+the core's active streams. A hit on a line of a stream, a demand lookup that
+finds one of its lines pending, a late advance of the stream and a catch-up
+match (section 5.2.1) each clear that stream's count, and they outweigh an
+unmatched miss in the same cycle.
+
+After a late advance the stream skips ahead of its core. The next address
+it chooses lies more than D addresses past the one matched, where D counts
+the addresses already chosen or skipped after the matched one. Skipped
+addresses leave the queue one per cycle, when nothing else leaves it, and are
+kept like chosen ones. A stream that is ahead of its core by more than D
+addresses is not affected. D is set so that an address chosen right after a
+late advance is valid at the LLC before its core looks it up. At saturation a
+core looks up a line every 4 cycles, and the arbiter takes one candidate of
+each core per W = NumCores / 2 cycles. The match is seen in cycle t, the D
+skips take cycles t+1 to t+D, the choice is made in cycle t+D+1, it is taken
+by cycle t+D+W+1 and requested by cycle t+D+W+4. The core looks up the chosen
+address, D+1 lines after the matched one, in cycle t-1+4(D+1). The request is
+valid first when 3D >= W+1, so D = ceil((NumCores/2 + 1) / 3), which is 3 at
+16 cores, 2 at 8 and 1 at 4.
+
+When one lookup matches addresses of two or more streams of its core, every
+stream except the one allocated first is killed, so two starts on one walk
+leave one stream. The remaining stream advances as above.
+
+A stream is killed when its mismatch count reaches ``kill_threshold`` (0
+disables the rule) while it is not catching up, when a history line it waits
+for is answered as stale or failed or carries the wrong tag (section 5.2.1),
+when it reaches an empty slot in a complete line, by the duplicate rule
+above, and by maintenance. A catching-up stream is killed instead when any
+of the following holds:
+
+- every line it asked for has been compared without a match (section 5.2.1),
+  none is outstanding, it can ask for no further line (its queue has no room,
+  it reached the end of the history, or it waits after a partial or
+  not-yet-written line), and its mismatch count is at ``kill_threshold``
+  (not 0);
+- its core has looked up more than 38 lines since its allocation, the two
+  successors and the 36 queue entries it can hold;
+- its first line has not been answered 96 cycles after its allocation, the
+  read latency bound L of section 5.2.1 plus 16 cycles of request path.
+
+A partial or not-yet-written answer does not kill the stream (section 5.4).
 A killed stream's queue is emptied in its kill cycle, and from the next
 cycle the stream takes part in no match, so a miss on one of its addresses
 is matched against the other streams only and can be a trigger. A lookup
@@ -578,9 +657,11 @@ raises the mismatch count and can be a trigger:
 
 - The line was snooped, evicted or poisoned. These events name no address,
   so the stream cannot tell the miss from any other.
-- The arbiter took the address in cycle o (section 5.2.2) and the lookup was
-  handshaked in cycle o or later. The address has left the queue, and the
-  candidate is then dropped by the demand rule and returned as dropped.
+- The address was pushed out of the kept addresses before the lookup. This
+  happens no earlier than its nominal request cycle (above), except when the
+  candidate waits in the arbiter for a credit, a buffer line or an in-flight
+  entry, or when a skipped address is pushed out by choices made after the
+  skip because the stream's counts allow a burst.
 - Lookups arrived out of program order, which only the retire port
   guarantees. A lookup ahead of the walk is a late advance that detaches
   the lines of the lookups it overtook, and a lookup of an address it
@@ -646,6 +727,21 @@ or a late advance.
        its next confirmation. The stream is not killed.
    * - Stale, failed, or read from memory with a tag other than seq[31:0]
      - The stream is killed.
+
+A complete or partial line accepted for a stream that is catching up is
+compared with the last eight lookups of the stream's core handshaked before
+the answer arrives (whether a lookup handshaked in the answer's cycle or the
+cycle before is among them is free). Only the slots that are queued count,
+from the line's first slot to its first empty slot. When the line holds one
+of the lookups, the most recent lookup found decides. When the line joins the
+queue, every queued address before the last slot holding that lookup is
+dropped, of this line and of the earlier lines, and what follows it stays.
+The stream then stops catching up, its mismatch count is cleared, its kept
+addresses are dropped, and it skips D addresses (section 5.2). It compares
+every later line it accepts in the same way until a lookup matches one of its
+addresses, so that a later line holding more recent lookups moves it
+further. A line that holds none of the lookups changes nothing and counts as
+compared without a match.
 
 Answered lines join the queue in sequence order, at most one line per cycle.
 A line answered before an older one waits until the older one has joined.
@@ -889,13 +985,33 @@ meet on one address or resource.
    * - Lookup and allocation of a stream context
      - A lookup matched in the allocation cycle is matched against the
        previous occupant's queue. The new stream is unchanged (section 5.2).
-   * - One lookup and the queues of several streams
-     - Every matching stream advances late, and LATE rises by one (section
-       5.2).
+   * - One lookup and the matchable addresses of several streams of its core
+     - The stream allocated first advances late, every other matching stream
+       is killed, and LATE rises by one (section 5.2).
    * - Lookup and an address taken by the arbiter
-     - A lookup handshaked in the take cycle or later matches nothing and
-       raises the mismatch count. The candidate is dropped by the demand rule
-       (section 5.2.2).
+     - The address is kept, so a lookup handshaked before it has been pushed
+       out by four later choices or skips is a late advance and no trigger.
+       The candidate is dropped by the demand rule when the lookup falls in
+       its window (section 5.2.2).
+   * - Lookup of a first successor and its stream's allocation
+     - A lookup handshaked 4 or more cycles after the index-hit trigger
+       matches the kept first successor of the new stream. One handshaked
+       earlier is matched against the context's previous occupant.
+   * - Index hit while the core has a stream waiting for its first line
+     - The waiting stream is replaced when it is not confirmed. Otherwise the
+       hit is refused and counted in REFUSED, and no first successor is
+       requested (section 5.2).
+   * - Two allocations of one core in one cycle
+     - Lane 0 before lane 1 before the start lane. The first is made, and the
+       others are refused and counted in REFUSED.
+   * - Catch-up match and a choice of the same stream in one cycle
+     - The chosen address is offered and issued as usual. The queue is
+       replaced by the line's addresses after the match, and the kept
+       addresses are dropped.
+   * - History answer and lookups of the stream's core in the same or the
+       previous cycle
+     - Whether those lookups are among the eight compared is free
+       (section 5.2.1).
    * - Invalidate-all and a request at the LLC
      - The request stays in the in-flight table until its response arrives,
        and its fill is discarded. A candidate for the line meanwhile, of any

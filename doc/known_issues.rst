@@ -476,19 +476,31 @@ fixed.
        assertions off until that edge has passed. Silicon holds those flops
        in reset from time zero. The unit testbenches were not checked for
        the same effect.
-   * - Head drop in the allocation cycle
-     - ``dpf_str`` settles a stream head that the arbiter drops in its own
-       allocation cycle, but the arbiter reports head drops a cycle later,
-       so the branch never applies in the block (a probe counted none in
-       about 4,000 heads per unit random run). The unit testbench's
-       random_headdrop test drives such drops, which the block never makes.
-       The branch is dead logic on the allocation path.
-   * - Start slot of a reallocated stream
-     - A context reallocated in the cycle that its previous stream's history
-       read is taken chooses its start slot before that take marks the slot
-       busy, so its first line can wait a whole history read latency behind
-       the old answer. A probe counted 4 to 7 such starts in about 4,000
-       allocations per unit random run of ``dpf_str``.
+   * - Kept addresses of a stream
+     - A stream keeps its last four chosen or skipped addresses matchable.
+       A candidate that waits in the arbiter for a credit, a buffer line or
+       an in-flight entry can be pushed out by four later choices before its
+       request is valid, and an address skipped after a late advance can be
+       pushed out by a burst of choices that the stream's counts allow
+       before its core reaches it. The core's lookup of such an address is
+       then a mismatch and a trigger (unit/str/late_clears_mismatch shows
+       the second case). Blocking choices while a skipped address is the
+       oldest kept one was tried and stalled streams whose core skips lines
+       in its L1, so it was withdrawn.
+   * - Stream refusals in REFUSED
+     - The stream engine reports the index hits and starts that it refuses
+       (interface specification, section 5.2) on the ``refused`` field of its
+       counter output, but the counter block does not yet add that field to
+       REFUSED, so the register misses them. Only the stream engine's unit
+       test checks the count.
+   * - Catch-up compare
+     - A catching-up stream compares each history line with the last eight
+       lookups of its core when the line arrives. When the core is more than
+       eight lookups past a line, that line finds no match, and only a later
+       line can end the catch-up. A stream whose every line was compared
+       without a match is killed only once its mismatch count has reached
+       the kill threshold, so with ``kill_threshold`` at 0 such a stream
+       lives until its core has looked up 38 lines.
    * - Top-level checks in reset
      - The scoreboard checks no port while ``rst_ni`` is low, and only
        top/1/reset_hold_outputs watches the ports in reset. The reference

@@ -166,7 +166,6 @@ module dpf_str
   logic       [     Lanes-1:0]                 lane_want;
   logic       [     Lanes-1:0]                 lane_pf_active;
   logic       [     Lanes-1:0]                 lane_alloc;
-  logic       [     Lanes-1:0][           1:0] lane_rank;
   logic       [     Lanes-1:0][LocalWidth-1:0] lane_local;
   stream_id_t [     Lanes-1:0]                 lane_stream;
   gen_t       [     Lanes-1:0]                 lane_gen;
@@ -187,27 +186,27 @@ module dpf_str
   assign lane_core[StartLane]  = start_i.core;
   assign lane_entry[StartLane] = start_i.entry;
 
-  // Local index and generation of each pick, from registered state
-  logic [NumCores-1:0][Lanes-1:0][LocalWidth-1:0] pick_local;
-  gen_t [NumCores-1:0][Lanes-1:0]                 pick_gen;
+  // Local index and generation of each core's pick, from registered state.
+  // The pick is one-hot, so the fields are ORed rather than prioritized.
+  logic [NumCores-1:0]                 pick_any;
+  logic [NumCores-1:0][LocalWidth-1:0] pick_local;
+  gen_t [NumCores-1:0]                 pick_gen;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_pick
-    for (genvar r = 0; r < Lanes; r++) begin : g_rank
-      always_comb begin
-        pick_local[c][r] = '0;
-        pick_gen[c][r]   = '0;
-        for (int i = 0; i < Spc; i++) begin
-          if (pick[c][r][i]) begin
-            pick_local[c][r] = LocalWidth'(i);
-            pick_gen[c][r]   = gen[c*Spc+i];
-          end
-        end
+    assign pick_any[c] = pick_valid[c][0];
+
+    always_comb begin
+      pick_local[c] = '0;
+      pick_gen[c]   = '0;
+      for (int i = 0; i < Spc; i++) begin
+        pick_local[c] = pick_local[c] | (pick[c][0][i] ? LocalWidth'(i) : '0);
+        pick_gen[c]   = pick_gen[c] | (pick[c][0][i] ? gen[c*Spc+i] : '0);
       end
     end
   end
 
   logic [Lanes-1:0][  NumCores-1:0] lane_core_sel;
-  logic [Lanes-1:0][     Lanes-1:0] lane_rank_sel;
+  logic [Lanes-1:0]                 lane_first;
   logic [Lanes-1:0][NumStreams-1:0] lane_target;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
@@ -228,54 +227,25 @@ module dpf_str
     assign lane_pf_active[l] = |(pf_active_i & lane_core_sel[l]);
     assign lane_want[l] = lane_valid[l] && !blocked && lane_pf_active[l];
 
-    // Earlier lanes of the same core take the earlier picks
+    // An earlier lane of the same core takes the core's one allocation
     always_comb begin
-      lane_rank[l] = '0;
+      lane_first[l] = 1'b1;
       for (int m = 0; m < l; m++) begin
         if (lane_want[m] && (lane_core[m] == lane_core[l])) begin
-          lane_rank[l] = lane_rank[l] + 1'b1;
+          lane_first[l] = 1'b0;
         end
-      end
-      lane_rank_sel[l] = '0;
-      for (int r = 0; r < Lanes; r++) begin
-        lane_rank_sel[l][r] = (32'(lane_rank[l]) == r);
       end
     end
 
-    // The core and rank selects are one-hot. The target context is decoded
-    // from them directly, because only the outputs need the stream number.
-    always_comb begin
-      logic found;
-      found         = 1'b0;
-      lane_local[l] = '0;
-      lane_gen[l]   = '0;
-      for (int c = 0; c < NumCores; c++) begin
-        for (int r = 0; r < Lanes; r++) begin
-          if (lane_core_sel[l][c] && lane_rank_sel[l][r]) begin
-            found         = found | pick_valid[c][r];
-            lane_local[l] = lane_local[l] | pick_local[c][r];
-            lane_gen[l]   = lane_gen[l] | pick_gen[c][r];
-          end
-        end
-      end
-      lane_alloc[l] = lane_want[l] && found;
-      lane_gen[l]   = lane_gen[l] + 1'b1;
-    end
+    assign lane_alloc[l] = lane_want[l] && lane_first[l] && |(lane_core_sel[l] & pick_any);
+    assign lane_local[l] = pick_local[lane_core[l]];
+    assign lane_gen[l]   = pick_gen[lane_core[l]] + 1'b1;
 
     for (genvar t = 0; t < NumStreams; t++) begin : g_target
       localparam int unsigned C = t / Spc;
       localparam int unsigned I = t % Spc;
 
-      logic chosen;
-
-      always_comb begin
-        chosen = 1'b0;
-        for (int r = 0; r < Lanes; r++) begin
-          chosen = chosen | (lane_rank_sel[l][r] && pick[C][r][I]);
-        end
-      end
-
-      assign lane_target[l][t] = lane_want[l] && lane_core_sel[l][C] && chosen;
+      assign lane_target[l][t] = lane_alloc[l] && lane_core_sel[l][C] && pick[C][0][I];
     end
 
     assign lane_stream[l] = StreamIdWidth'(32'(lane_core[l]) * Spc) + StreamIdWidth'(lane_local[l]);
@@ -287,6 +257,11 @@ module dpf_str
     assign realloc_o[l].valid = lane_alloc[l];
     assign realloc_o[l].stream = lane_alloc[l] ? lane_stream[l] : '0;
   end
+
+  // A start has no head, so its generation goes only to the context
+  logic unused_start_gen;
+
+  assign unused_start_gen = ^lane_gen[StartLane];
 
   for (genvar l = 0; l < TrigLanes; l++) begin : g_head
     assign head_o[l].valid  = trig_rsp_i[l].valid;
@@ -358,31 +333,17 @@ module dpf_str
     end
   end
 
-  assign rsp_stream = rsp_q.stream;
+  assign rsp_stream    = rsp_q.stream;
 
-  // Context of the response
-  always_comb begin
-    rsp_active    = 1'b0;
-    rsp_gen       = '0;
-    rsp_seq       = '0;
-    rsp_first     = '0;
-    rsp_line_head = '0;
-    rsp_lines_out = '0;
-    rsp_filled    = '0;
-    rsp_tail      = '0;
-    for (int i = 0; i < NumStreams; i++) begin
-      if (rsp_stream == StreamIdWidth'(i)) begin
-        rsp_active    = active[i];
-        rsp_gen       = gen[i];
-        rsp_seq       = seq[i];
-        rsp_first     = slot[i];
-        rsp_line_head = line_head[i];
-        rsp_lines_out = lines_out[i];
-        rsp_filled    = line_filled[i];
-        rsp_tail      = tail[i];
-      end
-    end
-  end
+  // Context of the response, selected by index
+  assign rsp_active    = active[rsp_stream];
+  assign rsp_gen       = gen[rsp_stream];
+  assign rsp_seq       = seq[rsp_stream];
+  assign rsp_first     = slot[rsp_stream];
+  assign rsp_line_head = line_head[rsp_stream];
+  assign rsp_lines_out = lines_out[rsp_stream];
+  assign rsp_filled    = line_filled[rsp_stream];
+  assign rsp_tail      = tail[rsp_stream];
 
   // The line k places behind the oldest one waited for has seq + k. The
   // candidates are formed from the flop, beside the context multiplexer.

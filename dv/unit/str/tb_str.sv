@@ -46,7 +46,6 @@ module tb_str;
   pf_event_t       [        NumCores-1:0]                     cand_drop;
   pf_event_t       [       TrigLanes-1:0]                     head_drop;
   pf_event_t       [       TrigLanes-1:0]                     head_drop_late;
-  logic            [       TrigLanes-1:0]                     head_drop_now;
   pf_event_t       [        NumCores-1:0][PbufEventLanes-1:0] pbuf_event;
   stream_realloc_t [StreamAllocLanes-1:0]                     realloc;
   logic            [  Cfg.NumStreams-1:0]                     stream_kill;
@@ -115,19 +114,8 @@ module tb_str;
     .dut_take        (dut.hist_take)
   );
 
-  // A head can also be dropped in its own cycle, as a combinational pfq would
-  // do.
-  for (genvar l = 0; l < TrigLanes; l++) begin : g_head_drop
-    always_comb begin
-      head_drop[l] = head_drop_late[l];
-      if (head_drop_now[l] && head[l].valid && head[l].issue) begin
-        head_drop[l].valid  = 1'b1;
-        head_drop[l].kind   = EvDropped;
-        head_drop[l].stream = head[l].stream;
-        head_drop[l].gen    = head[l].gen;
-      end
-    end
-  end
+  // The arbiter drops a head from the cycle after its allocation on
+  assign head_drop = head_drop_late;
 
   // ==========================================================================
   // Testbench state
@@ -182,26 +170,25 @@ module tb_str;
     int         lane;
   } pfq_t;
 
-  pfq_t          pfq_pending       [          $];
-  longint        last_miss         [   NumCores] [line_addr_t];
+  pfq_t          pfq_pending     [          $];
+  longint        last_miss       [   NumCores] [line_addr_t];
   int            tb_errors;
   bit            passed;
   bit            debug;
-  hline_t        hmem              [longint];
-  seq_t          ring_top          [int];
-  hpend_t        hpend             [          $];
-  sched_t        sched             [          $];
-  idx_entry_t    idx_map           [line_addr_t];
-  trig_rsp_t     idx_due           [longint]     [          $];
-  issue_t        issued_log        [          $];
-  line_addr_t    cand_log          [ NumStreams] [          $];
+  hline_t        hmem            [longint];
+  seq_t          ring_top        [int];
+  hpend_t        hpend           [          $];
+  sched_t        sched           [          $];
+  idx_entry_t    idx_map         [line_addr_t];
+  trig_rsp_t     idx_due         [longint]     [          $];
+  issue_t        issued_log      [          $];
+  line_addr_t    cand_log        [ NumStreams] [          $];
   int            head_count;
   int            hist_req_count;
-  pline_t        pbuf_model        [   NumCores] [line_addr_t];
+  pline_t        pbuf_model      [   NumCores] [line_addr_t];
 
   // Knobs
   int            cand_ready_pct;
-  int            head_drop_now_pct;
   int            hist_ready_pct;
   int            hist_lat_min;
   int            hist_lat_max;
@@ -211,11 +198,11 @@ module tb_str;
   int            ev_lat_min;
   int            ev_lat_max;
   int            llc_latency;
-  int            ev_delivered      [ NumStreams];
+  int            ev_delivered    [ NumStreams];
 
   // One-cycle test requests
-  pbuf_lookup_t  lk_req            [   NumCores];
-  bit            lk_set            [   NumCores];
+  pbuf_lookup_t  lk_req          [   NumCores];
+  bit            lk_set          [   NumCores];
   stream_start_t start_req;
   bit            start_set;
   bit            flush_start_req;
@@ -296,11 +283,6 @@ module tb_str;
           issued_log.push_back('{cyc, int'(head[l].core), head[l].addr, int'(head[l].stream),
                                head[l].gen, 1'b1, l});
           head_count++;
-          if (head_drop[l].valid && head_drop[l].stream == head[l].stream && head_drop[l].gen == head[l].gen &&
-              head_drop_now[l]) begin
-            if (debug) $display("cycle %0d head lane %0d dropped in its own cycle", cyc, l);
-            continue;
-          end
           if (debug)
             $display(
                 "cycle %0d head lane %0d stream %0d gen %0d addr %h",
@@ -373,9 +355,6 @@ module tb_str;
     end else if (pick < 85) begin
       ev.kind = EvPoisoned;
       ev_lane = 4 + urange(0, 1);
-    end else if (is_head && head_drop_now_pct != 0) begin
-      ev.kind = EvEvicted;
-      ev_lane = 2;
     end else begin
       ev.kind = EvDropped;
       ev_lane = is_head ? LaneHeadDrop + lane : LaneCandDrop;
@@ -407,7 +386,6 @@ module tb_str;
       cand_ready     <= '0;
       cand_drop      <= '0;
       head_drop_late <= '0;
-      head_drop_now  <= '0;
       pbuf_event     <= '0;
       hist_req_ready <= 1'b0;
       hist_rsp       <= '0;
@@ -504,7 +482,6 @@ module tb_str;
     end
     for (int l = 0; l < TrigLanes; l++) begin
       head_drop_late[l] <= ev_head[l];
-      head_drop_now[l]  <= (urange(0, 99) < head_drop_now_pct);
     end
 
     // History responses, any order
@@ -821,8 +798,7 @@ module tb_str;
     head_count     = 0;
     hist_req_count = 0;
     foreach (ev_delivered[i]) ev_delivered[i] = 0;
-    cand_ready_pct = 100;
-    if (!$value$plusargs("HEADDROPNOW=%d", head_drop_now_pct)) head_drop_now_pct = 0;
+    cand_ready_pct  = 100;
     hist_ready_pct  = 100;
     hist_lat_min    = 3;
     hist_lat_max    = 12;
