@@ -102,6 +102,19 @@ module dpf_str_core
 
   assign lookup_miss = lookup_i.valid && !lookup_i.hit;
 
+  // A stream skips ahead only while the arbiter makes the core's candidates
+  // wait. With the ports free the next address is requested before the core
+  // gets there, and skipping would only lose coverage.
+  logic cand_waited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_waited_q <= 1'b0;
+    end else begin
+      cand_waited_q <= cand_o.valid && !cand_ready_i;
+    end
+  end
+
   for (genvar s = 0; s < Spc; s++) begin : g_match
     for (genvar k = 0; k < StreamQueueMatch; k++) begin : g_slot
       assign addr_match[s][k] = lookup_i.valid && active_i[s] && (32'(qcount_i[s]) > k) &&
@@ -146,7 +159,7 @@ module dpf_str_core
     // only retires the kept addresses up to it.
     assign late_hit[s] = lookup_miss && addr_match_any[s];
     assign retain_clear_o[s] = kept_any[s] ? kept_clear[s] : late_hit[s] ? '1 : '0;
-    assign skip_set_o[s] = late_hit[s];
+    assign skip_set_o[s] = late_hit[s] && cand_waited_q;
     assign skip_value_o[s] = kept_any[s] ? kept_skip[s] : SkipWidth'(SkipDistance);
   end
 

@@ -92,6 +92,7 @@ module tb_str_model
   bit         m_catching   [NumStreams];
   bit         m_compared   [NumStreams];
   bit         m_caught     [NumStreams];
+  bit         m_cand_waited[  NumCores];
   bit         m_chosen_hist[NumStreams];
   bit         m_first_out  [NumStreams];
   int         m_first_slot [NumStreams];
@@ -284,6 +285,7 @@ module tb_str_model
     end
     m_lk_snap.delete();
     for (int c = 0; c < NumCores; c++) begin
+      m_cand_waited[c] = 0;
       m_lk[c].delete();
       m_staged[c]       = -1;
       exp_trig[c]       = '0;
@@ -597,7 +599,9 @@ module tb_str_model
           any_match[s] = addr_hit[s];
           if (!lookup_i[c].hit && addr_hit[s]) begin
             adv[s] = 1;
-            skip_new[s] = (kept_cut[s] >= 0) ? ((kept_cut[s] >= SkipDist) ? 0 : SkipDist - kept_cut[s]) :
+            // Skipping only while the core's candidate waits in the arbiter
+            if (m_cand_waited[c])
+              skip_new[s] = (kept_cut[s] >= 0) ? ((kept_cut[s] >= SkipDist) ? 0 : SkipDist - kept_cut[s]) :
                                                SkipDist;
             if (kept_cut[s] >= 0) n_kept_late++;
           end
@@ -1248,6 +1252,7 @@ module tb_str_model
       end
     end
 
+    for (int c = 0; c < NumCores; c++) m_cand_waited[c] = cand_o[c].valid && !cand_ready_i[c];
     rsp_pipe   = hist_rsp_i;
     drain_prev = maint_i.drain;
   endtask

@@ -938,11 +938,10 @@ task automatic test_p1_l1_lines();
     else if (lookup[0].pending) late++;
     tick(40);
   end
-  // The advance skips the next SkipDist addresses, whose lookups are late
-  // matches of the kept addresses
-  check(model.m_cnt_late[0] == 1 + SkipDist, $sformatf(
-        "%0d late advances in the walk, expected %0d", model.m_cnt_late[0], 1 + SkipDist));
-  check(hits == 26 - SkipDist && late == 0, $sformatf(
+  // Candidates never wait in the arbiter here, so the advance skips nothing
+  check(model.m_cnt_late[0] == 1, $sformatf(
+        "%0d late advances in the walk, expected 1", model.m_cnt_late[0]));
+  check(hits == 26 && late == 0, $sformatf(
         "%0d hits and %0d pending lines in the walk of 26 lines after the advance", hits, late));
   check(dut.active[s], "walked stream was killed");
 
