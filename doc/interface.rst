@@ -607,9 +607,13 @@ finds one of its lines pending, a late advance of the stream and a catch-up
 match (section 5.2.1) each clear that stream's count, and they outweigh an
 unmatched miss in the same cycle.
 
-After a late advance the stream skips ahead of its core. The next address
-it chooses lies more than D addresses past the one matched, where D counts
-the addresses already chosen or skipped after the matched one. Skipped
+After a late advance in a cycle that follows one in which the core's
+candidate waited in the arbiter (it was offered and not taken), the stream
+skips ahead of its core. The next address it chooses lies more than D
+addresses past the one matched, where D counts the addresses already chosen
+or skipped after the matched one. When the candidates of the core are taken
+at once, the next address is requested within four cycles of the match, so
+the stream does not skip. Skipped
 addresses leave the queue one per cycle, when nothing else leaves it, and are
 kept like chosen ones. A stream that is ahead of its core by more than D
 addresses is not affected. D is set so that an address chosen right after a

@@ -72,26 +72,31 @@ line gives the test or target, what it shows and the reason.
        recorded by other cores, a lookup and a retire every 4 cycles per core,
        throttle pinned at lookahead 16 and 1/4 sampling) presents 4.00 records
        per cycle with every drop counter unchanged over the window, but issues
-       0.099 prefetches per cycle (99 issues) with no cycle of two issues
-       (top/0/saturation_short of ``make test``, seed 703, 1,000-cycle window).
-       Nearly every lookup becomes a trigger, each core's four contexts are
-       reallocated every few triggers before the first history line of any
-       returns, and FILT_DEMAND shows that the first successors are dropped by
-       the demand rule, because the core looks the successor up 4 cycles after
-       the trigger, before the first prefetch can be valid in cycle 5. A stream
-       that starts level with its core therefore never gets ahead of it.
-       HIST_STARVED rose by 4,461 over the cores (213 to 325 per core) in the
-       window while 3,702 streams started and 3,677 were killed, so the test's
-       check that it stays unchanged fails as well. A second attempt let a
-       trigger move a stream whose history holds its pointer and exempted
-       streams with nothing queued from mismatches. On the revision it was
-       built on, stream kills fell from 3,557 to 2, but the issue rate rose
-       only from 0.095 to 0.105, because consecutive triggers of a core point
-       into the rings of different replaying cores, so nearly every index hit
-       still took a context, and the new streams' first reads held all 24
-       history read IDs at peak. It left top/0/r5_latency failing and was
-       withdrawn (design review, section 9). This is the second attempt at the
-       figure.
+       0.341 prefetches per cycle (341 issues, 23 cycles with two) in
+       top/0/saturation_short of ``make test`` (seed 703, 1,000-cycle
+       window). Over the counter interval around the window TRIGGERS rose by
+       6,781, REFUSED by 3,103 (index refusals only, see the weaknesses),
+       STARTED by 497, KILLED by 465, FILT_DEMAND by 904 and HIST_STARVED by
+       27,618, so the test's check that HIST_STARVED stays unchanged fails as
+       well. With kept addresses, catch-up and the one-first-line rule a
+       stream now survives its successors, but a trace of core 0 shows its
+       first history line arriving about 70 cycles after the allocation, when
+       the core has made more than eight lookups past it, and streams are
+       still started and killed about once per 30 cycles per core. The kill
+       causes at full load were not split in the time available. The first
+       attempt at the figure reached 0.099 and a second 0.105 (design review,
+       section 9).
+   * - top/0/r5_latency
+     - On this revision the test fails its stimulus check: the walks bring
+       only 26 of 128 prefetches in flight to the trigger bursts (peak 107),
+       against the seven eighths it needs, while the latency itself holds
+       (350 index-hit samples, maximum 6 cycles, none over 6). The walks'
+       lookups are triggers for about 70% of the lookups, as on the earlier
+       revision, but the one-first-line rule of the interface specification
+       (section 5.2) now refuses most of them, so far fewer first successors
+       are issued (1,898 prefetches against about 3,240). Why so many walk
+       lookups still match no stream was not found in the time available.
+       The test is not marked known-fail, because it passed before.
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by
