@@ -97,6 +97,14 @@ line gives the test or target, what it shows and the reason.
        are issued (1,898 prefetches against about 3,240). Why so many walk
        lookups still match no stream was not found in the time available.
        The test is not marked known-fail, because it passed before.
+   * - top/1/v2_realloc and top/1/v2_realloc_stale
+     - Both tests expect KILLED of the follower core to rise by exactly 1,
+       the stream whose history read fails or is stale. On this revision it
+       rises by 4, because the three filler streams that hold the core's
+       other contexts never match a lookup and are killed as catching-up
+       streams once the core has looked up more than 38 lines since their
+       allocation (interface specification, section 5.2). The expectation
+       of the tests predates that rule and was not changed here.
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by
@@ -498,6 +506,11 @@ fixed.
        counter output, but the counter block does not yet add that field to
        REFUSED, so the register misses them. Only the stream engine's unit
        test checks the count.
+   * - Start slot race test
+     - unit/str/start_slot_race starts streams on one core in consecutive
+       cycles while history requests are taken at random, but it passed with
+       the start-slot fix removed. The random tests (unit/str/random_one to
+       random_three) fail without the fix, so they are what covers it.
    * - Catch-up compare
      - A catching-up stream compares each history line with the last eight
        lookups of its core when the line arrives. When the core is more than

@@ -50,6 +50,7 @@ module dpf_str
   localparam int unsigned Lanes = StreamAllocLanes;
   localparam int unsigned StartLane = TrigLanes;
   localparam int unsigned SkipWidth = 2;
+  localparam int unsigned StreamSelWidth = $clog2(NumStreams);
 
   // ==========================================================================
   // Context state
@@ -333,17 +334,21 @@ module dpf_str
     end
   end
 
-  assign rsp_stream    = rsp_q.stream;
+  assign rsp_stream = rsp_q.stream;
 
-  // Context of the response, selected by index
-  assign rsp_active    = active[rsp_stream];
-  assign rsp_gen       = gen[rsp_stream];
-  assign rsp_seq       = seq[rsp_stream];
-  assign rsp_first     = slot[rsp_stream];
-  assign rsp_line_head = line_head[rsp_stream];
-  assign rsp_lines_out = lines_out[rsp_stream];
-  assign rsp_filled    = line_filled[rsp_stream];
-  assign rsp_tail      = tail[rsp_stream];
+  // Context of the response, selected by index. A stream number beyond the
+  // build is caught by a_rsp_stream.
+  logic [StreamSelWidth-1:0] rsp_index;
+
+  assign rsp_index     = rsp_stream[StreamSelWidth-1:0];
+  assign rsp_active    = active[rsp_index];
+  assign rsp_gen       = gen[rsp_index];
+  assign rsp_seq       = seq[rsp_index];
+  assign rsp_first     = slot[rsp_index];
+  assign rsp_line_head = line_head[rsp_index];
+  assign rsp_lines_out = lines_out[rsp_index];
+  assign rsp_filled    = line_filled[rsp_index];
+  assign rsp_tail      = tail[rsp_index];
 
   // The line k places behind the oldest one waited for has seq + k. The
   // candidates are formed from the flop, beside the context multiplexer.

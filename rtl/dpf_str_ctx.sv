@@ -186,6 +186,10 @@ module dpf_str_ctx
 
   logic                             confirmed;
   logic                             mismatch_kill;
+  logic                             skip_pop;
+  logic       [       PopWidth-1:0] pop_total;
+  logic                             retain_push;
+  logic       [      QCntWidth-1:0] succ_pop;
   logic                             catch_kill;
   logic                             mismatch_full;
   logic                             can_ask;
@@ -544,10 +548,6 @@ module dpf_str_ctx
   // Start state, skip and matchable addresses
   // ==========================================================================
 
-  logic                 skip_pop;
-  logic [ PopWidth-1:0] pop_total;
-  logic                 retain_push;
-  logic [QCntWidth-1:0] succ_pop;
 
   // Skipped addresses leave one per cycle when nothing else pops
   assign skip_pop    = (skip_q != '0) && (qcount_q != '0) && (pop_i == '0) && !choose_i;
