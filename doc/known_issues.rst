@@ -65,31 +65,39 @@ line gives the test or target, what it shows and the reason.
        recorded by other cores, a lookup and a retire every 4 cycles per core,
        throttle pinned at lookahead 16 and 1/4 sampling) presents 4.00 records
        per cycle with every drop counter unchanged over the window, but issues
-       0.099 prefetches per cycle (99 of 2,000 port slots) with no cycle of
-       two issues (top/0/saturation_short of ``make test``, seed 703,
-       1,000-cycle window).
-       Nearly every lookup becomes a trigger, each core's four contexts are
-       reallocated every few triggers before the first history line of any
-       returns, and FILT_DEMAND shows that the first successors are dropped by
-       the demand rule, because the core looks the successor up 4 cycles after
-       the trigger, before the first prefetch can be valid in cycle 5. A stream
-       that starts level with its core therefore never gets ahead of it.
-       HIST_STARVED rose by 4,461 over the cores (213 to 325 per core) in the
-       window while 3,702 streams started, 3,677 were killed and 3,303
-       triggers were refused, so the test's check that it stays unchanged
-       fails as well. The test passes when the LLC requests of both ports
-       fill at least 99% of the window's port slots, records reach four per
-       cycle, and HIST_STARVED and every drop counter are unchanged over the
-       window. A second attempt let a trigger move a stream whose history
-       holds its pointer and exempted
-       streams with nothing queued from mismatches. On the revision it was
-       built on, stream kills fell from 3,557 to 2, but the issue rate rose
-       only from 0.095 to 0.105, because consecutive triggers of a core point
-       into the rings of different replaying cores, so nearly every index hit
-       still took a context, and the new streams' first reads held all 24
-       history read IDs at peak. It left top/0/r5_latency failing and was
-       withdrawn (design review, section 9). This is the second attempt at the
-       figure.
+       0.341 prefetches per cycle (341 issues, 23 cycles with two) in
+       top/0/saturation_short of ``make test`` (seed 703, 1,000-cycle
+       window). Over the counter interval around the window TRIGGERS rose by
+       6,781, REFUSED by 3,103 (index refusals only, see the weaknesses),
+       STARTED by 497, KILLED by 465, FILT_DEMAND by 904 and HIST_STARVED by
+       27,618, so the test's check that HIST_STARVED stays unchanged fails as
+       well. With kept addresses, catch-up and the one-first-line rule a
+       stream now survives its successors, but a trace of core 0 shows its
+       first history line arriving about 70 cycles after the allocation, when
+       the core has made more than eight lookups past it, and streams are
+       still started and killed about once per 30 cycles per core. The kill
+       causes at full load were not split in the time available. The first
+       attempt at the figure reached 0.099 and a second 0.105 (design review,
+       section 9).
+   * - top/0/r5_latency
+     - On this revision the test fails its stimulus check: the walks bring
+       only 26 of 128 prefetches in flight to the trigger bursts (peak 107),
+       against the seven eighths it needs, while the latency itself holds
+       (350 index-hit samples, maximum 6 cycles, none over 6). The walks'
+       lookups are triggers for about 70% of the lookups, as on the earlier
+       revision, but the one-first-line rule of the interface specification
+       (section 5.2) now refuses most of them, so far fewer first successors
+       are issued (1,898 prefetches against about 3,240). Why so many walk
+       lookups still match no stream was not found in the time available.
+       The test is not marked known-fail, because it passed before.
+   * - top/1/v2_realloc and top/1/v2_realloc_stale
+     - Both tests expect KILLED of the follower core to rise by exactly 1,
+       the stream whose history read fails or is stale. On this revision it
+       rises by 4, because the three filler streams that hold the core's
+       other contexts never match a lookup and are killed as catching-up
+       streams once the core has looked up more than 38 lines since their
+       allocation (interface specification, section 5.2). The expectation
+       of the tests predates that rule and was not changed here.
    * - top/0/w2_fast_core
      - Stream starts beside a fast core. Twelve cores run the recurring
        saturation trace while a thirteenth looks up a chain that another core
@@ -556,19 +564,36 @@ fixed.
        402 runs with new drawn states, and the other 3 were
        unit/pfq/p13_wait_lookup failing as listed. The idx_one testbench was
        not run so, and the RAM testbench has no reset.
-   * - Head drop in the allocation cycle
-     - ``dpf_str`` settles a stream head that the arbiter drops in its own
-       allocation cycle, but the arbiter reports head drops a cycle later,
-       so the branch never applies in the block (a probe counted none in
-       about 4,000 heads per unit random run). The unit testbench's
-       random_headdrop test drives such drops, which the block never makes.
-       The branch is dead logic on the allocation path.
-   * - Start slot of a reallocated stream
-     - A context reallocated in the cycle that its previous stream's history
-       read is taken chooses its start slot before that take marks the slot
-       busy, so its first line can wait a whole history read latency behind
-       the old answer. A probe counted 4 to 7 such starts in about 4,000
-       allocations per unit random run of ``dpf_str``.
+   * - Kept addresses of a stream
+     - A stream keeps its last four chosen or skipped addresses matchable.
+       A candidate that waits in the arbiter for a credit, a buffer line or
+       an in-flight entry can be pushed out by four later choices before its
+       request is valid, and an address skipped after a late advance can be
+       pushed out by a burst of choices that the stream's counts allow
+       before its core reaches it. The core's lookup of such an address is
+       then a mismatch and a trigger (unit/str/late_clears_mismatch shows
+       the second case). Blocking choices while a skipped address is the
+       oldest kept one was tried and stalled streams whose core skips lines
+       in its L1, so it was withdrawn.
+   * - Stream refusals in REFUSED
+     - The stream engine reports the index hits and starts that it refuses
+       (interface specification, section 5.2) on the ``refused`` field of its
+       counter output, but the counter block does not yet add that field to
+       REFUSED, so the register misses them. Only the stream engine's unit
+       test checks the count.
+   * - Start slot race test
+     - unit/str/start_slot_race starts streams on one core in consecutive
+       cycles while history requests are taken at random, but it passed with
+       the start-slot fix removed. The random tests (unit/str/random_one to
+       random_three) fail without the fix, so they are what covers it.
+   * - Catch-up compare
+     - A catching-up stream compares each history line with the last eight
+       lookups of its core when the line arrives. When the core is more than
+       eight lookups past a line, that line finds no match, and only a later
+       line can end the catch-up. A stream whose every line was compared
+       without a match is killed only once its mismatch count has reached
+       the kill threshold, so with ``kill_threshold`` at 0 such a stream
+       lives until its core has looked up 38 lines.
    * - Top-level checks in reset
      - The scoreboard checks every port while ``rst_ni`` is low, in the
        cycle it rises and in the two cycles after, and from the fourth cycle
