@@ -39,7 +39,7 @@ module dpf_csr_cnt
 
   // Widest event field of any unit. A step adds at most three fields, so two
   // more bits hold every sum, whatever width a unit gives its field.
-  localparam int unsigned NumFields = 31;
+  localparam int unsigned NumFields = 32;
   localparam int unsigned FieldWidths[NumFields] = '{
       $bits(rec_cnt_i[0].records),
       $bits(rec_cnt_i[0].dropped),
@@ -50,6 +50,7 @@ module dpf_csr_cnt
       $bits(str_cnt_i[0].killed),
       $bits(str_cnt_i[0].late),
       $bits(str_cnt_i[0].starved),
+      $bits(str_cnt_i[0].refused),
       $bits(idx_core_cnt_i[0].refused),
       $bits(idx_core_cnt_i[0].hits),
       $bits(idx_cnt_i.upd_sampled),
@@ -143,7 +144,7 @@ module dpf_csr_cnt
       core_step[c][CntDuplicates] = step_t'(rec_cnt_i[c].duplicates);
       core_step[c][CntGated]      = step_t'(rec_cnt_i[c].gated);
       core_step[c][CntTriggers]   = step_t'(str_cnt_i[c].triggers);
-      core_step[c][CntRefused]    = step_t'(idx_core_cnt_i[c].refused);
+      core_step[c][CntRefused]    = step_t'(idx_core_cnt_i[c].refused) + step_t'(str_cnt_i[c].refused);
       core_step[c][CntIndexHits]  = step_t'(idx_core_cnt_i[c].hits);
       core_step[c][CntIssued]     = step_t'(pfq_core_cnt_i[c].issued);
       core_step[c][CntUsed]       = step_t'(pbuf_cnt_i[c].used);
