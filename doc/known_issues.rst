@@ -97,14 +97,25 @@ line gives the test or target, what it shows and the reason.
        are issued (1,898 prefetches against about 3,240). Why so many walk
        lookups still match no stream was not found in the time available.
        The test is not marked known-fail, because it passed before.
-   * - top/1/v2_realloc and top/1/v2_realloc_stale
-     - Both tests expect KILLED of the follower core to rise by exactly 1,
+   * - top/1/v2_realloc, top/1/v2_realloc_stale, top/1/v2_realloc_held and
+       top/1/v2_drain_move
+     - The tests expect KILLED of the follower core to rise by exactly 1 (0
+       after the move), and it rises by 4, 4, 16 and 3. The first three
+       expect exactly 1,
        the stream whose history read fails or is stale. On this revision it
        rises by 4, because the three filler streams that hold the core's
        other contexts never match a lookup and are killed as catching-up
        streams once the core has looked up more than 38 lines since their
        allocation (interface specification, section 5.2). The expectation
        of the tests predates that rule and was not changed here.
+   * - top/1/hist_starved and top/1/flush_asid
+     - On this revision hist_starved sees HIST_STARVED of core 1 rise by 0,
+       against 226 to 253, and in flush_asid the walks of the two classes
+       that the flush keeps hit only 12 of 40 and 19 of 46 lookups after the
+       flush, where at least half must hit. Both passed before the stream
+       start changes. The cause was not traced in the time available. A
+       stream killed in mid-walk by one of the catching-up kills, or a walk
+       lookup refused under the one-first-line rule, would explain both.
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by
