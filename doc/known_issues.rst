@@ -99,15 +99,15 @@ line gives the test or target, what it shows and the reason.
        The test is not marked known-fail, because it passed before.
    * - top/1/v2_realloc, top/1/v2_realloc_stale, top/1/v2_realloc_held and
        top/1/v2_drain_move
-     - The tests expect KILLED of the follower core to rise by exactly 1 (0
-       after the move), and it rises by 4, 4, 16 and 3. The first three
-       expect exactly 1,
-       the stream whose history read fails or is stale. On this revision it
-       rises by 4, because the three filler streams that hold the core's
-       other contexts never match a lookup and are killed as catching-up
+     - The first three tests expect KILLED of the follower core to rise by
+       exactly 1, the stream whose history read fails or is stale, and it
+       rises by 4, 4 and 16. v2_drain_move expects no kill after the ring
+       move and sees 3. The filler streams that hold the core's other
+       contexts never match a lookup, so they are killed as catching-up
        streams once the core has looked up more than 38 lines since their
-       allocation (interface specification, section 5.2). The expectation
-       of the tests predates that rule and was not changed here.
+       allocation (interface specification, section 5.2). The expectations
+       of the tests predate that rule and were not changed here. Why
+       v2_realloc_held counts 16 kills was not traced.
    * - top/1/hist_starved and top/1/flush_asid
      - On this revision hist_starved sees HIST_STARVED of core 1 rise by 0,
        against 226 to 253, and in flush_asid the walks of the two classes
