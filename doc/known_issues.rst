@@ -113,9 +113,11 @@ line gives the test or target, what it shows and the reason.
        against 226 to 253, and in flush_asid the walks of the two classes
        that the flush keeps hit only 12 of 40 and 19 of 46 lookups after the
        flush, where at least half must hit. Both passed before the stream
-       start changes. The cause was not traced in the time available. A
-       stream killed in mid-walk by one of the catching-up kills, or a walk
-       lookup refused under the one-first-line rule, would explain both.
+       start changes. On a copy without the first-line kill (96 cycles from
+       allocation) hist_starved passed, so that kill ends the starved
+       stream before it is counted. Removing also the 38-lookup kill left
+       flush_asid failing with the same hit counts, and its cause was not
+       traced in the time available.
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by
