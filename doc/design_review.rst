@@ -557,12 +557,11 @@ the interface specification.
        and the depth by the event table alone and keeps the exact held
        count with its limit of twice the lookahead. The unresolved limit is
        removed, because every event that lowers the run-ahead count also
-       ends a line. The stream engine still keeps the unresolved count, and
-       an assertion checks that it never exceeds the run-ahead count, so its
-       limit never decides an offer.
-     - The ``a_unresolved_within_ahead`` assertion in every stream test,
-       unit/str/lookahead_one, and random_one to random_headdrop against
-       the unit's reference model, which has no unresolved limit.
+       ends a line. The stream engine kept the unresolved count behind an
+       assertion until it was shown never to decide an offer, and it has
+       since been removed with its limit.
+     - unit/str/lookahead_one, and random_one to random_three against the
+       unit's reference model, which has no unresolved limit.
    * - P16
      - Lookahead 16 and no credit on port 0 for ten cycles, so candidates Y1
        and Y2 wait in the arbiter. A late advance zeroes the counts, the
@@ -1170,3 +1169,92 @@ test of this revision covers these findings.
        Such a stream that also waits for a confirmation is then left to the
        replacement order.
      - unit/str/adv_wait_charge, top/0/saturation_short (KILLED rose by 2)
+
+10 Review of the second closure round
+=====================================
+
+The second closure round left the saturation trace at 0.099 issues per
+cycle, the range scan at 66.4% accuracy and the stream engine's offer path
+583 ps short of the clock. The revisions that answer them were reviewed by
+working concrete cases through them, and the findings below were fixed in
+the plan before the RTL changed.
+
+Before the stream engine changed, one core of top/0/saturation_short (seed
+703) was traced over 200 cycles. Each stream's first successor was looked
+up in the cycle after the allocation and matched nothing, so it became a
+trigger whose index hit started another stream. A second successor taken by
+the arbiter before its lookup matched nothing either, and only second
+successors still queued at their lookup were late matches. Every lookup
+past the second successor was a mismatch, contexts were killed every 4 to
+16 cycles, and every history answer in the window arrived for a stream
+already killed or reallocated. The sequence matches the cause that finding
+W1 states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - W1
+     - Saturation, 16 cores at a lookup every 4 cycles. A surviving stream
+       gets one port slot per 8 cycles and stays level with its core. Its
+       second successor and every later take are the core's next line,
+       looked up before the request is valid, so the demand rule drops them
+       and the lookup, matching nothing, becomes a trigger.
+     - Major
+     - A stream keeps its first successor and its last four chosen or
+       skipped addresses matchable, so a lookup on them is a late match. A
+       stream whose core waited in the arbiter skips ahead by a distance
+       derived from the core count (3 at 16 cores) after a late match
+       (interface specification, section 5.2).
+     - unit/str/first_succ_cycle4, unit/str/p9_taken_lookup,
+       unit/str16/level_skip, top/1/w1_first_successor,
+       top/0/saturation_short (two issues per cycle not reached, known
+       issues)
+   * - W2
+     - A core walks a recorded chain at one lookup per cycle. No stream is
+       confirmed, every lookup is a trigger, contexts are reallocated every
+       16 cycles, and first-line reads fill the R channel.
+     - Major
+     - A core has at most one stream waiting for its first history line. A
+       further index hit replaces it unless it is confirmed, and is refused
+       and counted in REFUSED if it is.
+     - unit/str/one_first_line, top/0/w2_fast_core (known issues)
+   * - W3
+     - Three-miss walks whose recorded instances went on elsewhere keep
+       confirmed catching-up streams for 38 lookups and refuse every trigger
+       of the core for about 150 cycles.
+     - Major
+     - A catching-up stream is killed once every line it requested has been
+       compared without a match, when its core has looked up more lines
+       than it holds, and when its first line is later than the read bound
+       plus its request path.
+     - unit/str/w3_diverging, unit/str/catch_no_match,
+       unit/str/catch_two_lines
+   * - W4
+     - Hinted mode, sixteen cores at a retire every 4 cycles in regions of
+       two records. Closing the line at each region end writes 2 lines per
+       cycle against one W beat, and a mark that takes a selector turn needs
+       six entries per cycle from a selector of four.
+     - Critical
+     - A region end is one mark slot with a reserved value. It is placed
+       only in a selector turn that no record takes while the write queue
+       holds fewer than half its lines, and is otherwise dropped and counted
+       in MARKS_DROPPED (interface specification, sections 4.1 and 5.1).
+     - unit/rec/mark_same_cycle, mark_nested, mark_empty_region,
+       mark_mode_change, mark_tail, reserved_lines; unit/hwc/mark_place,
+       mark_room, mark_turns, random_marks, saturation_marks (and their
+       16-core forms); top/1/region_end_short, top/1/region_end_long,
+       top/0/region_end_saturation
+   * - W5
+     - Two layouts of 10 GB each and a CI run on one 24 GB machine. A layout
+       is stopped out of memory in detailed routing.
+     - Major
+     - Each layout run is held to a memory limit (``PNR_MEM_GB``, 10 GB by
+       default) and reports its peak. Two run at once only while no CI or
+       other large build runs.
+     - make pnr (README, section Layout)
