@@ -114,19 +114,15 @@ line gives the test or target, what it shows and the reason.
        stream, so TRIGGERS and STARTED must each rise by one, but both rose
        by two (seed 908). With 3 cycles between the lookups, where the
        successor is a trigger of its own, TRIGGERS rose by two as required.
-   * - top/1/region_end_short
-     - Region-end marks are not built. A scan of 20 leaves on the first 40
-       recorded ones gets 17 hits from one stream, with no kill and nothing
-       issued past its depth, but the per-core mark drop counter (offset
-       +0x90) is unmapped, so the marks cannot be accounted (seed 1301).
    * - top/1/region_end_long
-     - Region-end marks are not built. A scan that goes 20 leaves past the
-       recorded scan's end gets 8 of the lines that were recorded after the
-       scan's region, because no mark stops the stream, and the mark drop
-       counter is unmapped (seed 1302).
+     - The stream engine does not yet stop at a region-end mark, so a scan
+       past the recorded scan's end prefetches the mark value as a line and
+       7 of the lines recorded after the scan's region (seed 1302).
    * - top/0/region_end_saturation
-     - Region-end marks are not built. The run stops at its first read of
-       the mark drop counter, which is unmapped (seed 1303).
+     - Sixteen cores presenting two-record regions at four records per
+       cycle drop no record through the 2,000-cycle window, but 284 records
+       (16 to 21 per core) are dropped in the last 60 records of each core
+       as the trace ends, against none allowed (seed 1303).
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by
@@ -253,17 +249,13 @@ fixed.
    * - Area
      - Weakness
    * - Region-end marks
-     - The top-level reference model predicts each core's history twice,
-       with every region-end mark written and with none, and the ring check
-       takes the mark drop counters to choose. Only the region-end tests read
-       those counters. Every other test in hinted mode accepts a ring that
-       matches either prediction entirely, so there a ring without any mark
-       passes although marks are due, and a ring with some marks dropped
-       fails. With some marks dropped, the ring check compares the records
-       in order and the number of marks, not where the marks sit. Sequence
-       numbers are predicted without marks, so the recurrence oracle's ring
-       window reaches back up to one line per 12 marks further than the
-       block's.
+     - Every ring check reads MARKS_DROPPED first, but the counter is global,
+       so with some marks dropped a core's ring is walked in order and the
+       marks found are added up only when every core with region ends is
+       drained and its ring has neither wrapped nor moved, which holds in the
+       region-end tests alone. Sequence numbers are predicted without marks,
+       so the recurrence oracle's ring window reaches back up to one line per
+       12 marks further than the block's.
    * - Acceptance accounting
      - A snoop of a line that the testbench still holds, but that a full
        bank may already have evicted, is counted as snooped. The EVICTED
@@ -275,8 +267,7 @@ fixed.
        index array still stores a count of 2 for every update, and the stream
        engine does not yet stop at a mark. Until it does, a stream that reads
        a mark prefetches line 0xFF_FFFF_FFFE, and top-b1/e2e_chain fails for
-       that reason. The top-level reference model
-       does not model marks, and no top-level test enables them. In the
+       that reason. In the
        combiner's unit testbench the cycle in which each mark is placed is
        taken from the design and every rule around it is checked, so the
        order among several pending marks is not predicted independently.

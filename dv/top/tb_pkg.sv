@@ -353,6 +353,8 @@ package tb_pkg;
   localparam logic [15:0] RegVictimsWr = 16'h114;
   localparam logic [15:0] RegVictimsDrop = 16'h118;
   localparam logic [15:0] RegStrayOrError = 16'h11C;
+  localparam logic [15:0] RegMarksDropped = 16'h120;
+  localparam int unsigned GlobalCounters = 9;
 
   localparam logic [15:0] CoreBase = 16'h1000;
   localparam logic [15:0] CoreStride = 16'h0100;

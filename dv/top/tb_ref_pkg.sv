@@ -155,9 +155,10 @@ package tb_ref_pkg;
   longint unsigned model_dups[MaxCores];
   bit ring_check_off[MaxCores];
 
-  // Region ends in hinted mode. A mark may be dropped under load, which only its counter
-  // shows, so the history is predicted twice: without marks (cur_seq, open_line, ring_expect)
-  // and with every mark written (the marked_ copies). The ring check picks one by the counter.
+  // Region ends in hinted mode. A mark may be dropped, which only the global MARKS_DROPPED
+  // counter shows, so the history is predicted twice: without marks (cur_seq, open_line,
+  // ring_expect) and with every mark written (the marked_ copies). The ring check decides per
+  // core from the counter and the marks it finds in the ring.
   longint unsigned model_marks[MaxCores];
   longint unsigned region_records[MaxCores];
   seq_t marked_seq[MaxCores];
@@ -183,6 +184,9 @@ package tb_ref_pkg;
   bit vouched[line_addr_t];
   // Record pairs {a, b}: b was recorded right after a by one core
   bit succ_pair[logic [2*LineAddrWidth-1:0]];
+  // Pairs with no region end between them, and lines that a region-end mark may follow
+  bit plain_pair[logic [2*LineAddrWidth-1:0]];
+  bit mark_follows[line_addr_t];
   // Last record of a line, for the recurrence oracle
   typedef struct {
     int unsigned core;
@@ -326,6 +330,7 @@ package tb_ref_pkg;
     rec_t record;
     bit   dup = 1'b0;
     stat_retires++;
+    if (addr == EmptySlot || addr == MarkSlot) return;
     if (!sh_init_done || !sh_enable || !sh_rec_enable[core] || sh_drained[core]) return;
     if (sh_mode[core] == 2'd0) return;
     if (sh_mode[core] == 2'd2 && hint_depth[core] == 0) begin
@@ -356,13 +361,18 @@ package tb_ref_pkg;
     fifo_high[core] += 1.0;
     if (fifo_high[core] > real'(RecFifoDepth)) fifo_high[core] = real'(RecFifoDepth);
     model_records[core]++;
-    region_records[core]++;
+    if (sh_mode[core] == 2'd2) region_records[core]++;
     stat_records++;
 
     // Successor pairs, across every record before this one that may have been dropped
-    for (int i = last_four[core].size() - 1; i >= 0; i--) begin
-      succ_pair[{last_four[core][i].addr, addr}] = 1'b1;
-      if (!last_four[core][i].maybe_dropped) break;
+    begin
+      bit crossed = 1'b0;
+      for (int i = last_four[core].size() - 1; i >= 0; i--) begin
+        if (last_four[core][i].mark_after) crossed = 1'b1;
+        succ_pair[{last_four[core][i].addr, addr}] = 1'b1;
+        if (!crossed) plain_pair[{last_four[core][i].addr, addr}] = 1'b1;
+        if (!last_four[core][i].maybe_dropped) break;
+      end
     end
 
     // Update candidate for the record two back. A mark between it and its first successor
@@ -406,7 +416,11 @@ package tb_ref_pkg;
       if (hint_depth[core] == 0 && region_records[core] != 0 && sh_mode[core] == 2'd2 &&
           sh_init_done && sh_enable && sh_rec_enable[core] && !sh_drained[core]) begin
         model_marks[core]++;
-        if (last_four[core].size() != 0) last_four[core][last_four[core].size()-1].mark_after = 1'b1;
+        for (int i = last_four[core].size() - 1; i >= 0; i--) begin
+          last_four[core][i].mark_after = 1'b1;
+          mark_follows[last_four[core][i].addr] = 1'b1;
+          if (!last_four[core][i].maybe_dropped) break;
+        end
         place_marked(core, MarkSlot);
       end
       if (hint_depth[core] == 0) region_records[core] = 0;
@@ -618,6 +632,8 @@ package tb_ref_pkg;
     end
     stream_clear();
     vouched.delete();
+    plain_pair.delete();
+    mark_follows.delete();
     idx_model.delete();
     idx_set_fill.delete();
     idx_flushed = 1'b0;

@@ -351,7 +351,7 @@ module tb_score
       line_busy_until.delete();
       held_until.delete();
       key_issued.delete();
-      foreach (mark_drops[c]) mark_drops[c] = -1;
+      marks_dropped = -1;
       model_reset();
     end else begin
       since_reset++;
@@ -1004,9 +1004,10 @@ module tb_score
   // End-of-test checks
   // ==========================================================================
 
-  // Region-end marks dropped per core, as read from the drop counter by a test, or -1 when
-  // not read. A test that reads it sets it before check_rings.
-  longint mark_drops[MaxCores];
+  // MARKS_DROPPED as a test read it just before the ring check, or -1 when not read, and
+  // whether the last ring check could compare the marks found plus that count with the ends
+  longint marks_dropped;
+  bit     marks_totalled;
 
   function automatic int ring_owner(phys_addr_t addr, int num_cores);
     for (int c = 0; c < num_cores; c++) begin
@@ -1057,96 +1058,189 @@ module tb_score
     return mismatches;
   endfunction
 
-  // Some marks written and some dropped: the records must appear in order and the written
-  // marks must number model_marks less the drops. Where the marks sit is not checked.
-  function automatic void check_ring_sequence(int core, longint unsigned drops);
-    line_addr_t  expected[$];
+  // Some marks of the core may be dropped. The written lines are walked in sequence order
+  // against the marked prediction, in which a mark may be missing but never moved, added or
+  // placed after a later record. Returns the marks found, or -1 when the walk cannot be made.
+  function automatic int check_ring_sequence(int core);
+    line_addr_t  expected  [$];
     int unsigned next = 0;
-    int unsigned marks_seen = 0;
-    if (first_valid_seq[core] != 0 || cur_seq[core] >= ring_lines(core)) begin
+    int unsigned records = 0;
+    int unsigned missing = 0;
+    int unsigned lost = 0;
+    int          marks_seen = 0;
+    if (first_valid_seq[core] != 0 || marked_seq[core] >= ring_lines(core)) begin
       tb_info($sformatf(
-              "ring check: core %0d not checked, some marks dropped and the ring moved or wrapped",
-              core
-              ));
-      return;
+              "ring check: core %0d not walked, its ring moved or may have wrapped", core));
+      return -1;
     end
-    for (seq_t s = 0; s < cur_seq[core]; s++) begin
+
+    // Marked prediction in order, closed lines then the open line
+    for (seq_t s = 0; s < marked_seq[core]; s++) begin
       ring_line_t line;
-      if (!ring_expect.exists(ring_addr(core, s))) continue;
-      line = ring_expect[ring_addr(core, s)];
-      for (int k = 0; k < SlotsPerLine; k++) if (line.slot[k] != EmptySlot) expected.push_back(line.slot[k]);
+      if (!ring_expect_marked.exists(ring_addr(core, s))) continue;
+      line = ring_expect_marked[ring_addr(core, s)];
+      for (int k = 0; k < SlotsPerLine; k++)
+      if (line.slot[k] != EmptySlot) expected.push_back(line.slot[k]);
     end
-    for (int k = 0; k < int'(cur_slot[core]); k++) expected.push_back(open_line[core][k]);
+    for (int k = 0; k < int'(marked_slot[core]); k++) expected.push_back(marked_line[core][k]);
+
+    // Written lines, up to the first line whose tag is not its sequence number
     for (seq_t s = 0; s < ring_lines(core); s++) begin
       logic [511:0] got;
+      if (!axi_mem.exists(beat_addr_t'(ring_addr(core, s) >> 5) + 1)) break;
       got = axi_read_line(ring_addr(core, s));
       if (got[511:480] !== s[31:0]) break;
       for (int k = 0; k < SlotsPerLine; k++) begin
         line_addr_t slot = got[40*k+:40];
-        if (slot == MarkSlot) marks_seen++;
-        else if (slot != EmptySlot) begin
-          if (next >= expected.size() || slot !== expected[next]) begin
+        if (slot == EmptySlot) continue;
+        if (slot == MarkSlot) begin
+          if (next >= expected.size() || expected[next] != MarkSlot) begin
+            tb_error($sformatf(
+                     "ring of core %0d: a mark after record %0d, where no region ends", core, records
+                     ));
+            return -1;
+          end
+          marks_seen++;
+          next++;
+          continue;
+        end
+        while (next < expected.size() && expected[next] == MarkSlot) begin
+          missing++;
+          next++;
+        end
+        // Records missing from the ring are reported once, and the walk goes on from the
+        // record found so that the marks can still be added up
+        if (next >= expected.size() || slot !== expected[next]) begin
+          int unsigned found_at = next;
+          int unsigned skipped = 0;
+          while (found_at < expected.size() && expected[found_at] !== slot) begin
+            if (expected[found_at] != MarkSlot) skipped++;
+            found_at++;
+          end
+          if (found_at >= expected.size()) begin
             tb_error($sformatf(
                      "ring of core %0d: record %0d is %h, expected %h",
                      core,
-                     next,
+                     records,
                      slot,
                      next < expected.size() ? expected[next] : EmptySlot
                      ));
-            return;
+            return -1;
           end
-          next++;
+          if (lost == 0)
+            tb_error($sformatf(
+                     "ring of core %0d: %0d records missing before record %0d (%h)",
+                     core,
+                     skipped,
+                     records,
+                     slot
+                     ));
+          lost += skipped;
+          for (int unsigned i = next; i < found_at; i++) if (expected[i] == MarkSlot) missing++;
+          next = found_at;
         end
+        records++;
+        next++;
       end
     end
-    if (sh_drained[core] && longint'(marks_seen) + drops != model_marks[core])
-      tb_error($sformatf(
-               "ring of core %0d holds %0d marks, expected %0d less %0d dropped",
-               core,
-               marks_seen,
-               model_marks[core],
-               drops
-               ));
-    else if (longint'(marks_seen) + drops > model_marks[core])
-      tb_error($sformatf(
-               "ring of core %0d holds %0d marks, more than %0d less %0d dropped",
-               core,
-               marks_seen,
-               model_marks[core],
-               drops
-               ));
+
+    // A drained core has written every record, others may hold part of a line open
+    begin
+      int unsigned left = 0;
+      for (int unsigned i = next; i < expected.size(); i++) if (expected[i] != MarkSlot) left++;
+      if (sh_drained[core] && left != 0)
+        tb_error($sformatf(
+                 "ring of core %0d: %0d records after record %0d not written by the drain",
+                 core,
+                 left,
+                 records
+                 ));
+      else if (left >= SlotsPerLine)
+        tb_error($sformatf(
+                 "ring of core %0d: %0d records after record %0d not written", core, left, records));
+    end
     tb_info($sformatf(
-            "ring check: core %0d, %0d records in order, %0d marks written, %0d dropped",
+            "ring check: core %0d, %0d records in order, %0d missing, %0d marks written, %0d skipped",
             core,
-            next,
+            records,
+            lost,
             marks_seen,
-            drops
+            missing
             ));
+    return marks_seen;
   endfunction
 
-  // Ring contents in the AXI image against the recorded history. With marks predicted, the
-  // drop count decides the prediction: none dropped needs every mark, all dropped needs none.
-  // A drop count not read accepts either prediction, whichever matches the image entirely.
+  // Ring contents in the AXI image against the recorded history. MARKS_DROPPED is global, so
+  // with none dropped every core needs its marked prediction and with all dropped its plain
+  // one. Otherwise each core with region ends is walked in order, a core found with every or
+  // no mark must then match that prediction exactly, and the marks found plus MARKS_DROPPED
+  // must equal the region ends once every core with region ends is drained.
   function automatic void check_rings(int num_cores);
-    int unsigned lines_checked = 0;
+    int unsigned     lines_checked = 0;
+    longint unsigned ends = 0;
+    longint unsigned found = 0;
+    bit              counted = 1'b1;
+    marks_totalled = 1'b0;
     for (int c = 0; c < num_cores; c++) begin
-      longint      drops;
-      int unsigned unused = 0;
-      if (ring_check_off[c]) continue;
-      drops = mark_drops[c];
-      if (model_marks[c] == 0) void'(compare_ring(c, num_cores, 1'b0, 1'b1, lines_checked));
-      else if (drops == 0) void'(compare_ring(c, num_cores, 1'b1, 1'b1, lines_checked));
-      else if (drops > 0 && longint'(model_marks[c]) == drops)
-        void'(compare_ring(c, num_cores, 1'b0, 1'b1, lines_checked));
-      else if (drops > 0 && longint'(model_marks[c]) > drops) check_ring_sequence(c, drops);
-      else if (drops > 0)
-        tb_error($sformatf(
-                 "core %0d dropped %0d region-end marks of %0d", c, drops, model_marks[c]));
-      else if (compare_ring(c, num_cores, 1'b1, 1'b0, unused) == 0)
-        void'(compare_ring(c, num_cores, 1'b1, 1'b1, lines_checked));
-      else void'(compare_ring(c, num_cores, 1'b0, 1'b1, lines_checked));
+      ends += model_marks[c];
+      if (ring_check_off[c] && model_marks[c] != 0) counted = 1'b0;
     end
-    tb_info($sformatf("ring check: %0d history lines compared", lines_checked));
+    if (ends != 0 && marks_dropped < 0) begin
+      tb_error($sformatf(
+               "ring check: %0d region ends recorded, but MARKS_DROPPED was not read first", ends));
+      return;
+    end
+    if (marks_dropped > longint'(ends))
+      tb_error($sformatf("MARKS_DROPPED is %0d, more than the %0d region ends", marks_dropped, ends));
+    for (int c = 0; c < num_cores; c++) begin
+      int walked;
+      if (ring_check_off[c]) continue;
+      if (model_marks[c] == 0) begin
+        void'(compare_ring(c, num_cores, 1'b0, 1'b1, lines_checked));
+        continue;
+      end
+      if (!sh_drained[c]) counted = 1'b0;
+      if (marks_dropped == 0) begin
+        void'(compare_ring(c, num_cores, 1'b1, 1'b1, lines_checked));
+        found += model_marks[c];
+        continue;
+      end
+      if (marks_dropped == longint'(ends)) begin
+        void'(compare_ring(c, num_cores, 1'b0, 1'b1, lines_checked));
+        continue;
+      end
+      walked = check_ring_sequence(c);
+      if (walked < 0) counted = 1'b0;
+      else found += longint'(walked);
+      if (walked == int'(model_marks[c])) void'(compare_ring(c, num_cores, 1'b1, 1'b1, lines_checked));
+      else if (walked == 0) void'(compare_ring(c, num_cores, 1'b0, 1'b1, lines_checked));
+    end
+    marks_totalled = counted;
+    if (ends != 0 && marks_dropped > 0 && marks_dropped < longint'(ends)) begin
+      if (counted && found + longint'(marks_dropped) != ends)
+        tb_error($sformatf(
+                 "%0d marks in the rings and MARKS_DROPPED %0d, but %0d region ends",
+                 found,
+                 marks_dropped,
+                 ends
+                 ));
+      else if (!counted && found + longint'(marks_dropped) > ends)
+        tb_error($sformatf(
+                 "%0d marks in the rings and MARKS_DROPPED %0d, more than %0d region ends",
+                 found,
+                 marks_dropped,
+                 ends
+                 ));
+      else if (!counted)
+        tb_info($sformatf(
+                "ring check: mark total not compared, a core with region ends is not drained or walked"));
+    end
+    tb_info($sformatf(
+            "ring check: %0d history lines compared, %0d region ends, MARKS_DROPPED %0d",
+            lines_checked,
+            ends,
+            marks_dropped
+            ));
   endfunction
 
   // Written in-memory index entries: bucket, successors and format
@@ -1185,6 +1279,26 @@ module tb_score
         if (entry.succ_count == 2 && !succ_pair.exists({entry.succ0, entry.succ1}))
           tb_error($sformatf(
                    "entry %h successor 1 %h never followed successor 0", entry.addr, entry.succ1));
+
+        // Successors stop at a written mark, and the fields past the count are zero
+        if (entry.succ_count == 0 && (entry.succ0 != '0 || entry.succ1 != '0))
+          tb_error($sformatf("entry %h has no successor but nonzero successor fields", entry.addr));
+        if (entry.succ_count == 1 && entry.succ1 != '0)
+          tb_error($sformatf("entry %h has one successor but a nonzero successor 1", entry.addr));
+        if (entry.succ_count == 0 && !mark_follows.exists(entry.addr))
+          tb_error($sformatf("entry %h has no successor, but no region ended after it", entry.addr));
+        if (entry.succ_count == 1 && !mark_follows.exists(entry.succ0))
+          tb_error($sformatf(
+                   "entry %h has one successor %h, but no region ended after it", entry.addr, entry.succ0));
+        if (entry.succ_count == 2 && marks_dropped == 0 &&
+            (!plain_pair.exists({entry.addr, entry.succ0}) ||
+             !plain_pair.exists({entry.succ0, entry.succ1})))
+          tb_error($sformatf(
+                   "entry %h carries successors %h and %h across a region end, with no mark dropped",
+                   entry.addr,
+                   entry.succ0,
+                   entry.succ1
+                   ));
       end
     end
     tb_info($sformatf("table check: %0d valid in-memory entries compared", entries));

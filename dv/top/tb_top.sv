@@ -357,6 +357,15 @@ module tb_top
     if (slverr) tb_error($sformatf("APB read of %h answered PSLVERR", addr));
   endtask
 
+  // MARKS_DROPPED read just before the ring check, which needs it wherever region ends were
+  // recorded. The history must be settled, so the read is made after the test's traffic.
+  task automatic check_history_rings();
+    logic [31:0] value;
+    reg_read(RegMarksDropped, value);
+    u_score.marks_dropped = longint'(value);
+    u_score.check_rings(NumCores);
+  endtask
+
   // Writes update the register shadow of the reference model
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
     logic [31:0] unused;
@@ -788,7 +797,7 @@ module tb_top
     wait_idle(4000);
     wait_cycles(200);
     reg_expect(core_reg(0, CntRecords), 32'(model_records[0]), "RECORDS[0]");
-    u_score.check_rings(NumCores);
+    check_history_rings();
   endtask
 
   // Core 0 records a chain in a hot region, core 1 replays it from the buffer
@@ -844,7 +853,7 @@ module tb_top
     if (value != 32'(u_score.issued_per_core[1]))
       tb_error($sformatf("ISSUED[1] %0d, testbench counted %0d", value, u_score.issued_per_core[1]
                ));
-    u_score.check_rings(NumCores);
+    check_history_rings();
   endtask
 
   // Counter snapshot of every core
@@ -883,6 +892,10 @@ module tb_top
     check_counters(snap, 1'b1);
   endtask
 
+  function automatic int unsigned cnt_global(logic [15:0] offset);
+    return int'((offset - RegUpdSampled) / 4);
+  endfunction
+
   function automatic int unsigned cnt_index(logic [15:0] offset);
     return int'((offset - CntRecords) / 4);
   endfunction
@@ -890,11 +903,11 @@ module tb_top
   // Counters against the testbench's own counts. Exact where the testbench sees every event,
   // bounds and sum rules where an event is internal (queue matches, drops, evictions, streams).
   task automatic check_counters(input counters_t snap, input bit exact_records);
-    logic [31:0] totals          [8];
+    logic [31:0] totals          [GlobalCounters];
     logic [31:0] records_all = 0;
     logic [31:0] hits_all = 0;
     counters_checked = 1'b1;
-    for (int i = 0; i < 8; i++) reg_read(RegUpdSampled + 16'(4 * i), totals[i]);
+    for (int i = 0; i < GlobalCounters; i++) reg_read(RegUpdSampled + 16'(4 * i), totals[i]);
     for (int c = 0; c < NumCores; c++) begin
       logic [31:0] records = snap[c][cnt_index(CntRecords)];
       logic [31:0] dropped = snap[c][cnt_index(CntRecDropped)];
@@ -1014,6 +1027,12 @@ module tb_top
     end
 
     // Global counters
+    if (longint'(totals[cnt_global(RegMarksDropped)]) > longint'(model_marks.sum() with (longint'(item))))
+      tb_error($sformatf(
+               "MARKS_DROPPED %0d exceeds the %0d region ends recorded",
+               totals[cnt_global(RegMarksDropped)],
+               model_marks.sum() with (longint'(item))
+               ));
     if (totals[0] > records_all)
       tb_error($sformatf("UPD_SAMPLED %0d exceeds all records %0d", totals[0], records_all));
     if (totals[1] > totals[0] || totals[2] > totals[0])
@@ -1159,7 +1178,7 @@ module tb_top
     read_counters_settled(snap);
     print_counters(snap);
     check_counters(snap, 1'b1);
-    u_score.check_rings(NumCores);
+    check_history_rings();
     u_score.check_table(NumCores);
   endtask
 
@@ -1219,7 +1238,7 @@ module tb_top
     wait_cycles(400);
     read_counters_settled(snap);
     check_counters(snap, 1'b0);
-    u_score.check_rings(NumCores);
+    check_history_rings();
   endtask
 
   // Reset now, with a lookup and a retire waiting for the first ready cycle
@@ -1615,7 +1634,7 @@ module tb_top
     read_counters_settled(snap);
     print_counters(snap);
     check_counters(snap, 1'b1);
-    u_score.check_rings(NumCores);
+    check_history_rings();
   endtask
 
   // Review R8: flush by ASID during active streams
@@ -1845,7 +1864,7 @@ module tb_top
         tb_error("the stream whose history read failed was not killed");
       err_ranges.delete();
     end
-    u_score.check_rings(NumCores);
+    check_history_rings();
   endtask
 
   // Acceptance: every trace family interleaved over the cores, hinted, 1/4 sampling, light snoops
@@ -1878,7 +1897,7 @@ module tb_top
     print_counters(snap);
     check_counters(snap, 1'b1);
     report_acceptance("accept_mixed", snap, 1'b0);
-    u_score.check_rings(NumCores);
+    check_history_rings();
     u_score.check_table(NumCores);
   endtask
 

@@ -235,7 +235,7 @@ task automatic test_accept_scan();
   check_counters(snap, 1'b1);
   report_lookahead(test_name);
   report_acceptance(test_name, snap, scan_lookahead == 0);
-  u_score.check_rings(NumCores);
+  check_history_rings();
   u_score.check_table(NumCores);
 endtask
 

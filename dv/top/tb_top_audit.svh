@@ -260,7 +260,7 @@ task automatic test_reset_hold_outputs();
   wait_cycles(400);
   read_counters_settled(snap);
   check_counters(snap, 1'b0);
-  u_score.check_rings(NumCores);
+  check_history_rings();
 endtask
 
 // ==========================================================================
@@ -373,7 +373,7 @@ task automatic test_kill_threshold();
   wait_core_idle(3, 2000);
   wait_cycles(200);
   audit_kill_expect("threshold 6, sixth miss", 3, killed, 1'b1, chains[2], misses[0]);
-  u_score.check_rings(NumCores);
+  check_history_rings();
 endtask
 
 // ==========================================================================
@@ -667,7 +667,7 @@ task automatic test_drain_boundary();
   axi_b_lat_min = 4;
   axi_b_lat_max = 40;
   wait_idle(5000);
-  u_score.check_rings(NumCores);
+  check_history_rings();
 
   // Release, then a drain while the core retires a new line in every cycle
   reg_write(core_reg(0, CoreCtrl), 32'h1 | (32'h1 << 4));

@@ -364,7 +364,7 @@ task automatic test_flush_active(input int unsigned op, input asid_t arg_asid,
       tb_error($sformatf("class %0d stream stopped prefetching during the flush", k));
   end
   flush_probe(op, arg_asid, arg_vmid);
-  u_score.check_rings(NumCores);
+  check_history_rings();
 endtask
 
 // Flush that meets a bucket fill of a matching head in flight
@@ -418,7 +418,7 @@ task automatic test_flush_fill();
   push_op(prober_of(1), OpLookup, table_chain[0][0], class_asid[0], class_vmid[0], 1'b0, 0);
   wait_cycles(600);
   flush_probe(OpFlushAsid, 16'h0007, 16'h0000);
-  u_score.check_rings(NumCores);
+  check_history_rings();
 endtask
 
 // ==========================================================================
@@ -544,7 +544,7 @@ task automatic test_drain_resize();
   for (int c = 2; c < NumCores; c++) begin
     if (snap[c][cnt_index(CntRecords)] == 0) tb_error($sformatf("core %0d recorded nothing", c));
   end
-  u_score.check_rings(NumCores);
+  check_history_rings();
   u_score.check_table(NumCores);
 endtask
 
@@ -772,7 +772,7 @@ task automatic test_invall_traffic();
   read_counters(snap);
   print_counters(snap);
   check_counters(snap, 1'b1);
-  u_score.check_rings(NumCores);
+  check_history_rings();
   u_score.check_table(NumCores);
 endtask
 
@@ -885,5 +885,5 @@ task automatic test_reset_ports();
     reset_all_ports(round == 1);
     hint_check(round == 1);
   end
-  u_score.check_rings(NumCores);
+  check_history_rings();
 endtask

@@ -6,29 +6,10 @@
 // Mark drop counter
 // ==========================================================================
 
-// Per-core offset of the region-end mark drop counter, the first counter offset after
-// HIST_STARVED
-localparam logic [15:0] CntMarkDropped = 16'h90;
-
-// Reads every core's mark drop counter into the scoreboard, which the ring check then uses
-task automatic read_mark_drops(output bit present, output longint unsigned total);
+task automatic read_marks_dropped(output longint unsigned total);
   logic [31:0] value;
-  bit          slverr;
-  present = 1'b1;
-  total   = 0;
-  for (int c = 0; c < NumCores; c++) begin
-    apb_access(core_reg(c, CntMarkDropped), 1'b0, '0, value, slverr);
-    if (slverr) begin
-      present = 1'b0;
-      tb_error($sformatf(
-               "mark drop counter (per-core offset +0x%h) is not mapped, so marks cannot be accounted",
-               CntMarkDropped
-               ));
-      return;
-    end
-    u_score.mark_drops[c] = longint'(value);
-    total += value;
-  end
+  reg_read(RegMarksDropped, value);
+  total = longint'(value);
 endtask
 
 // Closes every open line so that the ring image holds each record and mark
@@ -91,7 +72,6 @@ task automatic test_region_scan(input int unsigned last);
   longint unsigned        boundary_cycle = 0;
   longint unsigned        hits_before;
   longint unsigned        drops;
-  bit                     present;
   logic            [31:0] started;
   logic            [31:0] killed;
   u_score.expect_samples = 1'b1;
@@ -152,11 +132,16 @@ task automatic test_region_scan(input int unsigned last);
   if (killed != 0) tb_error($sformatf("%0d streams of the follower killed", killed));
   if (last > RegionLeaves && started < 2) tb_error("fewer than two streams for a scan past the mark");
 
-  // History: every mark written at this load
+  // History: every mark written at one record per 2 cycles on one core
   drain_cores();
-  read_mark_drops(present, drops);
-  if (present && drops != 0) tb_error($sformatf("%0d marks dropped at one record per 2 cycles", drops));
-  u_score.check_rings(NumCores);
+  read_marks_dropped(drops);
+  tb_info($sformatf(
+          "region: %0d region ends recorded, MARKS_DROPPED %0d",
+          model_marks.sum() with (longint'(item)),
+          drops
+          ));
+  if (drops != 0) tb_error($sformatf("%0d marks dropped at one record per 2 cycles", drops));
+  check_history_rings();
   u_score.check_table(NumCores);
 endtask
 
@@ -164,21 +149,24 @@ endtask
 // Saturation with two-record regions
 // ==========================================================================
 
-// Every core presents a begin hint, two retires 3 cycles apart and an end hint every 8 cycles,
-// so 16 cores present four records per cycle and two marks per 8 cycles each. Sampling is
-// pinned at 1/4, and no core looks anything up.
+// Every core presents a begin hint, two retires 3 cycles apart and an end hint in every 8
+// cycles, so 16 cores present four records and two region ends per cycle. Sampling is pinned
+// at 1/4, and no core looks anything up. The selector's turns are then nearly all taken by
+// records, so most marks are dropped, and every mark must be written or counted.
 localparam int unsigned MarkSatRegionCycles = 8;
 
 task automatic test_region_saturation(input longint unsigned window);
   longint unsigned        regions;
   longint unsigned        start;
   longint unsigned        drops;
-  longint unsigned        drop_start = 0;
+  longint unsigned        drop_start;
+  longint unsigned        ends;
+  longint unsigned        rec_dropped;
+  int unsigned            dropping_cores = 0;
   longint unsigned        records_start [MaxCores];
   longint unsigned        records_at    [MaxCores];
   logic            [31:0] value;
   real                    rate = 0.0;
-  bit                     present;
   if ($value$plusargs("window=%d", window));
   init_block(2'd2, 12, 2, 16, 0);
   regions = (window + 1500) / MarkSatRegionCycles;
@@ -192,10 +180,8 @@ task automatic test_region_saturation(input longint unsigned window);
   end
   wait_cycles(500);
 
-  // Window: records per cycle from the RECORDS counters, drops at both ends
-  read_mark_drops(present, drops);
-  if (!present) return;
-  drop_start = drops;
+  // Window: records per cycle from the RECORDS counters, mark drops at both ends
+  read_marks_dropped(drop_start);
   for (int c = 0; c < NumCores; c++) begin
     core_counter(c, CntRecords, value);
     records_start[c] = value;
@@ -207,7 +193,7 @@ task automatic test_region_saturation(input longint unsigned window);
     core_counter(c, CntRecords, value);
     rate += real'(longint'(value) - longint'(records_start[c])) / real'(cycle - records_at[c]);
   end
-  read_mark_drops(present, drops);
+  read_marks_dropped(drops);
   tb_info($sformatf(
           "region saturation: %0.3f records per cycle over %0d cycles from cycle %0d, %0d marks dropped in the window",
           rate,
@@ -216,22 +202,43 @@ task automatic test_region_saturation(input longint unsigned window);
           drops - drop_start
           ));
   if (rate < 3.95) tb_error($sformatf("%0.3f records per cycle, four presented", rate));
-
-  // End: no record dropped, and every mark written or counted
-  wait_idle(40_000);
-  wait_cycles(300);
+  rec_dropped = 0;
   for (int c = 0; c < NumCores; c++) begin
     core_counter(c, CntRecDropped, value);
-    if (value != 0) tb_error($sformatf("REC_DROPPED[%0d] is %0d", c, value));
+    rec_dropped += value;
   end
+  tb_info($sformatf("region saturation: %0d records dropped by the window's end", rec_dropped));
+
+  // End: no record dropped, and every region end written as a mark or counted
+  wait_idle(40_000);
+  wait_cycles(300);
+  rec_dropped = 0;
+  for (int c = 0; c < NumCores; c++) begin
+    core_counter(c, CntRecDropped, value);
+    rec_dropped += value;
+    if (value != 0) dropping_cores++;
+  end
+  if (rec_dropped != 0)
+    tb_error($sformatf(
+             "%0d records dropped over %0d cores (REC_DROPPED), none allowed",
+             rec_dropped,
+             dropping_cores
+             ));
   drain_cores();
-  read_mark_drops(present, drops);
+  read_marks_dropped(drops);
+  ends = model_marks.sum() with (longint'(item));
   tb_info($sformatf(
-          "region saturation: %0d region ends over the cores, %0d marks dropped",
-          model_marks.sum() with (longint'(item)),
-          drops
+          "region saturation: %0d region ends over the cores, %0d marks dropped, %0d expected written",
+          ends,
+          drops,
+          ends - drops
           ));
-  u_score.check_rings(NumCores);
+  if (ends != longint'(NumCores) * regions)
+    tb_error($sformatf(
+             "%0d region ends modelled, %0d presented", ends, longint'(NumCores) * regions));
+  check_history_rings();
+  if (!u_score.marks_totalled)
+    tb_error("the ring check could not add up the marks written and MARKS_DROPPED");
 endtask
 
 // ==========================================================================

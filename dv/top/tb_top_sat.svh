@@ -523,7 +523,7 @@ task automatic test_sat_recurring(input longint unsigned window, input int unsig
   wait_cycles(400);
   read_counters_settled(snap);
   check_counters(snap, 1'b1);
-  u_score.check_rings(NumCores);
+  check_history_rings();
   u_score.check_table(NumCores);
 endtask
 
@@ -715,7 +715,7 @@ task automatic test_w2_fast_core(input longint unsigned window, input longint un
   wait_cycles(400);
   read_counters_settled(snap);
   check_counters(snap, 1'b1);
-  u_score.check_rings(NumCores);
+  check_history_rings();
   u_score.check_table(NumCores);
 endtask
 
@@ -944,7 +944,7 @@ task automatic test_sat_overload(input longint unsigned window);
              installs
              ));
   hist_count_on = 1'b0;
-  u_score.check_rings(NumCores);
+  check_history_rings();
   u_score.check_table(NumCores);
 endtask
 

@@ -385,7 +385,7 @@ task automatic test_spec_registers();
   spec_expect(RegErrAddrLo, 32'h0, "ERR_ADDR_LO");
   spec_expect(RegErrAddrHi, 32'h0, "ERR_ADDR_HI");
   spec_expect(RegIrqStatus, 32'h0, "IRQ_STATUS");
-  for (int i = 0; i < 8; i++) spec_expect(RegUpdSampled + 16'(4 * i), 32'h0, "global counter");
+  for (int i = 0; i < GlobalCounters; i++) spec_expect(RegUpdSampled + 16'(4 * i), 32'h0, "global counter");
   for (int c = 0; c < NumCores; c++) begin
     spec_expect(core_reg(c, CoreCtrl), 32'h0, "CORE_CTRL");
     spec_expect(core_reg(c, CoreRingBaseLo), 32'h0, "RING_BASE_LO");
@@ -456,6 +456,7 @@ task automatic test_spec_registers();
   spec_write_expect(RegErrStatus, 32'hFFFF_FFFF, 32'h0, "ERR_STATUS");
   spec_write_expect(RegUpdSampled, 32'hFFFF_FFFF, 32'h0, "UPD_SAMPLED");
   spec_write_expect(RegStrayOrError, 32'hFFFF_FFFF, 32'h0, "STRAY_OR_ERROR");
+  spec_write_expect(RegMarksDropped, 32'hFFFF_FFFF, 32'h0, "MARKS_DROPPED");
   spec_write_expect(core_reg(0, CntRecords), 32'hFFFF_FFFF, 32'h0, "RECORDS");
   spec_write_expect(core_reg(0, CntFiltDemand), 32'hFFFF_FFFF, 32'h0, "FILT_DEMAND");
   spec_write(core_reg(0, CoreStatus), 32'hFFFF_FFFF, 4'hF);
@@ -472,6 +473,7 @@ task automatic test_spec_registers();
   spec_unmapped(core_reg(0, 16'h3C));
   spec_unmapped(core_reg(NumCores - 1, 16'h90));
   spec_unmapped(core_reg(NumCores - 1, 16'hFC));
+  spec_unmapped(RegMarksDropped + 16'h4);
   spec_unmapped(16'h2000 | RegCtrl);
   spec_unmapped(16'h2000 | RegMaintCmd);
   spec_unmapped(16'h3000 | RegThrottle);
@@ -570,7 +572,7 @@ task automatic test_spec_registers();
     spec_expect(core_reg(0, CntDuplicates), dups_before + 1,
                 "DUPLICATES after a repeat across an invalidate-all");
   end
-  u_score.check_rings(NumCores);
+  check_history_rings();
 endtask
 
 // ==========================================================================
@@ -696,7 +698,7 @@ task automatic test_spec_err_fill();
   wait_cycles(200);
   replay_check(1, new_lines, 16'h23, 16'h23);
   ring_check_off[Writer] = 1'b1;
-  u_score.check_rings(NumCores);
+  check_history_rings();
   u_score.check_table(NumCores);
 endtask
 
@@ -769,7 +771,7 @@ task automatic test_spec_err_victim();
     sh_rec_enable[c] = value[8];
   end
   err_ranges.delete();
-  u_score.check_rings(NumCores);
+  check_history_rings();
 endtask
 
 // A table-walk read or write fails: that bucket is kept, the walk goes on, no core stops
@@ -860,7 +862,7 @@ task automatic test_spec_err_walk(input bit on_write);
   spec_table_check(OpFlushAsid, 16'h0007, 16'h0000, start, '1);
   spec_maint_clear();
   flush_probe(OpFlushAsid, 16'h0007, 16'h0000);
-  u_score.check_rings(NumCores);
+  check_history_rings();
 endtask
 
 // ==========================================================================
@@ -967,7 +969,7 @@ task automatic test_spec_wrap(input bit torn);
     tb_error($sformatf("%s: KILLED[%0d] rose by %0d, expected 1", name, follower,
                        value - killed_before));
   u_axi_mem.read_script.delete();
-  u_score.check_rings(NumCores);
+  check_history_rings();
 endtask
 
 // ==========================================================================
@@ -1083,7 +1085,7 @@ task automatic test_spec_reset_noinit();
   reg_expect(RegIrqStatus, 32'h0, "IRQ_STATUS after reset");
   reg_expect(RegErrStatus, 32'h0, "ERR_STATUS after reset");
   reg_expect(RegCtrl, 32'h0, "CTRL after reset");
-  for (int i = 0; i < 8; i++) reg_expect(RegUpdSampled + 16'(4 * i), 32'h0, "global counter");
+  for (int i = 0; i < GlobalCounters; i++) reg_expect(RegUpdSampled + 16'(4 * i), 32'h0, "global counter");
   for (int c = 0; c < NumCores; c++) begin
     reg_expect(core_reg(c, CntRecords), 32'h0, "RECORDS after reset");
     reg_expect(core_reg(c, CntIssued), 32'h0, "ISSUED after reset");
@@ -1154,7 +1156,7 @@ task automatic test_spec_reset_noinit();
   if (ring_expect.exists(ring_addr(1, 0)) == 0)
     tb_error("the model holds no line 0 of core 1 after the invalidate-all");
   replay_check(3, chain, 16'h2A, 16'h2A);
-  u_score.check_rings(NumCores);
+  check_history_rings();
 endtask
 
 // ==========================================================================
@@ -1193,7 +1195,7 @@ task automatic test_spec_dedup();
   wait_cycles(500);
   read_counters_settled(snap);
   check_counters(snap, 1'b1);
-  u_score.check_rings(NumCores);
+  check_history_rings();
 endtask
 
 // ==========================================================================
@@ -1408,7 +1410,7 @@ task automatic test_spec_combiner_queued();
   axi_b_lat_min = 4;
   axi_b_lat_max = 40;
   wait_idle(20_000);
-  u_score.check_rings(NumCores);
+  check_history_rings();
 endtask
 
 // ==========================================================================
