@@ -121,8 +121,10 @@ line gives the test or target, what it shows and the reason.
    * - top/0/region_end_saturation
      - Sixteen cores presenting two-record regions at four records per
        cycle drop no record through the 2,000-cycle window, but 284 records
-       (16 to 21 per core) are dropped in the last 60 records of each core
-       as the trace ends, against none allowed (seed 1303).
+       (16 to 21 per core) are dropped within the last 51 records of each
+       core as the trace ends, against none allowed, while the 52 marks
+       written, MARKS_DROPPED (6,812) and the 128 regions that lost every
+       record add up to the 6,992 region ends (seed 1303).
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by
@@ -250,12 +252,13 @@ fixed.
      - Weakness
    * - Region-end marks
      - Every ring check reads MARKS_DROPPED first, but the counter is global,
-       so with some marks dropped a core's ring is walked in order and the
-       marks found are added up only when every core with region ends is
-       drained and its ring has neither wrapped nor moved, which holds in the
-       region-end tests alone. Sequence numbers are predicted without marks,
-       so the recurrence oracle's ring window reaches back up to one line per
-       12 marks further than the block's.
+       so the marks found are added up against it only where every core with
+       region ends is drained and its ring has neither wrapped nor moved
+       (the region-end tests alone), and successor counts are checked only in
+       index entries written to memory, of which the region-end scans write
+       none. Sequence numbers are predicted without marks, so the recurrence
+       oracle's ring window reaches back up to one line per 12 marks further
+       than the block's.
    * - Acceptance accounting
      - A snoop of a line that the testbench still holds, but that a full
        bank may already have evicted, is counted as snooped. The EVICTED

@@ -1061,13 +1061,17 @@ module tb_score
   // Some marks of the core may be dropped. The written lines are walked in sequence order
   // against the marked prediction, in which a mark may be missing but never moved, added or
   // placed after a later record. Returns the marks found, or -1 when the walk cannot be made.
-  function automatic int check_ring_sequence(int core);
+  // A region whose records are all missing from the ring requested no mark, and such regions
+  // are counted in unrequested.
+  function automatic int check_ring_sequence(int core, output int unsigned unrequested);
     line_addr_t  expected  [$];
     int unsigned next = 0;
     int unsigned records = 0;
     int unsigned missing = 0;
     int unsigned lost = 0;
     int          marks_seen = 0;
+    bit          region_seen = 1'b0;
+    unrequested = 0;
     if (first_valid_seq[core] != 0 || marked_seq[core] >= ring_lines(core)) begin
       tb_info($sformatf(
               "ring check: core %0d not walked, its ring moved or may have wrapped", core));
@@ -1095,17 +1099,33 @@ module tb_score
         if (slot == EmptySlot) continue;
         if (slot == MarkSlot) begin
           if (next >= expected.size() || expected[next] != MarkSlot) begin
-            tb_error($sformatf(
-                     "ring of core %0d: a mark after record %0d, where no region ends", core, records
-                     ));
-            return -1;
+            int unsigned found_at = next;
+            while (found_at < expected.size() && expected[found_at] != MarkSlot) found_at++;
+            if (found_at >= expected.size()) begin
+              tb_error($sformatf(
+                       "ring of core %0d: a mark after record %0d, where no region ends", core, records
+                       ));
+              return -1;
+            end
+            if (lost == 0)
+              tb_error($sformatf(
+                       "ring of core %0d: %0d records missing before the mark after record %0d",
+                       core,
+                       found_at - next,
+                       records
+                       ));
+            lost += found_at - next;
+            next = found_at;
           end
           marks_seen++;
+          region_seen = 1'b0;
           next++;
           continue;
         end
         while (next < expected.size() && expected[next] == MarkSlot) begin
-          missing++;
+          if (region_seen) missing++;
+          else unrequested++;
+          region_seen = 1'b0;
           next++;
         end
         // Records missing from the ring are reported once, and the walk goes on from the
@@ -1136,10 +1156,16 @@ module tb_score
                      slot
                      ));
           lost += skipped;
-          for (int unsigned i = next; i < found_at; i++) if (expected[i] == MarkSlot) missing++;
+          for (int unsigned i = next; i < found_at; i++) begin
+            if (expected[i] != MarkSlot) continue;
+            if (region_seen) missing++;
+            else unrequested++;
+            region_seen = 1'b0;
+          end
           next = found_at;
         end
         records++;
+        region_seen = 1'b1;
         next++;
       end
     end
@@ -1147,7 +1173,11 @@ module tb_score
     // A drained core has written every record, others may hold part of a line open
     begin
       int unsigned left = 0;
-      for (int unsigned i = next; i < expected.size(); i++) if (expected[i] != MarkSlot) left++;
+      for (int unsigned i = next; i < expected.size(); i++) begin
+        if (expected[i] != MarkSlot) left++;
+        else if (!region_seen) unrequested++;
+        if (expected[i] == MarkSlot) region_seen = 1'b0;
+      end
       if (sh_drained[core] && left != 0)
         tb_error($sformatf(
                  "ring of core %0d: %0d records after record %0d not written by the drain",
@@ -1160,12 +1190,13 @@ module tb_score
                  "ring of core %0d: %0d records after record %0d not written", core, left, records));
     end
     tb_info($sformatf(
-            "ring check: core %0d, %0d records in order, %0d missing, %0d marks written, %0d skipped",
+            "ring check: core %0d, %0d records in order, %0d missing, %0d marks written, %0d skipped, %0d not due",
             core,
             records,
             lost,
             marks_seen,
-            missing
+            missing,
+            unrequested
             ));
     return marks_seen;
   endfunction
@@ -1179,6 +1210,7 @@ module tb_score
     int unsigned     lines_checked = 0;
     longint unsigned ends = 0;
     longint unsigned found = 0;
+    longint unsigned not_due = 0;
     bit              counted = 1'b1;
     marks_totalled = 1'b0;
     for (int c = 0; c < num_cores; c++) begin
@@ -1193,7 +1225,8 @@ module tb_score
     if (marks_dropped > longint'(ends))
       tb_error($sformatf("MARKS_DROPPED is %0d, more than the %0d region ends", marks_dropped, ends));
     for (int c = 0; c < num_cores; c++) begin
-      int walked;
+      int          walked;
+      int unsigned unrequested;
       if (ring_check_off[c]) continue;
       if (model_marks[c] == 0) begin
         void'(compare_ring(c, num_cores, 1'b0, 1'b1, lines_checked));
@@ -1209,20 +1242,22 @@ module tb_score
         void'(compare_ring(c, num_cores, 1'b0, 1'b1, lines_checked));
         continue;
       end
-      walked = check_ring_sequence(c);
+      walked = check_ring_sequence(c, unrequested);
       if (walked < 0) counted = 1'b0;
       else found += longint'(walked);
+      not_due += unrequested;
       if (walked == int'(model_marks[c])) void'(compare_ring(c, num_cores, 1'b1, 1'b1, lines_checked));
       else if (walked == 0) void'(compare_ring(c, num_cores, 1'b0, 1'b1, lines_checked));
     end
     marks_totalled = counted;
     if (ends != 0 && marks_dropped > 0 && marks_dropped < longint'(ends)) begin
-      if (counted && found + longint'(marks_dropped) != ends)
+      if (counted && found + longint'(marks_dropped) + not_due != ends)
         tb_error($sformatf(
-                 "%0d marks in the rings and MARKS_DROPPED %0d, but %0d region ends",
+                 "%0d marks in the rings and MARKS_DROPPED %0d, but %0d region ends, %0d of them with every record missing",
                  found,
                  marks_dropped,
-                 ends
+                 ends,
+                 not_due
                  ));
       else if (!counted && found + longint'(marks_dropped) > ends)
         tb_error($sformatf(
