@@ -278,36 +278,20 @@ pnr:
 	@syn/pnr/pnr.sh $(abspath $(BUILD))/pnr $(PNR_UNITS)
 
 # ----------------------------------------------------------------------------
-# Gate-level simulation of build 1, outside CI
+# Gate-level simulation of build 1, unit by unit, outside CI
 # ----------------------------------------------------------------------------
 
-# The netlist is mapped with a plain ABC map, because it is simulated and not
-# timed. It is checked from unknown state in Icarus, and GLS_TESTS of build 1
-# run on it in Verilator, both with the ASAP7 cell models.
-GLS_BUILD       := 1
-GLS_TESTS       ?= smoke
-GLS_DIR         := $(BUILD)/gls
-GLS_NETLIST     := $(GLS_DIR)/synth/netlist.v
-GLS_SYNTH_LIMIT ?= 10800
+# Each unit is mapped alone with a plain ABC map, because it is simulated and
+# not timed. GLS_TESTS of build 1 run with its netlist in place of its RTL in
+# Verilator, and the netlist alone leaves reset from unknown state in Icarus,
+# both with the ASAP7 cell models. GLS_MEM_GB bounds every step.
+GLS_UNITS ?= dpf_rec dpf_hwc dpf_idx dpf_ifl dpf_str dpf_pfq dpf_pbuf dpf_mif dpf_thr dpf_csr
+GLS_TESTS ?= smoke
 
 .PHONY: gls
 
-$(GLS_NETLIST): $(RTL_SRC) syn/dpf_build.sv syn/gls.tcl
-	@[ -n "$(FLOW_HOME)" ] && [ -d "$(FLOW_HOME)/platforms/asap7/lib/NLDM" ] \
-	  || { echo "gls: FLOW_HOME does not hold the ASAP7 platform"; exit 1; }
-	@for tool in $(YOSYS) timeout /usr/bin/time; do \
-	  command -v $$tool > /dev/null || { echo "gls: $$tool not found"; exit 1; }; done
-	@rm -rf $(@D) && mkdir -p $(@D)
-	@echo "gls: synthesis of build $(GLS_BUILD)"
-	@TMPDIR=/tmp /usr/bin/time -f "%e s wall, %U s CPU, %M kB peak" -o $(@D)/time.txt \
-	  timeout $(GLS_SYNTH_LIMIT) $(YOSYS) -q -t -l $(@D)/yosys.log -c syn/gls.tcl -- $(GLS_BUILD) $(@D) \
-	  $(FLOW_HOME)/platforms/asap7/lib/NLDM $(abspath $(RTL_SRC) syn/dpf_build.sv) > /dev/null 2>&1 \
-	  || { rm -f $@; tail -5 $(@D)/time.txt; echo "gls: synthesis failed, see $(@D)/yosys.log"; exit 1; }
-	@echo "gls: synthesis done [$$(tail -1 $(@D)/time.txt)], $$(awk '/ cells$$/ {sub(/^\[[0-9.]*\] */, ""); n = $$1} END {print n}' \
-	  $(@D)/stat.txt) cells"
-
-gls: $(GLS_NETLIST) $(call runtime_stamp,$(OPT))
-	+@dv/gls/run.sh $(GLS_DIR) $(GLS_NETLIST) $(GLS_BUILD) "$(GLS_TESTS)" \
+gls: $(call runtime_stamp,$(OPT))
+	+@dv/gls/run.sh $(BUILD)/gls "$(GLS_UNITS)" "$(GLS_TESTS)" \
 	  "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(OPT) $(call runtime_flags,$(OPT))" "$(RUN_FLAGS)"
 
 # ----------------------------------------------------------------------------
