@@ -15,15 +15,25 @@ export PLATFORM           = asap7
 export DESIGN_NAME        = $(PNR_TOP)
 export DESIGN_NICKNAME    = $(PNR_TOP)
 
-export VERILOG_FILES      = $(addprefix $(PNR_ROOT)/,$(shell cat $(PNR_ROOT)/rtl/dpf.f))
+# A unit laid out at reduced sizes takes the configuration of a package that
+# pnr.sh writes into its folder, build 1's with the fields of PNR_CFG lowered
+PNR_CFG     = $(PNR_CFG_$(PNR_TOP))
+PNR_CFG_PKG = $(WORK_HOME)/dpf_unit_cfg_pkg.sv
+PNR_RTL     = $(addprefix $(PNR_ROOT)/,$(shell cat $(PNR_ROOT)/rtl/dpf.f))
+
+export VERILOG_FILES      = $(firstword $(PNR_RTL)) $(if $(PNR_CFG),$(PNR_CFG_PKG)) $(wordlist 2,$(words $(PNR_RTL)),$(PNR_RTL))
 export VERILOG_DEFINES    = -D DPF_ASAP7_RAM
-export VERILOG_TOP_PARAMS = Cfg dpf_pkg::SmallCfg $(PNR_PARAMS_$(PNR_TOP))
+export VERILOG_TOP_PARAMS = Cfg $(if $(PNR_CFG),dpf_unit_cfg_pkg::UnitCfg,dpf_pkg::SmallCfg) $(PNR_PARAMS_$(PNR_TOP))
 export SDC_FILE           = $(PNR_ROOT)/syn/dpf.sdc
 
 # Other parameters of a sub-unit, as its parent sets them in build 1. The
 # four stream cores differ only in their stream base, and the first is laid
 # out.
 PNR_PARAMS_dpf_str_core = Core 0
+
+# Configuration fields lowered for a unit that does not fit the memory and
+# time limits at build 1, as field and value pairs (for example
+# PNR_CFG_dpf_idx_updq = UpdQueueDepth 8). No unit is lowered today.
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -55,7 +65,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 
-export CORE_UTILIZATION  ?= 40
+# Utilization in percent. A unit whose ports need more pin positions than
+# the die edge at the default gives is placed on a larger die.
+PNR_UTILIZATION_dpf_pfq_issue = 25
+
+export CORE_UTILIZATION  ?= $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
 export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2

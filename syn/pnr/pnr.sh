@@ -12,15 +12,18 @@ root=$(pwd)
 (( ${#units[@]} )) || { echo "pnr: no unit named"; exit 1; }
 [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] \
   || { echo "pnr: FLOW_HOME does not hold OpenROAD-flow-scripts"; exit 1; }
-for tool in yosys openroad timeout; do
+for tool in yosys openroad timeout /usr/bin/time; do
   command -v "$tool" > /dev/null || { echo "pnr: $tool not found"; exit 1; }
 done
 
 # Three cores and one flow at a time, because the machine is shared. A unit
 # that runs past the wall-time limit is stopped and reported at the stage it
-# reached, which fails the target.
+# reached, which fails the target. Every process of a unit's run has its
+# address space held to PNR_MEM_GB, which is never below its resident size,
+# so a step that would need more fails there and fails the unit.
 cores=${PNR_CORES:-3}
 limit=${PNR_LIMIT:-14400}
+mem_gb=${PNR_MEM_GB:-10}
 export TMPDIR=/tmp
 
 flow() {
@@ -60,6 +63,29 @@ steps_of() {
     END {if (files && timed == files) printf "%d %d\n", wall, peak / 1024}'
 }
 
+# usage: limited PEAK_FILE COMMAND..., the largest resident size in kB to PEAK_FILE
+limited() {
+  local peak=$1
+  shift
+  (
+    ulimit -v $((mem_gb * 1024 * 1024))
+    exec /usr/bin/time -f '%M' -o "$peak" "$@"
+  )
+}
+
+# Largest resident size in MB of a run, or ? when it was not recorded
+peak_of() {
+  local kb
+  kb=$(tail -n 1 "$1" 2> /dev/null)
+  [[ $kb =~ ^[0-9]+$ ]] && echo $((kb / 1024)) || echo "?"
+}
+
+# A step that failed for want of memory
+out_of_memory() {
+  grep -qiE 'bad_alloc|cannot allocate memory|out of memory|memory exhausted' "$dir/flow.log" "$logs"/*.log \
+    2> /dev/null
+}
+
 number='^-?[0-9]+(\.[0-9]+)?$'
 failed=()
 rows=()
@@ -88,29 +114,45 @@ for unit in "${units[@]}"; do
     continue
   fi
 
+  # Lowered configuration fields, written as the package the config reads
+  cfg=$(flow "$unit" print-PNR_CFG 2> /dev/null | sed -n 's/^PNR_CFG: //p')
+  if [ -n "$cfg" ] && ! "$root/syn/unit_cfg.sh" $cfg > "$dir/dpf_unit_cfg_pkg.sv"; then
+    echo "pnr: the configuration fields of $unit are unreadable"
+    failed+=("$unit")
+    rows+=("$(printf '%-18s configuration fields unreadable' "$unit")")
+    continue
+  fi
+
   # ----------------------------------------------------------------------------
   # Flow to the final report, then the figures of both corners
   # ----------------------------------------------------------------------------
 
   rc=0
-  timeout "$limit" bash -c "$(declare -f flow); out=$out root=$root cores=$cores; flow $unit" \
+  limited "$dir/flow.peak" timeout "$limit" bash -c "$(declare -f flow); out=$out root=$root cores=$cores; flow $unit" \
     > "$dir/flow.log" 2>&1 || rc=$?
   stage=$(stage_of "$unit")
+  peak=$(peak_of "$dir/flow.peak")
+  echo "pnr: $unit peak memory $peak MB of $((mem_gb * 1024)) MB"
   if (( rc == 124 )); then
     echo "pnr: $unit stopped at the limit of $limit s in ${stage:-1_synth}"
     failed+=("$unit")
-    rows+=("$(printf '%-18s stopped at %s s in %s' "$unit" "$limit" "${stage:-1_synth}")")
+    rows+=("$(printf '%-18s stopped at %s s in %s, %s MB peak' "$unit" "$limit" "${stage:-1_synth}" "$peak")")
+    continue
+  elif (( rc )) && out_of_memory; then
+    echo "pnr: $unit stopped at the memory limit of $mem_gb GB in ${stage:-1_synth}, see $dir/flow.log"
+    failed+=("$unit")
+    rows+=("$(printf '%-18s stopped at %s GB in %s, %s MB peak' "$unit" "$mem_gb" "${stage:-1_synth}" "$peak")")
     continue
   elif (( rc )); then
     echo "pnr: $unit failed in ${stage:-1_synth}, see $dir/flow.log"
     failed+=("$unit")
-    rows+=("$(printf '%-18s failed in %s' "$unit" "${stage:-1_synth}")")
+    rows+=("$(printf '%-18s failed in %s, %s MB peak' "$unit" "${stage:-1_synth}" "$peak")")
     continue
   fi
 
   rm -f "$reports/dpf_summary.txt"
-  flow "$unit" run RUN_SCRIPT="$root/syn/pnr/check.tcl" RUN_LOG_NAME_STEM=7_dpf_check \
-    > "$dir/check.log" 2>&1
+  limited "$dir/check.peak" bash -c "$(declare -f flow); out=$out root=$root cores=$cores; \
+    flow $unit run RUN_SCRIPT=$root/syn/pnr/check.tcl RUN_LOG_NAME_STEM=7_dpf_check" > "$dir/check.log" 2>&1
   summary=$reports/dpf_summary.txt
   if [ ! -s "$summary" ] || grep -q '^\[ERROR\|^Error' "$logs/7_dpf_check.log"; then
     echo "pnr: the check of $unit failed, see $logs/7_dpf_check.log"
