@@ -121,7 +121,8 @@ params_of() {
 
 # Ports of a netlist module as direction, name and width, in order
 ports_of() {
-  awk '/^module / {header = 1; next}
+  awk '/^module / {module = 1}
+       module && !header {header = /\);$/; next}
        header && !/^ *(input|output|wire|reg) / && !/^ *$/ {exit}
        /^ *(input|output) / {
          sub(/;$/, ""); w = 1
@@ -158,6 +159,9 @@ synthesize() {
     for macro in $(grep -o '^ *fake[a-z0-9_]*x[0-9]* ' "$dir/$name/netlist.v" | sort -u); do
       grep -q "^module $macro " "${macro_models[@]}" || { echo "gls: no simulation model of $macro"; return 1; }
     done
+    ports_of "$dir/$name/netlist.v" > "$dir/$name/ports.txt"
+    grep -q '^input clk_i 1$' "$dir/$name/ports.txt" && grep -q '^input rst_ni 1$' "$dir/$name/ports.txt" \
+      && grep -q '^output ' "$dir/$name/ports.txt" || { echo "gls: ports of $name unparsed"; return 1; }
     netlists+=("$dir/$name/netlist.v")
     names+=("$name")
   done
@@ -173,11 +177,11 @@ write_shim() {
     echo "  if (Cfg != dpf_pkg::SmallCfg) begin : g_build"
     echo "    \$fatal(1, \"$unit: the netlist holds build 1 only\");"
     echo "  end"
-    ports_of "${netlists[0]}" | while read -r direction name width; do
+    while read -r direction name width; do
       echo "  if (\$bits($name) != $width) begin : g_width_$name"
       echo "    \$fatal(1, \"$unit: $name is \", \$bits($name), \" bits wide in RTL, $width in the netlist\");"
       echo "  end"
-    done
+    done < "${netlists[0]%/*}/ports.txt"
     for ((i = 0; i < ${#names[@]}; i++)); do
       if [ -n "$variant" ]; then
         (( i )) && printf '  end else ' || printf '  '
@@ -238,7 +242,7 @@ write_bench_ports() {
     params+=", .${fixed[i]}(${fixed[i + 1]})"
   done
   [ -n "$variant" ] && params+=", .$variant($value)"
-  ports_of "$netlist" > "$file.ports"
+  cp "${netlist%/*}/ports.txt" "$file.ports"
   {
     awk '$1 == "output" {w += $3} END {print "  localparam int OutputWidth = " w ";"}' "$file.ports"
     echo "  logic [OutputWidth-1:0] outputs;"
@@ -267,8 +271,6 @@ write_bench_ports() {
     awk '{printf "%s    .%s(%s)", (NR > 1 ? ",\n" : ""), $2, ($2 == "clk_i" ? "clk" : $2)} END {print ""}' "$file.ports"
     echo "  );"
   } > "$file"
-  grep -q '^input clk_i 1$' "$file.ports" && grep -q '^input rst_ni 1$' "$file.ports" \
-    && grep -q '^output ' "$file.ports" || { echo "gls: ports of $name unparsed"; return 1; }
 }
 
 # Reset from unknown state, netlist in Icarus against the RTL in Verilator
