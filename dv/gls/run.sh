@@ -354,8 +354,11 @@ for unit in $units; do
   for ((i = 0; i < ${#fields[@]}; i += 2)); do
     sizes+="${sizes:+ }${fields[i]}=${fields[i + 1]}"
   done
-  rows+=("$(printf '%-10s %9s %8s %10s %10s %6s  %s' "$unit" "$unit_cells" "$peak_mb" "$smoke_result" \
-    "$reset_result" "$(((SECONDS - begin) / 60))" "${sizes:-build 1}")")
+  # Output bits set by reset, summed over the variants
+  set_bits=$(cat "$dir"/reset/*/compare.log 2> /dev/null | awk '/^reset check: [0-9]+ of [0-9]+ output bits/ \
+    {n++; a += $3; b += $5} END {if (n) print a "/" b; else print "-"}')
+  rows+=("$(printf '%-10s %9s %8s %10s %10s %11s %6s  %s' "$unit" "$unit_cells" "$peak_mb" "$smoke_result" \
+    "$reset_result" "$set_bits" "$(((SECONDS - begin) / 60))" "${sizes:-build 1}")")
   if [ -n "$stage" ]; then
     echo "FAIL gls/$unit in $stage"
     failed+=("$unit")
@@ -370,9 +373,10 @@ done
 
 {
   echo "Build 1 units at gate level, each mapped alone with the rest in RTL. Memory is the largest"
-  echo "peak resident size of any step in MB, under a limit of $mem_gb GB. Time is in minutes."
+  echo "peak resident size of any step in MB, under a limit of $mem_gb GB. Set bits are the output"
+  echo "bits that reset sets in the RTL, of all output bits. Time is in minutes."
   echo
-  printf '%-10s %9s %8s %10s %10s %6s  %s\n' Unit Cells Memory Top-level Reset Time Sizes
+  printf '%-10s %9s %8s %10s %10s %11s %6s  %s\n' Unit Cells Memory Top-level Reset "Set bits" Time Sizes
   printf '%s\n' "${rows[@]}"
 } > "$out/report.txt"
 cat "$out/report.txt"
