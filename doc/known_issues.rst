@@ -113,23 +113,7 @@ line gives the test or target, what it shows and the reason.
        the miss is listed here.
 
    * - make gls
-     - The synthesized netlist of build 1 (1,431,036 ASAP7 cells with
-       178,502 flops and 562 RAM macros, mapped in 28 minutes) was not
-       simulated, so neither the top-level test on the netlist nor the reset
-       check from unknown state has run on it. Verilator was stopped by the
-       system at 15 GB while it elaborated the netlist, both in one piece and
-       with the largest 36 sub-units (index arrays and update queues, stream
-       contexts, buffers, history reader and write queue, filter and
-       in-flight table) marked as hierarchical blocks, because it elaborates
-       the whole design before it splits it. Icarus stopped at the 12 GB that
-       ``make gls`` allows it (``GLS_ICARUS_MB``). On the layout netlist of
-       ``dpf_csr`` Icarus takes 293 MB for 17,915 cells, about 16 kB per
-       cell, which puts build 1 near 23 GB, the size of the machine. Only a
-       small stand-in netlist has shown that each stage runs and can fail.
-       The reset check holds every input idle and checks only that the 32
-       control outputs are known for 1,000 cycles after reset, not their
-       values, and the register-file models treat an unknown enable as low.
-       This is the second attempt, so the miss is listed here.
+     - GLS_ISSUE
 
 2 Sign-off not complete
 =======================
@@ -177,9 +161,9 @@ The following parts of the sign-off are incomplete, or carry a caveat.
        the machine. ``dpf_ifl`` was stopped in detailed routing, with 10 hold
        endpoints at -7.9 ps at BC left by the repair after global routing, and
        ``dpf_pbuf`` (57,034 cells) in global routing, both by hand when the
-       time for layout ran out. ``dpf_pfq_issue`` stops in pin placement,
-       because its ports need more pin positions than the edge of a die at the
-       configured utilization offers. The other sub-units of ``dpf_pfq``,
+       time for layout ran out. ``dpf_pfq_issue`` is now placed at 25%
+       utilization, where its 1,802 pins fit 2,168 positions, but it has been
+       taken only through pin placement. The other sub-units of ``dpf_pfq``,
        ``dpf_str``, ``dpf_hwc`` and ``dpf_idx`` have not been run, and
        ``dpf_pfq_filter``, ``dpf_hwc_rd`` and ``dpf_hwc_wq`` are past 40,000
        cells with no smaller piece that the flow can take without a wrapper. So

@@ -86,6 +86,8 @@ limited() {
 cause_of() {
   if grep -qiE 'bad_alloc|cannot allocate|out of memory|memory exhausted' "$1.log"; then
     echo "stopped at the limit of $mem_gb GB"
+  elif grep -q 'non-zero status 124' "$1.peak" 2> /dev/null; then
+    echo "stopped at the time limit"
   elif grep -q 'Command terminated by signal' "$1.peak" 2> /dev/null; then
     echo "$(grep -o 'signal [0-9]*' "$1.peak")"
   else
@@ -223,6 +225,12 @@ smoke() {
        "${cell_models[@]}" "${macro_models[@]}" --top-module tb_top -GBuild="$build" +define+DPF_GATE_LEVEL; then
     grep -E '%Error|Error' "$dir/top/build.log" | head -20
     echo "gls: $unit top-level build failed ($(cause_of "$dir/top/build"))"
+    return 1
+  fi
+
+  # Verilator reports an elaboration $fatal as a warning, which -Wno-fatal lets pass
+  if grep -A1 'USERFATAL' "$dir/top/build.log"; then
+    echo "gls: the stand-in of $unit does not match its netlist"
     return 1
   fi
   if ! TEST_TIMEOUT=$sim_limit limited "$dir/top/run" "$here/../run_list.sh" "$dir/top/tests.txt" \
