@@ -179,6 +179,11 @@ write_shim() {
     echo "  if (Cfg != dpf_pkg::SmallCfg) begin : g_build"
     echo "    \$fatal(1, \"$unit: the netlist holds build 1 only\");"
     echo "  end"
+    for ((i = 0; i < ${#fixed[@]}; i += 2)); do
+      echo "  if (${fixed[i]} != ${fixed[i + 1]}) begin : g_${fixed[i]}"
+      echo "    \$fatal(1, \"$unit: the netlist holds ${fixed[i]} = ${fixed[i + 1]} only\");"
+      echo "  end"
+    done
     while read -r direction name width; do
       echo "  if (\$bits($name) != $width) begin : g_width_$name"
       echo "    \$fatal(1, \"$unit: $name is \", \$bits($name), \" bits wide in RTL, $width in the netlist\");"
