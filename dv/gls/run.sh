@@ -340,6 +340,22 @@ reset_check() {
 }
 
 # ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+
+# Written again after each unit, so that a stopped run leaves the units done
+write_report() {
+  {
+    echo "Build 1 units at gate level, each mapped alone with the rest in RTL. Memory is the largest"
+    echo "peak resident size of any step in MB, under a limit of $mem_gb GB. Set bits are the output"
+    echo "bits that reset sets in the RTL, of all output bits. Time is in minutes."
+    echo
+    printf '%-10s %9s %8s %10s %10s %11s %6s  %s\n' Unit Cells Memory Top-level Reset "Set bits" Time Sizes
+    printf '%s\n' "${rows[@]}"
+  } > "$out/report.txt"
+}
+
+# ----------------------------------------------------------------------------
 # Units
 # ----------------------------------------------------------------------------
 
@@ -367,6 +383,7 @@ for unit in $units; do
   for ((i = 0; i < ${#fields[@]}; i += 2)); do
     sizes+="${sizes:+ }${fields[i]}=${fields[i + 1]}"
   done
+
   # Output bits set by reset, summed over the variants
   set_bits=$(cat "$dir"/reset/*/compare.log 2> /dev/null | awk '/^reset check: [0-9]+ of [0-9]+ output bits/ \
     {n++; a += $3; b += $5} END {if (n) print a "/" b; else print "-"}')
@@ -378,20 +395,9 @@ for unit in $units; do
   else
     echo "PASS gls/$unit [$unit_cells cells, $peak_mb MB peak, $(((SECONDS - begin) / 60)) min]"
   fi
+  write_report
 done
 
-# ----------------------------------------------------------------------------
-# Report
-# ----------------------------------------------------------------------------
-
-{
-  echo "Build 1 units at gate level, each mapped alone with the rest in RTL. Memory is the largest"
-  echo "peak resident size of any step in MB, under a limit of $mem_gb GB. Set bits are the output"
-  echo "bits that reset sets in the RTL, of all output bits. Time is in minutes."
-  echo
-  printf '%-10s %9s %8s %10s %10s %11s %6s  %s\n' Unit Cells Memory Top-level Reset "Set bits" Time Sizes
-  printf '%s\n' "${rows[@]}"
-} > "$out/report.txt"
 cat "$out/report.txt"
 
 (( ${#failed[@]} == 0 )) || fail "${failed[*]} failed"
