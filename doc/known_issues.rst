@@ -115,15 +115,16 @@ line gives the test or target, what it shows and the reason.
    * - make gls
      - ``make gls`` runs build 1 one unit at a time. On this revision
        ``dpf_thr``, ``dpf_rec``, ``dpf_csr``, ``dpf_mif`` and ``dpf_ifl``
-       passed the smoke test and the reset check, ``dpf_idx`` passed the
-       reset check and its top-level build did not finish, and ``dpf_hwc``, ``dpf_str``, ``dpf_pfq`` and
-       ``dpf_pbuf`` were not run for lack of time, so the target with its
-       default list has not passed. The reset check holds every input idle
-       and compares only the output bits that the RTL sets from all four
-       initial states, so a control bit that the RTL itself leaves to its
-       initial state is not checked, and the register-file models treat an
-       unknown enable as low. The memory limit holds the address space of each
-       process of a step, not their sum.
+       passed the smoke test and the reset check, ``dpf_idx`` and
+       ``dpf_pfq`` passed the reset check but their top-level builds were
+       stopped unfinished (``dpf_idx`` after more than an hour in Verilator),
+       and ``dpf_hwc``, ``dpf_str`` and ``dpf_pbuf`` were not run for lack of
+       time, so the target with its default list has not passed. The reset
+       check holds every input idle and compares only the output bits that
+       the RTL sets from all four initial states, so a control bit that the
+       RTL itself leaves to its initial state is not checked, and the
+       register-file models treat an unknown enable as low. The memory limit
+       holds the address space of each process of a step, not their sum.
 
 2 Sign-off not complete
 =======================
