@@ -114,12 +114,12 @@ line gives the test or target, what it shows and the reason.
 
    * - make gls
      - ``make gls`` runs build 1 one unit at a time. On this revision
-       ``dpf_thr``, ``dpf_rec``, ``dpf_csr``, ``dpf_mif`` and ``dpf_ifl``
-       passed the smoke test and the reset check, ``dpf_idx`` and
-       ``dpf_pfq`` passed the reset check but their top-level builds were
-       stopped unfinished (``dpf_idx`` after more than an hour in Verilator),
-       and ``dpf_hwc``, ``dpf_str`` and ``dpf_pbuf`` were not run for lack of
-       time, so the target with its default list has not passed. The reset
+       ``dpf_thr``, ``dpf_rec``, ``dpf_csr``, ``dpf_mif``, ``dpf_ifl`` and
+       ``dpf_pfq`` passed the smoke test and the reset check, ``dpf_idx``
+       passed the reset check but its top-level build was stopped unfinished
+       after more than an hour in Verilator, and ``dpf_hwc``, ``dpf_str`` and
+       ``dpf_pbuf`` were not run for lack of time, so the target with its
+       default list has not passed. The reset
        check holds every input idle and compares only the output bits that
        the RTL sets from all four initial states, so a control bit that the
        RTL itself leaves to its initial state is not checked, and the
