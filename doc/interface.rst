@@ -731,8 +731,9 @@ A stream is killed when its mismatch count reaches ``kill_threshold`` (0
 disables the rule) while it is not catching up, when a history line it waits
 for is answered as stale or failed or carries the wrong tag (section 5.2.1),
 when it reaches an empty slot in a complete line, by the duplicate rule
-above, and by maintenance. A catching-up stream is killed instead when any
-of the following holds:
+above, and by maintenance. A stream that reaches a region-end mark is not
+killed but ends once its queue is empty (section 5.2.1). A catching-up stream
+is killed instead when any of the following holds:
 
 - every line it asked for has been compared without a match (section 5.2.1),
   none is outstanding, it can ask for no further line (its queue has no room,
@@ -819,6 +820,17 @@ or a late advance.
      - Its addresses from the line's first slot are queued. An empty slot
        ends the history: later lines are dropped, no further line is read,
        and the stream is killed once its queue is empty.
+   * - Line holding a region-end mark from the first slot on
+     - The addresses before the first mark (or empty slot) are queued, and
+       the mark is neither queued nor compared. In a complete line, or in a
+       partial line that is the oldest line the stream waits for, the mark
+       ends the history as an empty slot does, except that the stream is
+       not killed. It keeps offering and matching its queued addresses, and
+       ends once its queue is empty. An ended stream is not counted in
+       KILLED, its context is free for allocation, and its kept addresses
+       are no longer matched. A candidate it has offered stays in the
+       arbiter. A mark in a later partial line is handled as a partial
+       line.
    * - Partial line (fewer than 12 slots filled)
      - Queued as a complete line when it is the oldest line the stream waits
        for, otherwise dropped. Later lines are dropped, and the stream reads
@@ -1151,6 +1163,15 @@ meet on one address or resource.
    * - Region-end mark and a flush
      - A flush does not touch the history, so the mark is written or dropped
        as without it.
+   * - Region-end mark in a history line a stream waits for
+     - The stream issues nothing past the mark. Later lines are dropped or
+       never asked for, and the stream ends without a kill once its queue is
+       empty (section 5.2.1).
+   * - Region-end mark at a new stream's first slot (successor count below 2)
+     - The stream queues nothing from the history. It issues its stored
+       successors and ends without a kill once its queue is empty
+       (section 5.2.1). With a successor count of 0 it requests no first
+       successor and ends when its first line is answered.
    * - AXI read and write to one 64-byte granule
      - The later one waits for the write's B response.
    * - Maintenance command while another runs

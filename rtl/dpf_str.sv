@@ -316,6 +316,7 @@ module dpf_str
   logic       [     SlotWidth:0] rsp_limit;
   logic       [     SlotWidth:0] rsp_stop;
   logic                          rsp_end;
+  logic                          rsp_mark;
   slot_t                         rsp_next_slot;
   logic       [   PushWidth-1:0] rsp_push_count;
   logic       [   QIdxWidth-1:0] rsp_base;
@@ -378,17 +379,22 @@ module dpf_str
   assign rsp_limit     = rsp_complete ? 5'(SlotsPerLine) :
                          (rsp_q.status == HistOk) ? {1'b0, rsp_q.filled} : '0;
 
-  // Stop at the fill limit or the first empty slot from the start slot
+  // Stop at the fill limit or the first empty slot or mark from the start slot
   always_comb begin
     rsp_stop = rsp_limit;
+    rsp_mark = 1'b0;
     for (int k = SlotsPerLine - 1; k >= 0; k--) begin
-      if ((k >= 32'(rsp_start)) && (k < 32'(rsp_limit)) && (rsp_q.line.slot[k] == EmptySlot)) begin
+      if ((k >= 32'(rsp_start)) && (k < 32'(rsp_limit)) &&
+          ((rsp_q.line.slot[k] == EmptySlot) || (rsp_q.line.slot[k] == MarkSlot))) begin
         rsp_stop = 5'(k);
+        rsp_mark = (rsp_q.line.slot[k] == MarkSlot);
       end
     end
   end
 
-  assign rsp_end = rsp_complete && (rsp_stop < 5'(SlotsPerLine));
+  // A mark in a partial line ends the walk only in the oldest line waited
+  // for, because a later partial line is dropped and read again
+  assign rsp_end = (rsp_complete && (rsp_stop < 5'(SlotsPerLine))) || (rsp_mark && (rsp_dist == '0));
   assign rsp_push_count = (rsp_stop > {1'b0, rsp_start}) ? PushWidth'(rsp_stop - {1'b0, rsp_start}) : '0;
   assign rsp_next_slot = (rsp_stop > {1'b0, rsp_start}) ? SlotWidth'(rsp_stop) : rsp_start;
 
@@ -596,6 +602,7 @@ module dpf_str
       .rsp_unwritten_i (rsp_unwritten),
       .rsp_complete_i  (rsp_complete),
       .rsp_end_i       (rsp_end),
+      .rsp_mark_i      (rsp_mark),
       .rsp_dist_i      (rsp_dist),
       .rsp_next_slot_i (rsp_next_slot),
       .rsp_push_count_i(rsp_push_count),

@@ -62,6 +62,7 @@ module dpf_str_ctx
   input logic                        rsp_unwritten_i,
   input logic                        rsp_complete_i,
   input logic                        rsp_end_i,
+  input logic                        rsp_mark_i,
   input logic       [  OutWidth-1:0] rsp_dist_i,
   input slot_t                       rsp_next_slot_i,
   input logic       [ PushWidth-1:0] rsp_push_count_i,
@@ -147,6 +148,7 @@ module dpf_str_ctx
   logic                             rd_pending_q;
   logic                             rd_wait_q;
   logic                             end_q;
+  logic                             mark_q;
   logic       [KillThreshWidth-1:0] mismatch_q;
   logic       [     IssueWidth-1:0] ahead_q;
   logic       [     IssueWidth-1:0] depth_q;
@@ -177,6 +179,7 @@ module dpf_str_ctx
   logic       [       OutWidth-1:0] lines_out_q;
   logic       [      LineSlots-1:0] filled_q;
   logic       [      LineSlots-1:0] line_end_q;
+  logic       [      LineSlots-1:0] line_mark_q;
   logic       [      PushWidth-1:0] line_len_q       [LineSlots];
   logic       [      LineSlots-1:0] busy_q;
   logic       [      LineSlots-1:0] line_catch_q;
@@ -194,6 +197,8 @@ module dpf_str_ctx
   logic                             mismatch_full;
   logic                             can_ask;
   logic                             end_kill;
+  logic                             killed;
+  logic                             finish;
   logic                             kill;
   logic       [  KillThreshWidth:0] mismatch_inc;
   logic                             push;
@@ -229,7 +234,7 @@ module dpf_str_ctx
   assign mismatch_inc = {1'b0, mismatch_q} + 1'b1;
   assign mismatch_kill = mismatch_i && !confirmed && !catching_q && (kill_threshold_i != '0) &&
                          (mismatch_inc >= {1'b0, kill_threshold_i});
-  assign end_kill = end_q && (qcount_q == '0);
+  assign end_kill = end_q && !mark_q && (qcount_q == '0);
   assign mismatch_full = (kill_threshold_i != '0) && (mismatch_q >= kill_threshold_i);
 
   // Catching up: every line compared with the mismatch count at the
@@ -238,8 +243,13 @@ module dpf_str_ctx
                                      (32'(lookups_q) > HoldLimit) ||
                                      (first_out_q && (32'(first_age_q) >= FirstBound)));
 
-  assign kill = active_q && !alloc_i && (kill_i || mismatch_kill || end_kill || dup_kill_i ||
-                                         catch_kill || (rsp_here_i && rsp_match_i && rsp_bad_i));
+  assign killed = active_q && !alloc_i && (kill_i || mismatch_kill || end_kill || dup_kill_i ||
+                                           catch_kill || (rsp_here_i && rsp_match_i && rsp_bad_i));
+
+  // A stream that reached a mark ends without a kill once its queue is
+  // empty. Its last candidate is not withdrawn, so only a kill goes out.
+  assign finish = active_q && !alloc_i && end_q && mark_q && (qcount_q == '0);
+  assign kill = killed || finish;
 
   // ==========================================================================
   // History answers
@@ -255,6 +265,7 @@ module dpf_str_ctx
   logic                       apply;
   logic       [PushWidth-1:0] apply_len;
   logic                       apply_end;
+  logic                       apply_mark;
   logic                       apply_partial;
   logic                       cancel;
   logic                       take;
@@ -298,6 +309,7 @@ module dpf_str_ctx
   assign apply = (stored_ready || (rsp_keep && rsp_oldest)) && !kill && !alloc_i;
   assign apply_len = stored_ready ? line_len_q[line_head_q] : rsp_push_count_i;
   assign apply_end = stored_ready ? line_end_q[line_head_q] : rsp_end_i;
+  assign apply_mark = stored_ready ? line_mark_q[line_head_q] : rsp_mark_i;
   assign apply_partial = !stored_ready && rsp_partial;
 
   // Catch-up match in an arriving line, applied when the line joins. Lines
@@ -327,6 +339,7 @@ module dpf_str_ctx
       rd_pending_q <= 1'b0;
       rd_wait_q    <= 1'b0;
       end_q        <= 1'b0;
+      mark_q       <= 1'b0;
       mismatch_q   <= '0;
     end else if (alloc_i) begin
       active_q <= 1'b1;
@@ -340,12 +353,14 @@ module dpf_str_ctx
       rd_pending_q <= 1'b1;
       rd_wait_q <= 1'b0;
       end_q <= 1'b0;
+      mark_q <= 1'b0;
       mismatch_q <= '0;
     end else if (kill) begin
       active_q     <= 1'b0;
       rd_pending_q <= 1'b0;
       rd_wait_q    <= 1'b0;
       end_q        <= 1'b0;
+      mark_q       <= 1'b0;
       mismatch_q   <= '0;
     end else begin
       // Mismatch count
@@ -365,7 +380,8 @@ module dpf_str_ctx
           slot_q <= '0;
         end
         if (apply_end) begin
-          end_q <= 1'b1;
+          end_q  <= 1'b1;
+          mark_q <= apply_mark;
         end
       end
 
@@ -390,6 +406,7 @@ module dpf_str_ctx
       lines_out_q  <= '0;
       filled_q     <= '0;
       line_end_q   <= '0;
+      line_mark_q  <= '0;
       line_len_q   <= '{default: '0};
       line_catch_q <= '0;
       line_skip_q  <= '{default: '0};
@@ -426,6 +443,7 @@ module dpf_str_ctx
         if (rsp_keep && !rsp_oldest) begin
           filled_q[rsp_slot_i]     <= 1'b1;
           line_end_q[rsp_slot_i]   <= rsp_end_i;
+          line_mark_q[rsp_slot_i]  <= rsp_mark_i;
           line_len_q[rsp_slot_i]   <= rsp_push_count_i;
           line_catch_q[rsp_slot_i] <= catch_here;
           line_skip_q[rsp_slot_i]  <= rsp_catch_skip_i;
@@ -687,7 +705,7 @@ module dpf_str_ctx
   assign held_o           = held_q;
   assign ahead_o          = ahead_q;
   assign depth_o          = depth_q;
-  assign kill_o           = kill;
+  assign kill_o           = killed;
   assign line_head_o      = line_head_q;
   assign lines_out_o      = lines_out_q;
   assign line_filled_o    = filled_q;

@@ -845,6 +845,9 @@ module tb_str;
       "tagbad":                 test_hist_kill(1);
       "histerr":                test_hist_kill(2);
       "emptyslot":              test_empty_slot();
+      "mark_mid":               test_mark_mid();
+      "mark_start":             test_mark_start();
+      "mark_last":              test_mark_last();
       "gen":                    test_gen();
       "maint":                  test_maint();
       "r6chain":                test_r6_chain();
@@ -885,8 +888,9 @@ module tb_str;
       $display("checked %0d cycles, %0d heads, %0d history reads, late pops %0d, pushes %0d", cyc,
                head_count, hist_req_count, model.n_late_pops, model.n_pushes);
       $display("events of detached lines absorbed at zero: %0d", model.n_absorbed);
-      $display("kills: mismatch %0d, history %0d, end %0d, maintenance %0d",
-               model.n_kills_mismatch, model.n_kills_hist, model.n_kills_end, model.n_kills_maint);
+      $display("kills: mismatch %0d, history %0d, end %0d, maintenance %0d, ends at a mark %0d",
+               model.n_kills_mismatch, model.n_kills_hist, model.n_kills_end, model.n_kills_maint,
+               model.n_mark_ends);
       passed = 1'b1;
       $finish(0);
     end else begin

@@ -81,6 +81,7 @@ module tb_str_model
   bit         m_pend       [NumStreams];
   bit         m_wait       [NumStreams];
   bit         m_end        [NumStreams];
+  bit         m_mark       [NumStreams];
   bit         m_first      [NumStreams];
   bit         m_detached   [NumStreams];
   int         m_held       [NumStreams];
@@ -110,6 +111,7 @@ module tb_str_model
   int         m_ln_out     [NumStreams];
   bit         m_ln_filled  [NumStreams] [LineSlots];
   bit         m_ln_end     [NumStreams] [LineSlots];
+  bit         m_ln_mark    [NumStreams] [LineSlots];
   line_addr_t m_ln_data    [NumStreams] [LineSlots] [$];
   bit         m_busy       [NumStreams] [LineSlots];
   int         m_want_age   [NumStreams];
@@ -164,6 +166,7 @@ module tb_str_model
   int                       n_kills_mismatch;
   int                       n_kills_hist;
   int                       n_kills_end;
+  int                       n_mark_ends;
   int                       n_kills_maint;
   int                       n_late_pops;
   int                       n_pushes;
@@ -254,6 +257,7 @@ module tb_str_model
       for (int k = 0; k < LineSlots; k++) begin
         m_ln_filled[s][k] = 0;
         m_ln_end[s][k]    = 0;
+        m_ln_mark[s][k]   = 0;
         m_busy[s][k]      = 0;
         m_ln_data[s][k].delete();
       end
@@ -282,6 +286,7 @@ module tb_str_model
       m_pend[s]   = 0;
       m_wait[s]   = 0;
       m_end[s]    = 0;
+      m_mark[s]   = 0;
     end
     m_lk_snap.delete();
     for (int c = 0; c < NumCores; c++) begin
@@ -324,6 +329,7 @@ module tb_str_model
     n_kills_mismatch = 0;
     n_kills_hist     = 0;
     n_kills_end      = 0;
+    n_mark_ends      = 0;
     n_kills_maint    = 0;
     n_late_pops      = 0;
     n_pushes         = 0;
@@ -355,6 +361,7 @@ module tb_str_model
     // Decisions on start state
     bit                       alloc_now       [NumStreams];
     bit                       kill_now        [NumStreams];
+    bit                       counted_now     [NumStreams];
     int                       late_pop        [NumStreams];
     int                       rel             [NumStreams];
     bit                       credit          [NumStreams];
@@ -382,6 +389,7 @@ module tb_str_model
     qentry_t                  push_list       [         $];
     int                       push_stream;
     bit                       push_end;
+    bit                       push_mark;
     bit                       push_complete;
     bit                       take_now        [NumStreams];
     int                       snap_head       [NumStreams];
@@ -548,6 +556,7 @@ module tb_str_model
     for (int s = 0; s < NumStreams; s++) begin
       alloc_now[s] = 0;
       kill_now[s]  = 0;
+      counted_now[s] = 0;
       late_pop[s]  = 0;
       rel[s]       = 0;
       credit[s]    = 0;
@@ -825,6 +834,7 @@ module tb_str_model
           m_pend[s]        = 1;
           m_wait[s]        = 0;
           m_end[s]         = 0;
+          m_mark[s]        = 0;
           m_first[s]       = 1;
           m_ln_out[s]      = 0;
           m_want_age[s]    = 0;
@@ -850,6 +860,7 @@ module tb_str_model
     r_unwritten     = 0;
     r_dist          = 0;
     push_end        = 0;
+    push_mark       = 0;
     push_complete   = 0;
     push_next_slot  = 0;
     catch_here      = 0;
@@ -883,10 +894,11 @@ module tb_str_model
           push_complete = (rsp_pipe.filled >= SlotsPerLine);
           lim           = push_complete ? SlotsPerLine : int'(rsp_pipe.filled);
           k             = start;
-          while (k < lim && rsp_pipe.line.slot[k] != EmptySlot) begin
+          while (k < lim && rsp_pipe.line.slot[k] != EmptySlot && rsp_pipe.line.slot[k] != MarkSlot) begin
             push_list.push_back('{rsp_pipe.line.slot[k], 0, 1, 0});
             k++;
           end
+          push_mark = (k < lim) && (rsp_pipe.line.slot[k] == MarkSlot);
 
           // Catch-up compare: the most recent lookup found, at its last slot
           for (int j = 0; j < m_lk_snap.size() && !catch_here; j++) begin
@@ -898,7 +910,9 @@ module tb_str_model
             end
           end
           catch_here     = catch_here && (m_catching[s] || m_caught[s]);
-          push_end       = push_complete && (k < SlotsPerLine);
+          // A mark ends the walk in a complete line, and in a partial one
+          // only when it is the oldest line waited for
+          push_end       = (push_complete && (k < SlotsPerLine)) || (push_mark && r_dist == 0);
           push_next_slot = (k > start) ? k : start;
           if (!push_complete) n_partial++;
         end
@@ -938,14 +952,21 @@ module tb_str_model
         if (maint_k) n_kills_maint++;
         else if (mism_k) n_kills_mismatch++;
         else if (s == rsp_kill_stream) n_kills_hist++;
-        else if (m_end[s] && m_q[s].size() == 0) n_kills_end++;
+        else if (m_end[s] && !m_mark[s] && m_q[s].size() == 0) n_kills_end++;
         else if (dup_k[s]) n_kills_dup++;
         else if (catch_k) n_kills_catch++;
         kill_now[s] = dup_k[s] || catch_k;
       end
       kill_now[s] = kill_now[s] || maint_k || mism_k || (s == rsp_kill_stream) ||
-                    (m_end[s] && m_q[s].size() == 0);
+                    (m_end[s] && !m_mark[s] && m_q[s].size() == 0);
+      counted_now[s] = kill_now[s];
       if (kill_now[s]) killed_now[c]++;
+
+      // A stream that reached a mark ends uncounted once its queue is empty
+      if (m_end[s] && m_mark[s] && m_q[s].size() == 0) begin
+        if (!kill_now[s]) n_mark_ends++;
+        kill_now[s] = 1;
+      end
       if (kill_now[s] && debug_on)
         $display(
             "cycle %0d model kill stream %0d maint %0b mismatch %0b history %0b end %0b dup %0b catch-up %0b",
@@ -966,7 +987,7 @@ module tb_str_model
       bit load;
       bit staged_killed;
       staged_killed     = cand_o[c].valid && int'(cand_o[c].stream) < NumStreams &&
-                          kill_now[int'(cand_o[c].stream)];
+                          counted_now[int'(cand_o[c].stream)];
       load = !cand_o[c].valid || cand_ready_i[c] || staged_killed;
       cand_load_prev[c] = load;
       cand_must_prev[c] = 0;
@@ -1098,6 +1119,7 @@ module tb_str_model
         m_pend[s]      = 0;
         m_wait[s]      = 0;
         m_end[s]       = 0;
+        m_mark[s]      = 0;
         m_mism[s]      = 0;
         m_ln_out[s]    = 0;
         continue;
@@ -1168,6 +1190,7 @@ module tb_str_model
           slot                 = int'(rsp_pipe.slot);
           m_ln_filled[s][slot] = 1;
           m_ln_end[s][slot]    = push_end;
+          m_ln_mark[s][slot]   = push_mark;
           m_ln_catch[s][slot]  = catch_here;
           m_ln_skip[s][slot]   = catch_skip;
           m_ln_data[s][slot].delete();
@@ -1178,12 +1201,14 @@ module tb_str_model
         if (apply) begin
           line_addr_t data    [$];
           bit         ends;
+          bit         marks;
           bit         partial;
           bit         flush;
           int         skip;
           if (stored) begin
             data                 = m_ln_data[s][head];
             ends                 = m_ln_end[s][head];
+            marks                = m_ln_mark[s][head];
             partial              = 0;
             flush                = m_ln_catch[s][head];
             skip                 = m_ln_skip[s][head];
@@ -1191,6 +1216,7 @@ module tb_str_model
           end else begin
             foreach (push_list[j]) data.push_back(push_list[j].addr);
             ends    = push_end;
+            marks   = push_mark;
             partial = !push_complete;
             flush   = catch_here;
             skip    = catch_skip;
@@ -1214,7 +1240,10 @@ module tb_str_model
             m_seq[s]  = m_seq[s] + 1;
             m_slot[s] = 0;
           end
-          if (ends) m_end[s] = 1;
+          if (ends) begin
+            m_end[s]  = 1;
+            m_mark[s] = marks;
+          end
           m_ln_head[s] = slot_step(head, 1);
         end
 

@@ -691,6 +691,106 @@ task automatic test_empty_slot();
 endtask
 
 // ==========================================================================
+// Region-end marks
+// ==========================================================================
+
+// Mark in slot 4 of the second line, with the next region recorded after it
+task automatic test_mark_mid();
+  line_addr_t q     [$];
+  line_addr_t rec   [$];
+  line_addr_t want  [$];
+  idx_entry_t e;
+  int         s;
+  int         killed;
+
+  auto_events = 1;
+  events_used = 1;
+  ev_lat_min  = 30;
+  ev_lat_max  = 80;
+  run_addrs(91, 40, q);
+  for (int i = 0; i < 16; i++) rec.push_back(q[i]);
+  rec.push_back(MarkSlot);
+  for (int i = 16; i < 40; i++) rec.push_back(q[i]);
+  hist_write(1, 910, 0, rec);
+  killed = model.d_cnt_killed[0];
+  e      = make_entry(q[0], 1, 910, 0, q[1], q[2]);
+  trigger_stream(0, e, s);
+  tick(900);
+
+  for (int i = 2; i < 16; i++) want.push_back(q[i]);
+  expect_list("candidates up to the mark", cand_log[s], want);
+  check(!dut.active[s], "stream did not end at the mark");
+  check(model.d_cnt_killed[0] == killed, "end at a mark counted as a kill");
+  wait_quiet();
+endtask
+
+// Mark at the slot after a single stored successor
+task automatic test_mark_start();
+  line_addr_t q     [$];
+  line_addr_t rec   [$];
+  idx_entry_t e;
+  int         s;
+  int         killed;
+  int         heads;
+
+  auto_events = 1;
+  events_used = 1;
+  ev_lat_min  = 30;
+  ev_lat_max  = 80;
+  run_addrs(92, 30, q);
+  for (int i = 0; i < 7; i++) rec.push_back(q[i]);
+  rec.push_back(MarkSlot);
+  for (int i = 7; i < 30; i++) rec.push_back(q[i]);
+  hist_write(2, 920, 0, rec);
+  killed = model.d_cnt_killed[0];
+  heads  = head_count;
+  e      = make_entry(q[5], 2, 920, 5, q[6], '0, 1);
+  trigger_stream(0, e, s);
+  tick(600);
+
+  check(head_count == heads + 1, $sformatf("%0d heads, expected 1", head_count - heads));
+  check(cand_log[s].size() == 0, $sformatf("%0d candidates after the head, expected 0", cand_log[s].size()));
+  check(!dut.active[s], "stream did not end at the mark in its start slot");
+  check(model.d_cnt_killed[0] == killed, "end at a mark counted as a kill");
+  wait_quiet();
+endtask
+
+// Mark in slot 11, with later lines of the next region written
+task automatic test_mark_last();
+  line_addr_t q     [$];
+  line_addr_t rec   [$];
+  line_addr_t want  [$];
+  idx_entry_t e;
+  int         s;
+  int         killed;
+  int         reads;
+
+  auto_events = 1;
+  events_used = 1;
+  ev_lat_min  = 30;
+  ev_lat_max  = 80;
+  run_addrs(93, 60, q);
+  for (int i = 0; i < 11; i++) rec.push_back(q[i]);
+  rec.push_back(MarkSlot);
+  for (int i = 11; i < 60; i++) rec.push_back(q[i]);
+  hist_write(3, 930, 0, rec);
+  killed = model.d_cnt_killed[0];
+  reads  = hist_req_count;
+  e      = make_entry(q[0], 3, 930, 0, q[1], q[2]);
+  trigger_stream(0, e, s);
+  tick(900);
+
+  // Lines 931 and 932 are asked for at allocation and dropped
+  for (int i = 2; i < 11; i++) want.push_back(q[i]);
+  expect_list("candidates up to the mark", cand_log[s], want);
+  check(hist_req_count == reads + 3, $sformatf(
+        "%0d history reads, expected 3", hist_req_count - reads));
+  check(!dut.active[s], "stream did not end at the mark");
+  check(model.d_cnt_killed[0] == killed, "end at a mark counted as a kill");
+  wait_quiet();
+endtask
+
+// ==========================================================================
 // Generation filter
 // ==========================================================================
 
