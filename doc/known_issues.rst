@@ -129,18 +129,21 @@ line gives the test or target, what it shows and the reason.
        by two (seed 908). With 3 cycles between the lookups, where the
        successor is a trigger of its own, TRIGGERS rose by two as required.
    * - top/1/region_end_short
-     - Region-end marks are not built. A scan of 20 leaves on the first 40
-       recorded ones gets 17 hits from one stream, with no kill and nothing
-       issued past its depth, but the per-core mark drop counter (offset
-       +0x90) is unmapped, so the marks cannot be accounted (seed 1301).
+     - A scan of 20 leaves on the first 40 recorded ones gets 11 hits and
+       prefetches none of the lines recorded after the mark, but the test
+       reports prefetches more than 16 leaves past the scan's end and 4
+       streams of the follower killed, and the per-core mark drop counter
+       (offset +0x90) is unmapped, so the marks cannot be accounted
+       (seed 1301). The two stream findings were not traced.
    * - top/1/region_end_long
-     - Region-end marks are not built. A scan that goes 20 leaves past the
-       recorded scan's end gets 8 of the lines that were recorded after the
-       scan's region, because no mark stops the stream, and the mark drop
-       counter is unmapped (seed 1302).
+     - A scan that goes 20 leaves past the recorded scan's end no longer
+       gets lines recorded after the scan's region, but the test reports 9
+       streams of the follower killed, and the mark drop counter is
+       unmapped (seed 1302). The kills were not traced.
    * - top/0/region_end_saturation
-     - Region-end marks are not built. The run stops at its first read of
-       the mark drop counter, which is unmapped (seed 1303).
+     - The only error reported is that the mark drop counter (per-core
+       offset +0x90) is unmapped, so the marks cannot be accounted
+       (seed 1303).
    * - make synth
      - The whole default build, linked as one block and timed at the slow
        corner without placement or wire parasitics, misses 2.5 ns by
