@@ -1180,8 +1180,10 @@ module tb_score
   endfunction
 
   // Triggers still open are judged first, so the figures cover the whole test
-  function automatic void report_latency(input longint unsigned refused,
+  function automatic void report_latency(input logic [31:0] refused[MaxCores],
                                          input logic [31:0] index_hits[MaxCores]);
+    longint unsigned refused_all = 0;
+    for (int c = 0; c < NumCores; c++) refused_all += refused[c];
     for (int c = 0; c < NumCores; c++) begin
       while (triggers[c].size() != 0) begin
         trigger_t tr;
@@ -1214,36 +1216,39 @@ module tb_score
             BoundCycles,
             resident_filtered,
             resident_unserved,
-            refused
+            refused_all
             ));
     if (expect_samples && lat_samples == 0)
       tb_error("no index-hit trigger sample in a test that expects them");
 
     // Samples over the bound with unknown index state or a possible late match: an index hit of
-    // the core was served late only if INDEX_HITS exceeds the triggers served within the bound or
-    // possibly filtered
+    // the core was served late only if INDEX_HITS exceeds the triggers served within the bound,
+    // possibly filtered, or refused. An index hit that the stream engine refuses issues no first
+    // successor and is counted in REFUSED, so REFUSED bounds the unserved index hits.
     for (int c = 0; c < NumCores; c++) begin
       if (maybe_late[c] == 0) continue;
-      if (longint'(index_hits[c]) > quick_samples[c] + quiet_triggers[c])
+      if (longint'(index_hits[c]) > quick_samples[c] + quiet_triggers[c] + longint'(refused[c]))
         tb_error($sformatf(
-                 "core %0d: INDEX_HITS %0d, but %0d triggers had a first successor within %0d cycles and %0d a possibly filtered one, so some of %0d later samples with unknown index state or a possible late match are index hits served late (first: %s)",
+                 "core %0d: INDEX_HITS %0d, but %0d triggers had a first successor within %0d cycles, %0d a possibly filtered one and REFUSED is %0d, so some of %0d later samples with unknown index state or a possible late match are index hits served late (first: %s)",
                  c,
                  index_hits[c],
                  quick_samples[c],
                  BoundCycles,
                  quiet_triggers[c],
+                 refused[c],
                  maybe_late[c],
                  maybe_late_note[c]
                  ));
       else
         tb_info($sformatf(
-                "latency: core %0d, %0d samples over %0d cycles with unknown index state or a possible late match are not index hits by count (INDEX_HITS %0d, %0d served within the bound, %0d possibly filtered; first: %s)",
+                "latency: core %0d, %0d samples over %0d cycles with unknown index state or a possible late match are not index hits by count (INDEX_HITS %0d, %0d served within the bound, %0d possibly filtered, REFUSED %0d; first: %s)",
                 c,
                 maybe_late[c],
                 BoundCycles,
                 index_hits[c],
                 quick_samples[c],
                 quiet_triggers[c],
+                refused[c],
                 maybe_late_note[c]
                 ));
     end

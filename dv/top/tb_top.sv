@@ -710,15 +710,16 @@ module tb_top
   bit counters_checked = 1'b0;
 
   task automatic finish_test();
-    logic [31:0] value;
-    logic [31:0] refused = 0;
+    logic [31:0] refused     [MaxCores];
     logic [31:0] index_hits  [MaxCores];
     final_counter_check();
     wait_cycles(20);
-    for (int c = 0; c < MaxCores; c++) index_hits[c] = 0;
+    for (int c = 0; c < MaxCores; c++) begin
+      refused[c]    = 0;
+      index_hits[c] = 0;
+    end
     for (int c = 0; c < NumCores; c++) begin
-      reg_read(core_reg(c, CntRefused), value);
-      refused += value;
+      reg_read(core_reg(c, CntRefused), refused[c]);
       reg_read(core_reg(c, CntIndexHits), index_hits[c]);
     end
     u_score.report_latency(refused, index_hits);
@@ -999,13 +1000,25 @@ module tb_top
                  triggers,
                  u_score.trigger_misses[c]
                  ));
-      if (refused + ihits > triggers)
+
+      // REFUSED holds triggers refused at admission, and index hits and bucket-fill starts that the
+      // stream engine refuses. Every index hit is started or refused, and every start candidate
+      // comes from an admitted trigger, so INDEX_HITS <= REFUSED + STARTED <= TRIGGERS.
+      if (refused + started > triggers)
         tb_error($sformatf(
-                 "core %0d: REFUSED %0d + INDEX_HITS %0d exceed TRIGGERS %0d",
+                 "core %0d: REFUSED %0d + STARTED %0d exceed TRIGGERS %0d",
                  c,
                  refused,
-                 ihits,
+                 started,
                  triggers
+                 ));
+      if (refused + started < ihits)
+        tb_error($sformatf(
+                 "core %0d: REFUSED %0d + STARTED %0d below INDEX_HITS %0d",
+                 c,
+                 refused,
+                 started,
+                 ihits
                  ));
       if (started > ihits + totals[3])
         tb_error($sformatf(
@@ -1497,12 +1510,17 @@ module tb_top
     if (u_score.hits_per_core[0] == 0) tb_error("no prefetch of the chain was used");
   endtask
 
-  // History starvation: a read latency far above the 80 cycles the block is sized for. Core 1
-  // starts a stream on a chain that core 0 recorded and hits its first successor. From then on
-  // the stream may offer an address but has none until its first history line returns, so
-  // HIST_STARVED counts those cycles. Core 2 runs no stream and counts none.
-  localparam int unsigned StarveReadLatency = 320;
-  localparam int unsigned StarveGap = 100;
+  // History starvation within the read bound. Core 1 starts a stream on a chain that core 0
+  // recorded and hits its first successor before the first history line returns. From the hit
+  // the stream may offer an address but has none until that line returns, so HIST_STARVED counts
+  // those cycles. Core 2 runs no stream and counts none. The read latency stays inside the 80
+  // cycles of the read bound, because a first line answered later than the bound plus the request
+  // path kills a catching-up stream before any starved cycle.
+  localparam int unsigned StarveReadLatency = 76;
+  localparam int unsigned StarveLlcLatency = 40;
+  localparam int unsigned StarveGap = 50;
+  // Fewest starved cycles for the case to count as reached
+  localparam int unsigned StarveMinimum = 10;
   // Cycles from the hit's lookup handshake until the stream's counts allow an offer
   localparam int unsigned StarveHitMargin = 8;
   // The request and answer path inside the block, about 16 cycles by the specification
@@ -1517,6 +1535,8 @@ module tb_top
     vmid_t                  vmid = 16'h21;
     logic            [31:0] first_count    [MaxCores];
     logic            [31:0] last_count     [MaxCores];
+    logic            [31:0] first_killed;
+    logic            [31:0] last_killed;
     longint unsigned        hits_before;
     longint unsigned        trigger_at = 0;
     longint unsigned        hit_at = 0;
@@ -1543,8 +1563,11 @@ module tb_top
     axi_r_gap_pct    = 0;
     axi_r_lat_min    = StarveReadLatency;
     axi_r_lat_max    = StarveReadLatency;
+    llc_lat_min      = StarveLlcLatency;
+    llc_lat_max      = StarveLlcLatency;
     region_watch(sh_ring_base[Recorder], ring_end(Recorder));
     for (int c = 0; c < NumCores; c++) core_counter(c, CntHistStarved, first_count[c]);
+    core_counter(Follower, CntKilled, first_killed);
     hits_before = u_score.hits_per_core[Follower];
 
     // Trigger on the chain head, then a hit on its first successor
@@ -1570,6 +1593,7 @@ module tb_top
     wait_idle(20_000);
     wait_cycles(200);
     for (int c = 0; c < NumCores; c++) core_counter(c, CntHistStarved, last_count[c]);
+    core_counter(Follower, CntKilled, last_killed);
     if (trigger_at == 0 || hit_at == 0 || first_done == 0) begin
       tb_error($sformatf(
                "trigger at %0d, hit lookup at %0d, first history answer at %0d",
@@ -1585,7 +1609,7 @@ module tb_top
                Follower,
                u_score.hits_per_core[Follower] - hits_before
                ));
-    if (first_done < hit_at + StarveHitMargin + StarveGap)
+    if (first_done < hit_at + StarveHitMargin + StarveMinimum)
       tb_error(
           $sformatf(
           "first history answer at %0d, too soon after the hit at %0d to starve", first_done, hit_at
@@ -1622,8 +1646,18 @@ module tb_top
     if (last_count[Idle] != 0)
       tb_error($sformatf("HIST_STARVED[%0d] of an idle core is %0d", Idle, last_count[Idle]));
 
+    // Answered within the bound, two lookups and no mismatch: the stream lives
+    if (last_killed != first_killed)
+      tb_error($sformatf(
+               "KILLED[%0d] rose by %0d, expected no kill of a stream answered within the read bound",
+               Follower,
+               last_killed - first_killed
+               ));
+
     axi_r_lat_min = 4;
     axi_r_lat_max = 40;
+    llc_lat_min   = 40;
+    llc_lat_max   = 60;
     read_counters_settled(snap);
     print_counters(snap);
     check_counters(snap, 1'b1);

@@ -824,7 +824,9 @@ task automatic test_sat_overload(input longint unsigned window);
   int unsigned            length;
   int unsigned            rounds;
   int unsigned            replayers = NumCores / 2;
-  longint unsigned        misses = 0;
+  longint                 misses = 0;
+  longint                 misses_lo = 0;
+  longint                 misses_hi = 0;
   longint unsigned        installs;
   if ($value$plusargs("window=%d", window));
   u_score.expect_samples = 1'b1;
@@ -897,21 +899,38 @@ task automatic test_sat_overload(input longint unsigned window);
                ));
   end
 
-  // Fills: every on-chip miss of a recording core ends as a completed or a dropped fill
+  // Fills: every on-chip miss of a recording core ends as a completed or a dropped fill. REFUSED
+  // also holds the index hits and bucket-fill starts that the stream engine refuses, which the
+  // ports cannot separate from refused triggers. Every index hit is started or refused, and a
+  // fill start needs a completed fill, so the engine's refusals of core c lie between
+  // INDEX_HITS - STARTED and the smaller of REFUSED and INDEX_HITS + FILLS - STARTED.
   for (int c = 0; c < NumCores; c++) begin
-    misses += cnt_end[c][cnt_index(CntTriggers)] - cnt_end[c][cnt_index(CntRefused)] -
-        cnt_end[c][cnt_index(CntIndexHits)];
+    longint triggers = longint'(cnt_end[c][cnt_index(CntTriggers)]);
+    longint refused = longint'(cnt_end[c][cnt_index(CntRefused)]);
+    longint ihits = longint'(cnt_end[c][cnt_index(CntIndexHits)]);
+    longint started = longint'(cnt_end[c][cnt_index(CntStarted)]);
+    longint engine_lo = ihits - started;
+    longint engine_hi = ihits + longint'(totals[3]) - started;
+    if (engine_lo < 0) engine_lo = 0;
+    if (engine_hi > refused) engine_hi = refused;
+    misses += triggers - refused - ihits;
+    misses_lo += triggers - refused - ihits + engine_lo;
+    misses_hi += triggers - refused - ihits + engine_hi;
   end
   tb_info($sformatf(
-          "overload: %0d admitted triggers missed on chip, FILLS %0d, FILLS_DROPPED %0d",
+          "overload: %0d to %0d admitted triggers missed on chip (%0d without the stream engine's refusals), FILLS %0d, FILLS_DROPPED %0d",
+          misses_lo,
+          misses_hi,
           misses,
           totals[3],
           totals[4]
           ));
-  if (misses != longint'(totals[3]) + longint'(totals[4]))
+  if (misses_lo > longint'(totals[3]) + longint'(totals[4]) ||
+      misses_hi < longint'(totals[3]) + longint'(totals[4]))
     tb_error($sformatf(
-             "%0d on-chip misses, but FILLS %0d plus FILLS_DROPPED %0d is %0d",
-             misses,
+             "%0d to %0d on-chip misses, but FILLS %0d plus FILLS_DROPPED %0d is %0d",
+             misses_lo,
+             misses_hi,
              totals[3],
              totals[4],
              totals[3] + totals[4]
@@ -1048,15 +1067,24 @@ endtask
 // History reads across a kill and a reallocation
 // ==========================================================================
 
-// Three live streams of the follower leave one context free, so that the next stream takes the
-// context of the last one killed. Kill by mismatch is off, so these streams stay live.
+// Three filler streams of the follower leave one context free, so that the next stream takes the
+// context of the last one killed. Kill by mismatch is off. The fillers are never confirmed and
+// stay catching up, so each is killed once the follower has looked up more than 38 lines since
+// its allocation. Padding after each filler chain keeps the other heads out of the lines a
+// filler reads (at most 38 records past its head), so no catch-up compare can match.
+localparam int unsigned FillerStreams = 3;
+localparam int unsigned FillerPad = 3 * SlotsPerLine + 3;
+localparam int unsigned CatchUpLookups = 38;
+
 task automatic occupy_contexts(input int follower, input int recorder, input asid_t asid,
                                input vmid_t vmid, output line_addr_t fillers[3][$]);
   logic [31:0] first_count;
   logic [31:0] last_count;
-  for (int k = 0; k < 3; k++) begin
+  for (int k = 0; k < FillerStreams; k++) begin
     new_chain(fillers[k], 16);
     foreach (fillers[k][i]) push_op(recorder, OpAccessFast, fillers[k][i], asid, vmid, 1'b0, 2);
+    for (int i = 0; i < FillerPad; i++)
+      push_op(recorder, OpAccessFast, fresh_line(), asid, vmid, 1'b0, 2);
   end
   wait_core_idle(recorder, 5000);
   wait_cycles(300);
@@ -1168,6 +1196,21 @@ task automatic test_v2_realloc(input bit stale, input bit hold_ar);
   realloc_at = cycle;
   foreach (new_chain_lines[i])
     push_op(Follower, OpLookup, new_chain_lines[i], asid, new_vmid, 1'b1, 40);
+
+  // The held read is released a few cycles after the new stream's trigger, so that it returns
+  // into the reallocated context while the new stream's own first read stays within the bound
+  if (hold_ar) begin
+    waited = 0;
+    while (!(lookup_req[Follower].valid === 1'b1 && lookup_ready[Follower] === 1'b1 &&
+             lookup_req[Follower].addr == new_chain_lines[0]) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(4);
+    if (!region_ar_waiting())
+      tb_error($sformatf("%s: case not reached, no read of the old ring waits at AR after the reallocation", name));
+    axi_ar_ready_pct = 100;
+  end
   wait_core_idle(Follower, 40_000);
   waited = 0;
   while (region_outstanding != 0 && waited < 2000) begin
@@ -1190,15 +1233,21 @@ task automatic test_v2_realloc(input bit stale, input bit hold_ar);
           ),
           new_chain_lines.size() - 3
           ));
-  if (last_count[1] - first_count[1] != 1)
-    tb_error(
-        $sformatf(
-        "%s: KILLED[%0d] rose by %0d, expected 1", name, Follower, last_count[1] - first_count[1]));
+  // The old stream dies by its failed or stale read, and each filler by the lookup limit of a
+  // catching-up stream: 1 + 40 lookups in the window follow every filler's allocation
   if (last_count[0] - first_count[0] < 2)
     tb_error($sformatf(
              "%s: %0d streams started, expected the old and the new",
              name,
              last_count[0] - first_count[0]
+             ));
+  if (last_count[1] - first_count[1] != 1 + FillerStreams)
+    tb_error($sformatf(
+             "%s: KILLED[%0d] rose by %0d, expected %0d (the old stream and the fillers)",
+             name,
+             Follower,
+             last_count[1] - first_count[1],
+             1 + FillerStreams
              ));
   if (requested_lines(Follower, new_chain_lines, 3, realloc_at) == 0)
     tb_error($sformatf("%s: the new stream issued nothing past its stored successors", name));
@@ -1327,11 +1376,15 @@ task automatic test_v2_drain_move();
           ),
           other_chain.size() - 3
           ));
-  if (last_count[1] != first_count[1])
-    tb_error(
-        $sformatf(
-        "v2 drain: KILLED[%0d] rose by %0d after the move", Follower, last_count[1] - first_count[1]
-        ));
+  // The old chain's stream ended before the move, and only the fillers die after it, each by
+  // the lookup limit of a catching-up stream
+  if (last_count[1] - first_count[1] != FillerStreams)
+    tb_error($sformatf(
+             "v2 drain: KILLED[%0d] rose by %0d after the move, expected %0d (the fillers)",
+             Follower,
+             last_count[1] - first_count[1],
+             FillerStreams
+             ));
   if (requested_lines(Follower, other_chain, 3, moved_at) == 0)
     tb_error("v2 drain: the stream after the move issued nothing past its stored successors");
 
