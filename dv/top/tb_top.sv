@@ -1298,6 +1298,10 @@ module tb_top
   task automatic test_r5_latency();
     localparam int unsigned Length = 240;
     localparam int unsigned Far = Length - 20;
+    localparam int unsigned RampLength = 20;
+    localparam int unsigned BurstFirst = 100;
+    localparam int unsigned BurstPair = 130;
+    localparam int unsigned BurstCore = 160;
     line_addr_t      background              [MaxCores] [$];
     line_addr_t      heads                   [       7] [$];
     line_addr_t      burst_lines             [       $];
@@ -1316,11 +1320,22 @@ module tb_top
     int unsigned     matched;
     int unsigned     filtered;
     int unsigned     waited = 0;
-    // Recording at one record per cycle, so no sampled update is dropped, then a walk at slightly
-    // more than two lines per cycle
+    int unsigned     walk_gap                [Length];
+    // Recording at one record per cycle, so no sampled update is dropped. The walk builds every
+    // stream's lead of lookahead lines while the ports have room, then asks for slightly more
+    // than two lines per cycle from shortly before the first burst to the last, so the ports
+    // stay busy with lines the cores look up later.
     int unsigned     record_gap = NumCores;
-    int unsigned     walk_gap = 7;
-    if ($value$plusargs("walk_gap=%d", walk_gap));
+    int unsigned     first_gap = 72;
+    int unsigned     ramp_gap = 20;
+    int unsigned     middle_gap = 10;
+    int unsigned     fast_eighths = 60;
+    int unsigned     fast_lead = 12;
+    if ($value$plusargs("first_gap=%d", first_gap));
+    if ($value$plusargs("ramp_gap=%d", ramp_gap));
+    if ($value$plusargs("middle_gap=%d", middle_gap));
+    if ($value$plusargs("fast_eighths=%d", fast_eighths));
+    if ($value$plusargs("fast_lead=%d", fast_lead));
     llc_lat_min = 60;
     llc_lat_max = 60;
     init_block(2'd1, 10, 0, 16, 0);
@@ -1365,6 +1380,17 @@ module tb_top
     matched_start                                      = u_score.watch_matched;
     filtered_start                                     = u_score.watch_filtered;
 
+    // Lookup gaps of the walk, the same on every core. The first gap covers the first
+    // successor's fill and the ramp covers the first history read and the growth of the lead.
+    // The fast gap is given in eighths of a cycle.
+    foreach (walk_gap[k]) begin
+      if (k == 0) walk_gap[k] = first_gap;
+      else if (k < RampLength) walk_gap[k] = ramp_gap;
+      else if (k + fast_lead >= BurstFirst && k <= BurstCore)
+        walk_gap[k] = ((k + 1) * fast_eighths) / 8 - (k * fast_eighths) / 8;
+      else walk_gap[k] = middle_gap;
+    end
+
     // Every core walks its chain, so the hits confirm its stream and the in-flight table fills.
     // The walks start two cycles apart, so no two first triggers meet, and cores 0 to 3 wait
     // before the first burst so that cores 0 and 1 look up in one cycle and cores 2 and 3 in the
@@ -1373,21 +1399,21 @@ module tb_top
       if (c != 0) push_op(c, OpIdle, '0, 16'h9, 16'h9, 1'b0, 2 * c);
       for (int k = 0; k < Length; k++) begin
         // Four hits in two cycles on cores 0 to 3
-        if (k == 100 && c < 4) begin
+        if (k == BurstFirst && c < 4) begin
           push_op(c, OpIdle, '0, 16'h9, 16'h9, 1'b0, 6 - 2 * c + c / 2 + 1);
           push_op(c, OpLookup, heads[c][0], 16'h9, 16'h9, 1'b0, 0);
         end
 
         // A same-bank pair in one cycle
-        if (k == 130 && c < 2) push_op(c, OpLookup, heads[4+c][0], 16'h9, 16'h9, 1'b0, 0);
+        if (k == BurstPair && c < 2) push_op(c, OpLookup, heads[4+c][0], 16'h9, 16'h9, 1'b0, 0);
 
         // One core in three consecutive cycles
-        if (k == 160 && c == 2) begin
+        if (k == BurstCore && c == 2) begin
           push_op(c, OpLookup, heads[6][0], 16'h9, 16'h9, 1'b0, 0);
           push_op(c, OpLookup, background[0][Far], 16'h9, 16'h9, 1'b0, 0);
           push_op(c, OpLookup, background[1][Far], 16'h9, 16'h9, 1'b0, 0);
         end
-        push_op(c, OpLookup, background[c][k], 16'h9, 16'h9, 1'b0, walk_gap);
+        push_op(c, OpLookup, background[c][k], 16'h9, 16'h9, 1'b0, walk_gap[k]);
       end
     end
     for (int i = 0; i < 7; i++) begin
@@ -1446,6 +1472,13 @@ module tb_top
             "R5: all triggers in the walk: %0d index hits, %0d refused (REFUSED counters)",
             index_hits,
             refused
+            ));
+    tb_info($sformatf(
+            "R5: walk prefetches: %0d issued, %0d used, %0d late lookups, %0d dropped by the demand rule",
+            sum_counter(cnt_end, CntIssued) - sum_counter(cnt_start, CntIssued),
+            sum_counter(cnt_end, CntUsed) - sum_counter(cnt_start, CntUsed),
+            sum_counter(cnt_end, CntLate) - sum_counter(cnt_start, CntLate),
+            sum_counter(cnt_end, CntFiltDemand) - sum_counter(cnt_start, CntFiltDemand)
             ));
     if (burst_seen != burst_lines.size())
       tb_error($sformatf("%0d of %0d burst lookups seen", burst_seen, burst_lines.size()));
