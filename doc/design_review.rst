@@ -94,9 +94,11 @@ table says so and the case is in the known-issues list.
        in-flight table near full). It reports the latency maximum beside the
        index hits and REFUSED. Refused index-resident triggers are counted
        per core only (known issues, latency figure). On this revision (seed
-       502, ``make test``) the maximum was 6 cycles over 1,588 index-hit
-       samples, with at least 116 of 128 prefetches in flight at the burst
-       lookups and 176 triggers refused.
+       502, ``make test``) the maximum was 6 cycles over 26 index-hit
+       samples, with at least 118 of 128 prefetches in flight at the burst
+       lookups and no trigger refused. The background walks keep their
+       streams ahead of the cores (known issues, review finding R5
+       stimulus).
    * - R6
      - A dependent 40-leaf chain at 60-cycle LLC latency. Late, evicted,
        snooped or dropped prefetches never return to the stream, so its count

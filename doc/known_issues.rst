@@ -317,17 +317,15 @@ fixed.
        demand count towards the kill. P12 lets lookups out of program order
        detach lines and turn removed addresses into triggers, bounded by the
        held count at twice the lookahead. P13 is fixed in the arbiter alone
-       (unit/pfq/p13_wait_lookup), and with that fix top/0/r5_latency fails
-       its check of the stimulus: the walks bring the in-flight table to at
-       least 90 of 128 at the bursts (peak 98) against the 112 required,
-       because the arbiter no longer requests lines that the core has already
-       missed. Its latency checks pass. Run outside the test list with walk
-       gaps of 6 and 10 cycles in place of 7, the table held at least 68 and
-       65 at the bursts. At the gap of 10 cycles two first successors were
-       requested after 7 cycles, which the revision before the fix did not
-       show at that gap, and this was not analysed. A stimulus that fills the
-       table with lines the cores have not yet looked up is still to be
-       written.
+       (unit/pfq/p13_wait_lookup). With that fix the former walks of
+       top/0/r5_latency, one lookup per 7 cycles on every core from the start,
+       brought the in-flight table to at least 91 of 128 at the bursts (peak
+       100), because the arbiter no longer requests lines that the core has
+       already missed, so the walks were rewritten (review finding R5
+       stimulus, below). Run outside the test list with the former walks at
+       gaps of 6 and 10 cycles, the table held at least 68 and 65 at the
+       bursts, and at the gap of 10 cycles two first successors were
+       requested after 7 cycles. That case was not analysed.
    * - Detached lines
      - A late advance sets the run-ahead count to zero while the events of the
        detached lines still arrive and lower it again. The stream engine now
@@ -482,10 +480,21 @@ fixed.
        the count of such records. A drop outside the bound (a combiner
        stalled for another reason) would be reported as an error.
    * - Review finding R5 stimulus
-     - top/0/r5_latency (``make test``) brings at least 116 of 128 prefetches
-       in flight to every trigger burst by walks of one line per 7 cycles on
-       every core, which ask for more than two issues per cycle. The streams
-       are therefore confirmed by lines found pending, not by hits.
+     - top/0/r5_latency (``make test``, seed 502) brings at least 118 of 128
+       prefetches in flight to every trigger burst, against the 112
+       required. At the test's 60-cycle LLC latency the two ports keep at
+       most about 120 ordinary prefetches in flight, so the margin cannot
+       grow much. Every core walks its chain at one lookup per 20 cycles
+       until its stream leads by the lookahead, then at one per 10 cycles,
+       and at one per 7.5 cycles from twelve lookups before the first burst
+       to the last, which asks for slightly more than two issues per cycle.
+       The leads shrink in that window, so a longer window or a faster walk
+       ends with the cores looking up lines still in flight. Over the walk
+       3,863 prefetches were issued and 3,757 used, 61 lookups were late
+       (while the leads grew), and the demand rule dropped none. Because the
+       streams now keep ahead of their cores, the walk gives 26 index-hit
+       latency samples, the 25 watched triggers among them, where the former
+       walks gave about 1,300. Only seed 502 was run.
    * - Counter checks
      - Every top-level test compares the counters with the testbench's
        counts at its end, read while no prefetch, lookup, retire, snoop or
