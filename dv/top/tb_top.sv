@@ -1323,8 +1323,8 @@ module tb_top
     int unsigned     walk_gap                [Length];
     // Recording at one record per cycle, so no sampled update is dropped. The walk builds every
     // stream's lead of lookahead lines while the ports have room, then asks for slightly more
-    // than two lines per cycle from shortly before the first burst to the last, so the ports
-    // stay busy with lines the cores look up later.
+    // than two lines per cycle shortly before each burst, so the ports stay busy with lines the
+    // cores look up later. The leads shrink only in those windows and grow back between them.
     int unsigned     record_gap = NumCores;
     int unsigned     first_gap = 72;
     int unsigned     ramp_gap = 20;
@@ -1386,7 +1386,9 @@ module tb_top
     foreach (walk_gap[k]) begin
       if (k == 0) walk_gap[k] = first_gap;
       else if (k < RampLength) walk_gap[k] = ramp_gap;
-      else if (k + fast_lead >= BurstFirst && k <= BurstCore)
+      else if ((k + fast_lead >= BurstFirst && k < BurstFirst) ||
+               (k + fast_lead >= BurstPair && k < BurstPair) ||
+               (k + fast_lead >= BurstCore && k < BurstCore))
         walk_gap[k] = ((k + 1) * fast_eighths) / 8 - (k * fast_eighths) / 8;
       else walk_gap[k] = middle_gap;
     end
