@@ -95,7 +95,7 @@ table says so and the case is in the known-issues list.
        index hits and REFUSED. Refused index-resident triggers are counted
        per core only (known issues, latency figure). On this revision (seed
        502, ``make test``) the maximum was 6 cycles over 26 index-hit
-       samples, with at least 118 of 128 prefetches in flight at the burst
+       samples, with at least 117 of 128 prefetches in flight at the burst
        lookups and no trigger refused. The background walks keep their
        streams ahead of the cores (known issues, review finding R5
        stimulus).

@@ -480,21 +480,24 @@ fixed.
        the count of such records. A drop outside the bound (a combiner
        stalled for another reason) would be reported as an error.
    * - Review finding R5 stimulus
-     - top/0/r5_latency (``make test``, seed 502) brings at least 118 of 128
+     - top/0/r5_latency (``make test``, seed 502) brings at least 117 of 128
        prefetches in flight to every trigger burst, against the 112
        required. At the test's 60-cycle LLC latency the two ports keep at
        most about 120 ordinary prefetches in flight, so the margin cannot
        grow much. Every core walks its chain at one lookup per 20 cycles
        until its stream leads by the lookahead, then at one per 10 cycles,
-       and at one per 7.5 cycles from twelve lookups before the first burst
-       to the last, which asks for slightly more than two issues per cycle.
-       The leads shrink in that window, so a longer window or a faster walk
-       ends with the cores looking up lines still in flight. Over the walk
-       3,863 prefetches were issued and 3,757 used, 61 lookups were late
-       (while the leads grew), and the demand rule dropped none. Because the
-       streams now keep ahead of their cores, the walk gives 26 index-hit
-       latency samples, the 25 watched triggers among them, where the former
-       walks gave about 1,300. Only seed 502 was run.
+       and at one per 7.5 cycles in the 16 lookups before each burst, which
+       asks for slightly more than two issues per cycle. Over the walk 3,863
+       prefetches were issued and 3,768 used, 51 lookups were late (while
+       the leads grew), and the demand rule dropped none. Run outside the
+       test list, seeds 511 and 512 held at least 114 and 113 at the bursts,
+       and seed 512 had 221 late lookups and 130 demand-rule drops, so its
+       leads ran out in places. That was not analysed. With one fast window
+       from the first burst to the last, seed 511 held only 110. Because the
+       streams keep ahead of their cores, the walk gives about 26 to 37
+       index-hit latency samples where the former walks gave about 1,300.
+       Samples over 6 cycles that the scoreboard excuses as possibly refused
+       appeared on seeds 511 and 512 (up to 13 cycles).
    * - Counter checks
      - Every top-level test compares the counters with the testbench's
        counts at its end, read while no prefetch, lookup, retire, snoop or
