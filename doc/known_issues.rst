@@ -496,8 +496,8 @@ fixed.
        from the first burst to the last, seed 511 held only 110. Because the
        streams keep ahead of their cores, the walk gives about 26 to 37
        index-hit latency samples where the former walks gave about 1,300.
-       Samples over 6 cycles that the scoreboard excuses as possibly refused
-       appeared on seeds 511 and 512 (up to 13 cycles).
+       On seed 512, three samples over 6 cycles (up to 13) were excused by
+       the scoreboard as possibly refused.
    * - Counter checks
      - Every top-level test compares the counters with the testbench's
        counts at its end, read while no prefetch, lookup, retire, snoop or
