@@ -1215,8 +1215,7 @@ W1 states.
        (interface specification, section 5.2).
      - unit/str/first_succ_cycle4, unit/str/p9_taken_lookup,
        unit/str16/level_skip, top/1/w1_first_successor,
-       top/0/saturation_short (two issues per cycle not reached, known
-       issues)
+       top/0/saturation_short (0.341 issues per cycle, known issues)
    * - W2
      - A core walks a recorded chain at one lookup per cycle. No stream is
        confirmed, every lookup is a trigger, contexts are reallocated every
@@ -1260,3 +1259,57 @@ W1 states.
        default) and reports its peak. Two run at once only while no CI or
        other large build runs.
      - make pnr (README, section Layout)
+
+The following cases were found while the revisions were built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - X1
+     - A stream that skips after every late match pushes its skipped
+       addresses out of the four kept ones before its core reaches them, so
+       the core's lookups become triggers and the R5 walks lose their
+       streams.
+     - Major
+     - A stream skips only after a late match that follows a cycle in which
+       its core's candidate waited in the arbiter.
+     - unit/str16/level_skip, top/0/r5_latency
+   * - X2
+     - Two index hits of one core in one cycle both allocate, and the
+       one-first-line rule cannot hold.
+     - Minor
+     - At most one allocation per core per cycle. The second is refused and
+       counted in REFUSED.
+     - unit/str/one_first_line
+   * - X3
+     - A kept address stays matchable after its LLC request is valid, until
+       four later choices push it out. A lookup of the pending line then
+       counts LATE twice, and a lookup after a snoop of the line is a late
+       match where it should be a miss.
+     - Major
+     - Not fixed. The stream engine must drop a kept address once its request
+       is valid, as architecture section 15.1 states.
+     - top/1/fill_lookup, fill_snoop and lookup_snoop and their build-2 and
+       build-3 forms (known issues)
+   * - X4
+     - With the demand rule applied over a candidate's whole wait, the R5
+       walks no longer bring the in-flight table near full, because the
+       cores had already missed many of the lines the arbiter requested.
+     - Minor
+     - The walks run ahead of their cores so that the prefetched lines are
+       not yet looked up.
+     - top/0/r5_latency (117 of 128 in flight at every burst, seed 502)
+   * - X5
+     - Region-end marks written by the combiner reach a stream as an address
+       and are prefetched as line 0xFF_FFFF_FFFE.
+     - Major
+     - A stream ends at a mark without a kill, and a mark is never queued,
+       offered or matched. The index array stores the successor count.
+     - unit/str/mark_mid, mark_start, mark_last; unit/idx/refresh;
+       top/1/e2e_chain, top/1/random
