@@ -376,23 +376,17 @@ module dpf_str_core
     assign pop_o[s] = (late_hit[s] && !kept_any[s]) ? late_pop[s] : '0;
   end
 
-  if (Spc > 1) begin : g_arb
-    dpf_rr_arb #(
-      .N(Spc)
-    ) u_cand_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (eligible),
-      .advance_i(load),
-      .gnt_o    (gnt),
-      .gnt_idx_o(gnt_idx),
-      .valid_o  (gnt_valid)
-    );
-  end else begin : g_single
-    assign gnt       = eligible;
-    assign gnt_idx   = '0;
-    assign gnt_valid = eligible[0];
-  end
+  dpf_rr_arb #(
+    .N(Spc)
+  ) u_cand_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (eligible),
+    .advance_i(load),
+    .gnt_o    (gnt),
+    .gnt_idx_o(gnt_idx),
+    .valid_o  (gnt_valid)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

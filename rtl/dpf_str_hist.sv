@@ -69,23 +69,17 @@ module dpf_str_hist
     // First lines ahead of read-ahead
     assign req        = any_first ? first_want : want;
 
-    if (Spc > 1) begin : g_arb
-      dpf_rr_arb #(
-        .N(Spc)
-      ) u_arb (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .req_i    (req),
-        .advance_i(load),
-        .gnt_o    (gnt),
-        .gnt_idx_o(gnt_idx),
-        .valid_o  (gnt_valid)
-      );
-    end else begin : g_single
-      assign gnt       = req;
-      assign gnt_idx   = '0;
-      assign gnt_valid = req[0];
-    end
+    dpf_rr_arb #(
+      .N(Spc)
+    ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (req),
+      .advance_i(load),
+      .gnt_o    (gnt),
+      .gnt_idx_o(gnt_idx),
+      .valid_o  (gnt_valid)
+    );
 
     // Staged request still pending
     assign stage_live[c]       = stage_q[c].valid && pend_i[Lo+32'(stage_local_q[c])];
@@ -141,23 +135,17 @@ module dpf_str_hist
   assign out_load = !req_q.valid || hist_req_ready_i;
   assign core_req = (stage_first_live != '0) ? stage_first_live : stage_live;
 
-  if (NumCores > 1) begin : g_core_arb
-    dpf_rr_arb #(
-      .N(NumCores)
-    ) u_core_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (core_req),
-      .advance_i(out_load),
-      .gnt_o    (core_gnt),
-      .gnt_idx_o(core_gnt_idx),
-      .valid_o  (core_gnt_valid)
-    );
-  end else begin : g_one_core
-    assign core_gnt       = core_req;
-    assign core_gnt_idx   = '0;
-    assign core_gnt_valid = core_req[0];
-  end
+  dpf_rr_arb #(
+    .N(NumCores)
+  ) u_core_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (core_req),
+    .advance_i(out_load),
+    .gnt_o    (core_gnt),
+    .gnt_idx_o(core_gnt_idx),
+    .valid_o  (core_gnt_valid)
+  );
 
   assign stage_taken = out_load ? core_gnt : '0;
 

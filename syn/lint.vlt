@@ -18,3 +18,7 @@ lint_off -rule SYNCASYNCNET -file "*dpf_sync_reset.sv"
 
 // The flop limit is read only where the macro wrappers are built
 lint_off -rule UNUSEDPARAM -file "*dpf_ram_pkg.sv" -match "*FlopMaxBits*"
+
+// The diagonal of the stream cores' credit age order is never read, and with
+// one context per core the whole matrix is its diagonal
+lint_off -rule UNUSEDSIGNAL -file "*dpf_str_core.sv" -match "*older_q*"
