@@ -1906,12 +1906,84 @@ stream on, rather than starting one, is credited in the same way.
 13.3 Range-scan figures
 -----------------------
 
-The figures of this revision are listed below. They come from ``make
-accept`` with the lookahead left to the throttle: the range scan at seed 702
-without and with the L1 (accept_scan_unfiltered and accept_scan), and the
-mixed trace of every generator at seed 704 (accept_mixed). Each class is a
-share of the issued lines, so the classes of one run add up to 100%. No
-line of these runs was poisoned or dropped after issue.
+The figures below come from ``make accept`` with the lookahead left to the
+throttle: the range scan at seed 702 without and with the L1
+(accept_scan_unfiltered and accept_scan), and the mixed trace of every
+generator at seed 704 (accept_mixed). Each class is a share of the issued
+lines, so the classes of one run add up to 100%. No line of these runs was
+poisoned or dropped after issue. The first two tables give the figures with
+region-end marks (section 5.1) and the stream start rules of section 5.2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Issued
+     - Coverage
+     - Accuracy
+     - Late
+     - Evicted unused
+     - Snooped
+     - Held at end
+   * - Range scan, every load, no L1
+     - 10,140
+     - 80.2%
+     - 79.2%
+     - 4.7%
+     - 12.4%
+     - 0.0%
+     - 3.6%
+   * - Range scan, L1 misses
+     - 6,768
+     - 76.4%
+     - 75.8%
+     - 5.6%
+     - 12.9%
+     - 0.0%
+     - 5.7%
+   * - Mixed trace, L1 misses
+     - 10,145
+     - 71.9%
+     - 74.6%
+     - 7.3%
+     - 14.2%
+     - 0.8%
+     - 3.2%
+
+The lines evicted unused with marks and the new stream start are split by
+cause below, as shares of the issued lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Overrun
+     - Duplicate
+     - Behind core
+     - Off path
+     - Evicted before use
+   * - Range scan, every load, no L1
+     - 10.6%
+     - 1.2%
+     - 0.1%
+     - 0.4%
+     - 0.1%
+   * - Range scan, L1 misses
+     - 10.5%
+     - 0.8%
+     - 1.3%
+     - 0.1%
+     - 0.2%
+   * - Mixed trace, L1 misses
+     - 11.3%
+     - 0.9%
+     - 1.6%
+     - 0.3%
+     - 0.1%
+
+The two changes were measured together, so the share of each in the gain is
+not known. The tables that follow give the figures of the revision before
+both, with the same accounting.
 
 .. list-table::
    :header-rows: 1
