@@ -1249,8 +1249,9 @@ W1 states.
      - unit/rec/mark_same_cycle, mark_nested, mark_empty_region,
        mark_mode_change, mark_tail, reserved_lines; unit/hwc/mark_place,
        mark_room, mark_turns, random_marks, saturation_marks (and their
-       16-core forms); top/1/region_end_short, top/1/region_end_long,
-       top/0/region_end_saturation
+       16-core forms); top/0/region_end_saturation; top/1/region_end_short
+       and region_end_long (known issues); make accept, accept_scan at 75.8%
+       accuracy and 76.4% coverage
    * - W5
      - Two layouts of 10 GB each and a CI run on one 24 GB machine. A layout
        is stopped out of memory in detailed routing.

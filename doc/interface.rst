@@ -2070,9 +2070,82 @@ after the drain (section 13.2) show that 441 of them were still held and
 1,207 had been evicted.
 
 ``make curve`` runs the range scan with the L1 at seed 702 with the
-lookahead pinned at each value below. Its figures are listed in the next
-table, with the overrun share of the lines evicted unused. No line of these
-runs was snooped, poisoned or dropped after issue.
+lookahead pinned at each value below. Its figures with region-end marks and
+the stream start rules are listed in the next table, with the overrun share
+of the lines evicted unused, and those of the revision before both in the
+table after it. No line of these runs was snooped, poisoned or dropped after
+issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lookahead
+     - Issued
+     - Coverage
+     - Accuracy
+     - Late
+     - Evicted unused
+     - Overrun
+     - Held at end
+   * - 1
+     - 5,780
+     - 43.7%
+     - 50.9%
+     - 44.9%
+     - 0.3%
+     - 0.2%
+     - 3.9%
+   * - 2
+     - 6,325
+     - 67.5%
+     - 71.6%
+     - 19.4%
+     - 4.2%
+     - 3.2%
+     - 4.8%
+   * - 4
+     - 6,428
+     - 75.4%
+     - 78.8%
+     - 7.9%
+     - 8.0%
+     - 6.5%
+     - 5.3%
+   * - 6
+     - 6,646
+     - 77.7%
+     - 78.6%
+     - 6.0%
+     - 10.0%
+     - 8.2%
+     - 5.4%
+   * - 8
+     - 6,707
+     - 76.9%
+     - 77.1%
+     - 5.3%
+     - 12.2%
+     - 10.0%
+     - 5.4%
+   * - 12
+     - 6,934
+     - 75.3%
+     - 72.5%
+     - 5.2%
+     - 16.8%
+     - 13.8%
+     - 5.5%
+   * - 16
+     - 7,148
+     - 75.0%
+     - 70.5%
+     - 5.2%
+     - 18.8%
+     - 13.8%
+     - 5.5%
+
+The figures of the revision before region-end marks are listed below.
+
 
 .. list-table::
    :header-rows: 1
