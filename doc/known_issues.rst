@@ -85,9 +85,9 @@ reason.
        about 8,000 violations, ``dpf_idx_array_data`` has 6,873 pins against
        3,824 positions and ``dpf_idx_updq`` does not elaborate alone. Units
        whose RTL changed since their layout (``dpf_rec``, ``dpf_csr``,
-       ``dpf_pfq_sel``, ``dpf_str_core``) were not laid out again, and ``dpf_ifl``, ``dpf_pbuf``, ``dpf_str_ctx``,
-       ``dpf_hwc_wstream``, ``dpf_pfq_filter``, ``dpf_hwc_rd`` and
-       ``dpf_hwc_wq`` were not run. The top level's own logic and the wires
+       ``dpf_pfq_sel``, ``dpf_str_core``) were not laid out again, and
+       ``dpf_ifl``, ``dpf_pbuf``, ``dpf_str_ctx``, ``dpf_hwc_wstream``,
+       ``dpf_pfq_filter``, ``dpf_hwc_rd`` and ``dpf_hwc_wq`` were not run. The top level's own logic and the wires
        between units are not laid out.
    * - make gls
      - Six units pass the smoke test with their netlist and the reset check
@@ -117,7 +117,9 @@ The following parts of the sign-off are incomplete, or carry a caveat.
        wraps, answers from memory and larger sizes are not proved.
    * - Mutants
      - ``make mutants`` holds 30 live rows of deliberate test bugs. Rows 28
-       and 31 survive and are waived with their reasons in the table.
+       and 31 survive and are waived with their reasons in the table. Row 11
+       left it when the region-end rule replaced its line, and row 41 was
+       drawn in its place (seed name stream-mark-replacement).
    * - Antenna rules
      - Not checked in ``make pnr``, because the flow has no antenna diode cell
        for ASAP7.
