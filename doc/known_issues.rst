@@ -46,7 +46,7 @@ reason.
        none may be. The kills were not traced, and the catching-up kills of
        section 5.2 of the interface specification are the likely cause.
    * - top/1, top/2 and top/3 fill_lookup, fill_snoop and lookup_snoop, and
-       top/2/e2e_chain
+       top/0/e2e_chain and top/2/e2e_chain
      - LATE rises by one more than expected. A stream keeps its last four
        chosen addresses matchable until later choices push them out, so a
        lookup of a line whose request is already valid is a late match of the
