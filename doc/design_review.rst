@@ -1297,7 +1297,7 @@ The following cases were found while the revisions were built.
      - Not fixed. The stream engine must drop a kept address once its request
        is valid, as architecture section 15.1 states.
      - top/1/fill_lookup, fill_snoop and lookup_snoop and their build-2 and
-       build-3 forms (known issues)
+       build-3 forms, top/0/e2e_chain and top/2/e2e_chain (known issues)
    * - X4
      - With the demand rule applied over a candidate's whole wait, the R5
        walks no longer bring the in-flight table near full, because the
