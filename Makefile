@@ -247,8 +247,13 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 	@[ -n "$(FORMAL_PROOFS)" ] || { echo "formal: no proof found in dv/formal"; exit 1; }
 	@echo "formal: $(words $(FORMAL_PROOFS)) proofs and their simulations passed"
 
+# The proofs' simulations are built without VSIM_SIZE, because Verilator
+# 5.052 with -fno-inline-funcs-eager ran past 22 GB verilating the combiner's
+# proof harness, which takes 46 MB without it.
+FORMAL_FLAGS := $(filter-out $(VSIM_SIZE),$(TEST_FLAGS))
+
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%: $(call runtime_stamp,-O1)
-	+@dv/formal/run.sh $* $(BUILD)/formal/$* "$(VERILATOR) $(TEST_FLAGS) -CFLAGS -O1 $(call runtime_flags,-O1)" \
+	+@dv/formal/run.sh $* $(BUILD)/formal/$* "$(VERILATOR) $(FORMAL_FLAGS) -CFLAGS -O1 $(call runtime_flags,-O1)" \
 	  "$(RUN_FLAGS)"
 
 # ----------------------------------------------------------------------------

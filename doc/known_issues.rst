@@ -232,6 +232,10 @@ fixed.
    * - Ring-register writes
      - A ring-register write is held with PREADY low until no history read of
        the ring is in progress, which can hold APB for an AXI read latency.
+   * - Proof harness build
+     - The proofs' simulations are built without ``-fno-inline-funcs-eager``,
+       because with it Verilator ran past 22 GB on the combiner's harness
+       after the region-end changes. The cause inside Verilator was not found.
    * - Verilator expansion
      - Without ``-fno-expand`` Verilator can mix two ``$urandom`` draws in a
        slice of a wide array, which widens the buffer testbench's probe pool
