@@ -135,17 +135,17 @@ user = [0, 0]
 uncovered = []
 for point, count in sorted(counts.items()):
     source, line, _, kind, comment = point
+    if kind not in ("user", "line", "branch"):
+        continue
+    rule = next((r for r in rules if fnmatch.fnmatch(source, r[0]) and r[1] <= line <= r[2]), None)
+    if rule:
+        rule[4] += 1
+        continue
     if kind == "user":
         user[0] += count > 0
         user[1] += 1
         if count == 0:
             uncovered.append("%s:%d cover point" % (source, line))
-        continue
-    if kind not in ("line", "branch"):
-        continue
-    rule = next((r for r in rules if fnmatch.fnmatch(source, r[0]) and r[1] <= line <= r[2]), None)
-    if rule:
-        rule[4] += 1
         continue
     column = 0 if kind == "line" else 2
     totals[source][column] += count > 0
