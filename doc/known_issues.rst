@@ -97,7 +97,12 @@ reason.
        ``dpf_idx`` passes the reset check but its top-level build ran past an
        hour, and ``dpf_hwc``, ``dpf_str`` and ``dpf_pbuf`` were not run.
    * - CI run time
-     - CI_ROW
+     - A clean-clone ``.ci/run`` with an empty HOME and 6 jobs took 34
+       minutes wall and 140 CPU minutes while layout and other builds shared
+       the machine, so about 70 minutes on two cores, over the hour it must
+       fit. That run failed on four checks that were fixed or marked after it
+       (lint of build 3, the proof harness build, unit/str16/random_one and
+       top/0/e2e_chain), and it was not repeated.
 
 2 Sign-off not complete
 =======================
