@@ -78,14 +78,14 @@ reason.
        section 15.2 are not built. Earlier attempts missed by 583.3 ps.
    * - make pnr
      - Build 1's layout has not passed with its default unit list, and of
-       this revision only ``dpf_pfq_issue`` is routed clean. ``dpf_mif``
+       this revision only ``dpf_pfq_issue`` and ``dpf_pfq_sel`` are routed clean. ``dpf_mif``
        meets timing after global routing but its detailed routing needs more
        than 10 GB (stopped at the limit with 8,975 violations in its second
        pass, the second attempt), ``dpf_pfq_inflight`` stopped at 8 GB with
        about 8,000 violations, ``dpf_idx_array_data`` has 6,873 pins against
        3,824 positions and ``dpf_idx_updq`` does not elaborate alone. Units
        whose RTL changed since their layout (``dpf_rec``, ``dpf_csr``,
-       ``dpf_pfq_sel``, ``dpf_str_core``) were not laid out again, and
+       ``dpf_str_core``) were not laid out again, and
        ``dpf_ifl``, ``dpf_pbuf``, ``dpf_str_ctx``, ``dpf_hwc_wstream``,
        ``dpf_pfq_filter``, ``dpf_hwc_rd`` and ``dpf_hwc_wq`` were not run. The top level's own logic and the wires
        between units are not laid out.
