@@ -78,8 +78,8 @@ reason.
        section 15.2 are not built. Earlier attempts missed by 583.3 ps.
    * - make pnr
      - Build 1's layout has not passed with its default unit list, and of
-       this revision only ``dpf_pfq_issue`` and ``dpf_pfq_sel`` are routed clean. ``dpf_mif``
-       meets timing after global routing but its detailed routing needs more
+       this revision only ``dpf_pfq_issue`` and ``dpf_pfq_sel`` are routed
+       clean. ``dpf_mif`` meets timing after global routing but its detailed routing needs more
        than 10 GB (stopped at the limit with 8,975 violations in its second
        pass, the second attempt), ``dpf_pfq_inflight`` stopped at 8 GB with
        about 8,000 violations, ``dpf_idx_array_data`` has 6,873 pins against
