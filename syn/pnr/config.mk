@@ -32,16 +32,23 @@ export SDC_FILE           = $(PNR_ROOT)/syn/dpf.sdc
 PNR_PARAMS_dpf_str_core = Core 0
 
 # Configuration fields lowered for a unit that does not fit the memory and
-# time limits at build 1, as field and value pairs (for example
-# PNR_CFG_dpf_idx_updq = UpdQueueDepth 8). No unit is lowered today.
+# time limits at build 1, as field and value pairs. The README gives the
+# reason for each.
+PNR_CFG_dpf_mif          = AxiReadIds 16 AxiWriteIds 8
+PNR_CFG_dpf_idx_updq     = UpdQueueDepth 8
+PNR_CFG_dpf_pfq_inflight = InflightMax 64
+PNR_CFG_dpf_pfq_filter   = FilterSets 32
 
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
 
-# Without ABC in the generic pass the adders keep their parallel-prefix form
+# Without ABC in the generic pass the adders keep their parallel-prefix form.
+# The update queue's age matrix unrolls past slang's default limit at 16
+# entries, so the limit is raised as in make synth.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+export SYNTH_SLANG_ARGS   = --unroll-limit=100000
 export ADDER_MAP_FILE     =
 
 # ----------------------------------------------------------------------------
@@ -67,7 +74,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Utilization in percent. A unit whose ports need more pin positions than
 # the die edge at the default gives is placed on a larger die.
-PNR_UTILIZATION_dpf_pfq_issue = 25
+PNR_UTILIZATION_dpf_pfq_issue      = 25
+PNR_UTILIZATION_dpf_idx_array_data = 10
 
 export CORE_UTILIZATION  ?= $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
