@@ -77,17 +77,18 @@ reason.
        combinationally and the per-group registered copies of architecture
        section 15.2 are not built. Earlier attempts missed by 583.3 ps.
    * - make pnr
-     - Build 1's layout has not passed with its default unit list, and of
-       this revision only ``dpf_pfq_issue`` and ``dpf_pfq_sel`` are routed
-       clean. ``dpf_mif`` meets timing after global routing but its detailed routing needs more
-       than 10 GB (stopped at the limit with 8,975 violations in its second
-       pass, the second attempt), ``dpf_pfq_inflight`` stopped at 8 GB with
-       about 8,000 violations, ``dpf_idx_array_data`` has 6,873 pins against
-       3,824 positions and ``dpf_idx_updq`` does not elaborate alone. Units
-       whose RTL changed since their layout (``dpf_rec``, ``dpf_csr``,
-       ``dpf_str_core``) were not laid out again, and
-       ``dpf_ifl``, ``dpf_pbuf``, ``dpf_str_ctx``, ``dpf_hwc_wstream``,
-       ``dpf_pfq_filter``, ``dpf_hwc_rd`` and ``dpf_hwc_wq`` were not run. The top level's own logic and the wires
+     - Build 1's layout has not passed with its default unit list. Of this
+       revision ``dpf_rec``, ``dpf_pfq_sel`` and ``dpf_pfq_issue`` are routed
+       clean. ``dpf_mif`` needed more than 10 GB in detailed routing at build
+       1 twice (8,975 violations when stopped) and is lowered to 16 read and
+       8 write IDs, and ``dpf_pfq_inflight`` stopped at 8 GB with about 8,000
+       violations at build 1 and is lowered to 64 entries, neither yet routed
+       at its lowered size. ``dpf_idx_array_data`` is placed at 10%
+       utilization for its 6,873 pins and has not been routed. ``dpf_csr``,
+       ``dpf_ifl``, ``dpf_pbuf``, ``dpf_str_ctx``, ``dpf_str_core``,
+       ``dpf_idx_admit``, ``dpf_idx_updq``, ``dpf_pfq_filter``,
+       ``dpf_hwc_rd`` and ``dpf_hwc_wq`` have no layout of this revision. The
+       own logic of the split units and of the top level and the wires
        between units are not laid out.
    * - make gls
      - Six units pass the smoke test with their netlist and the reset check
