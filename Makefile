@@ -288,10 +288,14 @@ pnr:
 
 # Each unit is mapped alone with a plain ABC map, because it is simulated and
 # not timed. GLS_TESTS of build 1 run with its netlist in place of its RTL in
-# Verilator, and the netlist alone leaves reset from unknown state in Icarus,
-# both with the ASAP7 cell models. GLS_MEM_GB bounds every step.
-GLS_UNITS ?= dpf_rec dpf_hwc dpf_idx dpf_ifl dpf_str dpf_pfq dpf_pbuf dpf_mif dpf_thr dpf_csr
-GLS_TESTS ?= smoke
+# Verilator, with each cell as its Liberty function, and the netlist alone
+# leaves reset from unknown state in Icarus with the ASAP7 cell models.
+# GLS_MEM_GB bounds every step, and GLS_STAGES picks the stages (reset,
+# smoke). A stage left out fails the target.
+GLS_UNITS  ?= dpf_rec dpf_hwc dpf_idx dpf_ifl dpf_str dpf_pfq dpf_pbuf dpf_mif dpf_thr dpf_csr
+GLS_TESTS  ?= smoke
+GLS_STAGES ?= reset smoke
+export GLS_STAGES
 
 .PHONY: gls
 

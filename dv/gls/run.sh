@@ -59,6 +59,10 @@ export TMPDIR=/tmp
 # below its resident size, so a step that would need more fails there. The
 # peak is the resident size of the largest process of the step.
 mem_gb=${GLS_MEM_GB:-10}
+stages=${GLS_STAGES:-reset smoke}
+for word in $stages; do
+  [[ $word == reset || $word == smoke ]] || fail "unknown stage '$word' in GLS_STAGES (reset, smoke)"
+done
 synth_limit=${GLS_SYNTH_LIMIT:-10800}
 sim_limit=${GLS_TIMEOUT:-7200}
 peak_mb=0
@@ -211,7 +215,7 @@ write_shim() {
 
 # Top-level tests with the unit as a netlist
 smoke() {
-  local unit=$1 dir=$2 test f rtl=()
+  local unit=$1 dir=$2 test f i rtl=() functions
   mkdir -p "$dir/top"
   : > "$dir/top/tests.txt"
   for test in $tests; do
@@ -224,10 +228,28 @@ smoke() {
   (( ${#rtl[@]} < ${#rtl_files[@]} )) || { echo "gls: rtl/$unit.sv is not in rtl/dpf.f"; return 1; }
   write_shim "$unit" "$dir/top/$unit.sv" || return 1
 
+  # Verilator 5.052 decides inlining by walking every instance of a cell
+  # module once per instance, so a netlist of the cell models takes time
+  # quadratic in its size. It takes each netlist with every cell replaced by
+  # its Liberty function instead. Verilator ignores the models' timing checks
+  # and runs in two states, so the models add nothing there that the function
+  # lacks, and the Icarus reset check keeps them.
+  functions=()
+  for ((i = 0; i < ${#names[@]}; i++)); do
+    echo "gls: ${names[i]} cell functions"
+    if ! limited "$dir/${names[i]}/func" timeout "$synth_limit" yosys -q -t -l "$dir/${names[i]}/func_yosys.log" \
+         -c syn/gls_func.tcl -- "${names[i]}" "${netlists[i]}" "$lib_dir" "$dir/${names[i]}/netlist_func.v"; then
+      tail -5 "$dir/${names[i]}/func_yosys.log"
+      echo "gls: ${names[i]} cell functions failed ($(cause_of "$dir/${names[i]}/func"))"
+      return 1
+    fi
+    functions+=("$dir/${names[i]}/netlist_func.v")
+  done
+
   echo "gls: $unit top-level build"
   if ! limited "$dir/top/build" bash -c 'source dv/verilate.sh; verilate "$@"' _ "$vcmd" tb_top "$dir/top/obj" \
-       "${rtl[0]}" "$dir/dpf_unit_cfg_pkg.sv" "${rtl[@]:1}" -f dv/top/files.f "$dir/top/$unit.sv" "${netlists[@]}" \
-       "${cell_models[@]}" "${macro_models[@]}" --top-module tb_top -GBuild="$build" +define+DPF_GATE_LEVEL; then
+       "${rtl[0]}" "$dir/dpf_unit_cfg_pkg.sv" "${rtl[@]:1}" -f dv/top/files.f "$dir/top/$unit.sv" "${functions[@]}" \
+       "${macro_models[@]}" --top-module tb_top -GBuild="$build" +define+DPF_GATE_LEVEL; then
     grep -E '%Error|Error' "$dir/top/build.log" | head -20
     echo "gls: $unit top-level build failed ($(cause_of "$dir/top/build"))"
     return 1
@@ -362,6 +384,7 @@ write_report() {
 mkdir -p "$out"
 rows=()
 failed=()
+skipped=()
 for unit in $units; do
   dir=$out/$unit
   rm -rf "$dir"
@@ -376,8 +399,16 @@ for unit in $units; do
   if ! synthesize "$unit" "$dir"; then
     stage=synthesis
   else
-    if reset_check "$unit" "$dir"; then reset_result=pass; else reset_result=FAIL; stage="reset check"; fi
-    if smoke "$unit" "$dir"; then smoke_result=pass; else smoke_result=FAIL; stage+="${stage:+, }top-level test"; fi
+    if [[ " $stages " == *" reset "* ]]; then
+      if reset_check "$unit" "$dir"; then reset_result=pass; else reset_result=FAIL; stage="reset check"; fi
+    else
+      skipped+=("$unit reset check")
+    fi
+    if [[ " $stages " == *" smoke "* ]]; then
+      if smoke "$unit" "$dir"; then smoke_result=pass; else smoke_result=FAIL; stage+="${stage:+, }top-level test"; fi
+    else
+      skipped+=("$unit top-level test")
+    fi
   fi
   sizes=
   for ((i = 0; i < ${#fields[@]}; i += 2)); do
@@ -392,6 +423,8 @@ for unit in $units; do
   if [ -n "$stage" ]; then
     echo "FAIL gls/$unit in $stage"
     failed+=("$unit")
+  elif [ "$smoke_result" != pass ] || [ "$reset_result" != pass ]; then
+    echo "INCOMPLETE gls/$unit [top-level test $smoke_result, reset check $reset_result]"
   else
     echo "PASS gls/$unit [$unit_cells cells, $peak_mb MB peak, $(((SECONDS - begin) / 60)) min]"
   fi
@@ -401,4 +434,5 @@ done
 cat "$out/report.txt"
 
 (( ${#failed[@]} == 0 )) || fail "${failed[*]} failed"
+(( ${#skipped[@]} == 0 )) || fail "not run by GLS_STAGES: $(IFS=,; echo "${skipped[*]}" | sed 's/,/, /g')"
 echo "gls: every unit passed"
