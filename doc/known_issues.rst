@@ -90,12 +90,12 @@ reason.
        ``dpf_pfq_filter``, ``dpf_hwc_rd`` and ``dpf_hwc_wq`` were not run. The top level's own logic and the wires
        between units are not laid out.
    * - make gls
-     - Six units pass the smoke test with their netlist and the reset check
-       from unknown state (``dpf_thr``, ``dpf_rec``, ``dpf_csr``,
-       ``dpf_mif``, ``dpf_ifl``, ``dpf_pfq``), on the RTL before this
-       revision's changes to ``dpf_rec``, ``dpf_csr`` and ``dpf_pfq``.
-       ``dpf_idx`` passes the reset check but its top-level build ran past an
-       hour, and ``dpf_hwc``, ``dpf_str`` and ``dpf_pbuf`` were not run.
+     - ``dpf_hwc``, ``dpf_rec`` and ``dpf_csr`` pass the smoke test with
+       their netlist and the reset check from unknown state on ef82128.
+       ``dpf_thr``, ``dpf_mif``, ``dpf_ifl`` and ``dpf_pfq`` passed both on
+       earlier RTL, and ``dpf_pfq`` has changed since. ``dpf_idx`` passed the
+       reset check on earlier RTL, but its top-level build with the cell
+       models ran past an hour. ``dpf_str`` and ``dpf_pbuf`` were not run.
    * - CI run time
      - A clean-clone ``.ci/run`` with an empty HOME and 6 jobs took 34
        minutes wall and 140 CPU minutes while layout and other builds shared
