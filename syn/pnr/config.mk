@@ -35,6 +35,7 @@ PNR_PARAMS_dpf_str_core = Core 0
 # time limits at build 1, as field and value pairs. The README gives the
 # reason for each.
 PNR_CFG_dpf_mif          = AxiReadIds 16 AxiWriteIds 8
+PNR_CFG_dpf_ifl          = IflEntries 4
 PNR_CFG_dpf_idx_updq     = UpdQueueDepth 8
 PNR_CFG_dpf_pfq_inflight = InflightMax 64
 PNR_CFG_dpf_pfq_filter   = FilterSets 32
