@@ -93,9 +93,10 @@ reason.
      - ``dpf_hwc``, ``dpf_rec`` and ``dpf_csr`` pass the smoke test with
        their netlist and the reset check from unknown state on ef82128.
        ``dpf_thr``, ``dpf_mif``, ``dpf_ifl`` and ``dpf_pfq`` passed both on
-       earlier RTL, and ``dpf_pfq`` has changed since. ``dpf_idx`` passed the
-       reset check on earlier RTL, but its top-level build with the cell
-       models ran past an hour. ``dpf_str`` and ``dpf_pbuf`` were not run.
+       earlier RTL, and ``dpf_pfq`` has changed since. ``dpf_idx`` passes the
+       smoke test on ef82128 at 9.9 GB of the 10 GB limit, and its reset
+       check passed only on earlier RTL. ``dpf_str`` and ``dpf_pbuf`` were
+       not run.
    * - CI run time
      - A clean-clone ``.ci/run`` with an empty HOME and 6 jobs took 34
        minutes wall and 140 CPU minutes while layout and other builds shared
