@@ -94,8 +94,8 @@ table says so and the case is in the known-issues list.
        in-flight table near full). It reports the latency maximum beside the
        index hits and REFUSED. Refused index-resident triggers are counted
        per core only (known issues, latency figure). On this revision (seed
-       502, ``make test``) the maximum was 6 cycles over 26 index-hit
-       samples, with at least 117 of 128 prefetches in flight at the burst
+       502, ``make test``) the maximum was 6 cycles over 27 index-hit
+       samples, with at least 116 of 128 prefetches in flight at the burst
        lookups and no trigger refused. The background walks keep their
        streams ahead of the cores (known issues, review finding R5
        stimulus).
@@ -1215,7 +1215,7 @@ W1 states.
        (interface specification, section 5.2).
      - unit/str/first_succ_cycle4, unit/str/p9_taken_lookup,
        unit/str16/level_skip, top/1/w1_first_successor,
-       top/0/saturation_short (0.341 issues per cycle, known issues)
+       top/0/saturation_short (0.333 issues per cycle, known issues)
    * - W2
      - A core walks a recorded chain at one lookup per cycle. No stream is
        confirmed, every lookup is a trigger, contexts are reallocated every
@@ -1294,10 +1294,17 @@ The following cases were found while the revisions were built.
        counts LATE twice, and a lookup after a snoop of the line is a late
        match where it should be a miss.
      - Major
-     - Not fixed. The stream engine must drop a kept address once its request
-       is valid, as architecture section 15.1 states.
-     - top/1/fill_lookup, fill_snoop and lookup_snoop and their build-2 and
-       build-3 forms, top/0/e2e_chain and top/2/e2e_chain (known issues)
+     - A chosen address, and the first successor, stop matching a miss in
+       the cycle the buffer allocates the pending line of their request, or
+       their drop event arrives. A core's candidates end in the order taken,
+       so each end belongs to the stream's oldest chosen address still
+       waiting. A requested address is kept only as a marker that a lookup
+       reaches by hitting the line or finding it pending, which skips the
+       stream as a late advance would and adds nothing to LATE (interface
+       specification, sections 5.2 and 5.2.2).
+     - unit/str/x3_kept_until_request, unit/str16/level_skip,
+       top/1/fill_lookup, fill_snoop and lookup_snoop and their build-2 and
+       build-3 forms, top/0/e2e_chain and top/2/e2e_chain
    * - X4
      - With the demand rule applied over a candidate's whole wait, the R5
        walks no longer bring the in-flight table near full, because the
@@ -1305,7 +1312,7 @@ The following cases were found while the revisions were built.
      - Minor
      - The walks run ahead of their cores so that the prefetched lines are
        not yet looked up.
-     - top/0/r5_latency (117 of 128 in flight at every burst, seed 502)
+     - top/0/r5_latency (116 of 128 in flight at every burst, seed 502)
    * - X5
      - Region-end marks written by the combiner reach a stream as an address
        and are prefetched as line 0xFF_FFFF_FFFE.

@@ -680,14 +680,26 @@ head path. A fifth kept address pushes out the oldest. A kept address was
 chosen or skipped before every queued one, so the stream's order is the
 kept addresses, oldest first, then the queue.
 
-Kept addresses cover the request path. An address chosen in cycle c is taken
-in a cycle o > c, and its request is valid in cycle o+3 when nothing waits
-(section 5.2.2). Four later choices or skips take at least until the end of
-cycle o+3, one per cycle, so a lookup handshaked up to cycle o+2 matches the
-kept address, and a lookup handshaked from o+3 on finds its line pending.
-The first successor of an index hit is therefore matched by a lookup
-handshaked 4 or more cycles after the trigger, and the new stream, not the
-context's previous occupant, is matched from that cycle.
+A chosen address, and the first successor, stop being matchable when their
+LLC request is valid or they are dropped. The stream sees a request in its
+cycle r as the buffer's allocation of the pending line, which names the
+stream and generation, and a drop as the drop event, which arrives in the
+same cycle r (section 5.2.2). A core's candidates are requested or dropped in
+the order they are taken, so each request or drop of a stream ends its oldest
+chosen address still waiting, whether or not that address is still kept. A
+lookup handshaked up to cycle r-1 can match the address. A dropped address
+leaves the kept addresses. A requested address stays among them only as a
+marker of the stream's place, which a lookup handshaked in cycle r or later
+reaches only when it hits the line or finds it pending (below). A miss on it
+after a snoop, an eviction or a poisoned fill does not match the stream. A
+skipped address is never requested and stays kept until later choices or
+skips push it out.
+
+The first successor of an index hit is requested in the cycle after the
+allocation unless it is dropped. A lookup handshaked in the allocation cycle
+(cycle 4 after the trigger, 5 after a retry) therefore matches the kept first
+successor of the new stream, one handshaked earlier is matched against the
+context's previous occupant, and one handshaked later finds the line pending.
 
 A lookup is matched against the matchable addresses of its core's streams in
 the cycle after its handshake. A demand miss that matches removes the first
@@ -698,15 +710,18 @@ address removes it and the older kept addresses, and is not late. A hit that
 matches a queued address changes nothing. The lookup adds one to LATE and to
 the late count of the core's throttle window (section 10) however many
 streams it advances, and one more when it also finds its line pending in
-the buffer. A demand miss that matches nothing raises the mismatch count of
-the core's active streams. A hit on a line of a stream, a demand lookup that
+the buffer. A lookup that finds a requested kept address pending removes it
+and the older kept addresses, and is late in the buffer alone, so the stream
+adds nothing to LATE. A demand miss that matches nothing raises the mismatch
+count of the core's active streams. A hit on a line of a stream, a demand lookup that
 finds one of its lines pending, a late advance of the stream and a catch-up
 match (section 5.2.1) each clear that stream's count, and they outweigh an
 unmatched miss in the same cycle.
 
-After a late advance in a cycle that follows one in which the core's
-candidate waited in the arbiter (it was offered and not taken), the stream
-skips ahead of its core. The next address it chooses lies more than D
+After a late advance, or a lookup that finds a requested kept address
+pending, in a cycle that follows one in which the core's candidate waited in
+the arbiter (it was offered and not taken), the stream skips ahead of its
+core. The next address it chooses lies more than D
 addresses past the one matched, where D counts the addresses already chosen
 or skipped after the matched one. When the candidates of the core are taken
 at once, the next address is requested within four cycles of the match, so
@@ -759,11 +774,11 @@ raises the mismatch count and can be a trigger:
 
 - The line was snooped, evicted or poisoned. These events name no address,
   so the stream cannot tell the miss from any other.
-- The address was pushed out of the kept addresses before the lookup. This
-  happens no earlier than its nominal request cycle (above), except when the
-  candidate waits in the arbiter for a credit, a buffer line or an in-flight
-  entry, or when a skipped address is pushed out by choices made after the
-  skip because the stream's counts allow a burst.
+- The address was pushed out of the kept addresses by four later choices or
+  skips before its request was valid. This needs a candidate that waits in
+  the arbiter (for a credit, a buffer line or an in-flight entry) while its
+  stream skips or chooses further addresses, or a skipped address pushed out
+  by choices made after the skip because the stream's counts allow a burst.
 - Lookups arrived out of program order, which only the retire port
   guarantees. A lookup ahead of the walk is a late advance that detaches
   the lines of the lookups it overtook, and a lookup of an address it
@@ -878,10 +893,12 @@ r-1, and its LLC request is valid in cycle r, so r = o+3 when nothing waits. A
 candidate waits in its slot, and is checked again in the next cycle, while a
 first successor is checked on the same port or a first successor of the same
 core on either port. A first successor has no slot and is checked in the cycle
-before its request.
+before its request. A core's candidates wait in its input register in the
+order taken and hold at most one port slot at a time, so they are requested or
+dropped in that order.
 
 A candidate is dropped in its check cycle, and returned to its stream as
-dropped, when any of the following holds:
+dropped in cycle r, when any of the following holds:
 
 - its line is in the in-flight table or the owner's buffer, or the
   recent-prefetch filter holds its {core, line};
@@ -1106,14 +1123,21 @@ meet on one address or resource.
      - The stream allocated first advances late, every other matching stream
        is killed, and LATE rises by one (section 5.2).
    * - Lookup and an address taken by the arbiter
-     - The address is kept, so a lookup handshaked before it has been pushed
-       out by four later choices or skips is a late advance and no trigger.
-       The candidate is dropped by the demand rule when the lookup falls in
-       its window (section 5.2.2).
+     - The address is kept until its request is valid or it is dropped
+       (cycle r). A lookup handshaked up to cycle r-1 is a late advance and
+       no trigger, and the candidate is dropped by the demand rule when the
+       lookup falls in its window (section 5.2.2). A lookup handshaked from
+       cycle r on finds the line pending and adds one to LATE (section 5.2).
+   * - Lookup of a requested line after a snoop, an eviction or a poisoned
+       fill
+     - The lookup misses and does not match the requesting stream on that
+       line. Unless another stream of the core holds the address, it is an
+       unmatched miss (section 5.2).
    * - Lookup of a first successor and its stream's allocation
-     - A lookup handshaked 4 or more cycles after the index-hit trigger
-       matches the kept first successor of the new stream. One handshaked
-       earlier is matched against the context's previous occupant.
+     - A lookup handshaked in the allocation cycle matches the kept first
+       successor of the new stream. One handshaked earlier is matched against
+       the context's previous occupant, and one handshaked later finds the
+       line pending, unless the first successor was dropped.
    * - Index hit while the core has a stream waiting for its first line
      - The waiting stream is replaced when it is not confirmed. Otherwise the
        hit is refused and counted in REFUSED, and no first successor is

@@ -27,8 +27,8 @@ reason.
        how many sampled updates the hash puts on one array, so a 16-entry
        queue per bank keeps a small drop rate.
    * - top/0/saturation (make accept) and top/0/saturation_short
-     - The recurring trace issues 0.341 prefetches per cycle against 2
-       (top/0/saturation_short, seed 703, 1,000-cycle window, 23 cycles with
+     - The recurring trace issues 0.333 prefetches per cycle against 2
+       (top/0/saturation_short, seed 703, 1,000-cycle window, 20 cycles with
        two issues) and 0.311 over 4,000 cycles (``make accept``, seed 701),
        and HIST_STARVED rises in the window. Streams
        now survive their stored successors, but their first history lines
@@ -36,34 +36,33 @@ reason.
        eight lookups past them. Earlier attempts reached 0.099 and 0.105.
    * - top/0/w2_fast_core
      - Beside twelve cores at the saturation rate, one core walking a chain
-       at one lookup per cycle leaves the others' HIST_STARVED rising (102 to
-       288 per core on the revision the test was written on), because the
-       twelve cores starve of history reads without it too.
+       at one lookup per cycle leaves the others' HIST_STARVED rising by 929
+       to 1,060 per core over the 1,000-cycle window (seed 707). The same run
+       with the fast core idle (plusarg ``+fast_idle``) gives 921 to 1,081,
+       so the twelve cores starve of history reads without the fast core, as
+       in top/0/saturation_short, and the fast core's refusals are counted.
+   * - top/1/v2_realloc and top/1/v2_realloc_held
+     - KILLED of the follower rises by 1 where the test expects 4 (seeds 902
+       and 905). The test counts on its three filler streams dying by the
+       lookup limit, but the new walk's stream runs out of queued addresses,
+       its misses start nine streams, and these replace the fillers by the
+       oldest-credit rule. Before chosen addresses stopped matching at their
+       request, three of the new streams died by the duplicate rule, because
+       a hit matched an address that four streams kept after their
+       candidates for it were dropped as in flight. The expected count does
+       not follow from the interface specification.
    * - top/1/region_end_short and top/1/region_end_long
      - Streams stop at region-end marks, but on the scan that ends before the
        recorded one a stream issues more than 16 leaves past the current end,
        and 4 (short) and 9 (long) streams of the follower are killed where
        none may be. The kills were not traced, and the catching-up kills of
        section 5.2 of the interface specification are the likely cause.
-   * - top/1, top/2 and top/3 fill_lookup, fill_snoop and lookup_snoop, and
-       top/0/e2e_chain and top/2/e2e_chain
-     - LATE rises by one more than expected. A stream keeps its last four
-       chosen addresses matchable until later choices push them out, so a
-       lookup of a line whose request is already valid is a late match of the
-       stream as well as a lookup of a pending (or snooped) line. The
-       architecture keeps an address matchable only until its request is
-       valid, so the stream engine must drop a kept address once the LLC
-       request for it is valid.
    * - top/1/flush_asid, top/1/flush_vmid and top/1/flush_both
      - After the stream start changes the walks of the classes a flush keeps
        start a new stream on most lookups (27 allocations in about 41 lookups
        of one core) and hit only 10 to 19 of 40 to 46 lookups, where at least
        half must hit, and in flush_vmid and flush_both a kept class stops
        prefetching during the flush. The cause was not found.
-   * - top/1/successors_at_once
-     - After a core hits both stored successors of a recorded chain, the
-       third line is never requested (seed 1204). It passed before the stream
-       start changes, and the cause was not traced.
    * - unit/str16/random_one
      - The sixteen-core stream test passes in the plain build but fails in
        the coverage build of CI, whose drawn initial state differs, with two
@@ -165,12 +164,8 @@ fixed.
        starts that the stream engine refuses, so the top-level check bounds
        each core by INDEX_HITS <= REFUSED + STARTED <= TRIGGERS rather than
        exactly.
-   * - Reallocation tests
-     - top/1/v2_realloc and v2_realloc_held start 10 streams where 2 would
-       follow their chain, which was not traced, and their KILLED count
-       assumes that no later trigger takes a filler's context first.
    * - Review finding R5 stimulus
-     - top/0/r5_latency holds 117 of 128 prefetches in flight at its bursts
+     - top/0/r5_latency holds 116 of 128 prefetches in flight at its bursts
        (seed 502) against 112 required, and two other seeds held 113 and 114,
        so the margin depends on the seed. Its walks now give 26 to 37
        index-hit latency samples where the earlier walks gave about 1,300.

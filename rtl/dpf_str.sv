@@ -23,6 +23,7 @@ module dpf_str
   input  pf_event_t       [    Cfg.NumCores-1:0]                     cand_drop_i,
   input  pf_event_t       [       TrigLanes-1:0]                     head_drop_i,
   input  pf_event_t       [    Cfg.NumCores-1:0][PbufEventLanes-1:0] pbuf_event_i,
+  input  pbuf_alloc_t     [    Cfg.NumCores-1:0][   NumLlcPorts-1:0] pbuf_alloc_i,
   output stream_realloc_t [StreamAllocLanes-1:0]                     realloc_o,
   output logic            [  Cfg.NumStreams-1:0]                     kill_o,
   output hist_req_t                                                  hist_req_o,
@@ -101,6 +102,11 @@ module dpf_str
   line_addr_t [NumStreams-1:0][  StreamRetained-1:0]          retained;
   logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_valid;
   logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_hist;
+  logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_wait;
+  logic       [NumStreams-1:0]                                wait_lost;
+  logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_done;
+  logic       [NumStreams-1:0]                                resolve_drop;
+  logic       [NumStreams-1:0]                                resolve;
   logic       [NumStreams-1:0][StreamQueueMatch-1:0]          front_hist;
   logic       [NumStreams-1:0][       SkipWidth-1:0]          skip;
   logic       [NumStreams-1:0]                                confirmed;
@@ -592,6 +598,8 @@ module dpf_str
       .retain_clear_i  (retain_clear[s]),
       .skip_set_i      (skip_set[s]),
       .skip_value_i    (skip_value[s]),
+      .resolve_i       (resolve[s]),
+      .resolve_drop_i  (resolve_drop[s]),
       .hist_grant_i    (hist_grant[s]),
       .hist_take_i     (hist_take[s]),
       .hist_drop_i     (hist_drop[s]),
@@ -636,6 +644,9 @@ module dpf_str
       .retained_o      (retained[s]),
       .retained_valid_o(retained_valid[s]),
       .retained_hist_o (retained_hist[s]),
+      .retained_wait_o (retained_wait[s]),
+      .retained_done_o (retained_done[s]),
+      .wait_lost_o     (wait_lost[s]),
       .front_hist_o    (front_hist[s]),
       .skip_o          (skip[s]),
       .confirmed_o     (confirmed[s]),
@@ -686,11 +697,16 @@ module dpf_str
       .hist_hit_o      (hist_hit[Hi:Lo]),
       .dup_kill_o      (dup_kill[Hi:Lo]),
       .retain_clear_o  (retain_clear[Hi:Lo]),
+      .resolve_o       (resolve[Hi:Lo]),
+      .resolve_drop_o  (resolve_drop[Hi:Lo]),
       .skip_set_o      (skip_set[Hi:Lo]),
       .skip_value_o    (skip_value[Hi:Lo]),
       .retained_i      (retained[Hi:Lo]),
       .retained_valid_i(retained_valid[Hi:Lo]),
       .retained_hist_i (retained_hist[Hi:Lo]),
+      .retained_wait_i (retained_wait[Hi:Lo]),
+      .retained_done_i (retained_done[Hi:Lo]),
+      .wait_lost_i     (wait_lost[Hi:Lo]),
       .front_hist_i    (front_hist[Hi:Lo]),
       .skip_i          (skip[Hi:Lo]),
       .confirmed_i     (confirmed[Hi:Lo]),
@@ -706,7 +722,8 @@ module dpf_str
       .cand_ready_i    (cand_ready_i[c]),
       .pbuf_event_i    (pbuf_event_i[c]),
       .cand_drop_i     (cand_drop_i[c]),
-      .head_drop_i     (head_drop_i)
+      .head_drop_i     (head_drop_i),
+      .issued_i        (pbuf_alloc_i[c])
     );
   end
 

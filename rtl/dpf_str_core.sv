@@ -47,11 +47,16 @@ module dpf_str_core
   output logic       [Spc-1:0]                       hist_hit_o,
   output logic       [Spc-1:0]                       dup_kill_o,
   output logic       [Spc-1:0][  StreamRetained-1:0] retain_clear_o,
+  output logic       [Spc-1:0]                       resolve_o,
+  output logic       [Spc-1:0]                       resolve_drop_o,
   output logic       [Spc-1:0]                       skip_set_o,
   output logic       [Spc-1:0][       SkipWidth-1:0] skip_value_o,
   input  line_addr_t [Spc-1:0][  StreamRetained-1:0] retained_i,
   input  logic       [Spc-1:0][  StreamRetained-1:0] retained_valid_i,
   input  logic       [Spc-1:0][  StreamRetained-1:0] retained_hist_i,
+  input  logic       [Spc-1:0][  StreamRetained-1:0] retained_wait_i,
+  input  logic       [Spc-1:0][  StreamRetained-1:0] retained_done_i,
+  input  logic       [Spc-1:0]                       wait_lost_i,
   input  logic       [Spc-1:0][StreamQueueMatch-1:0] front_hist_i,
   input  logic       [Spc-1:0][       SkipWidth-1:0] skip_i,
   input  logic       [Spc-1:0]                       confirmed_i,
@@ -73,7 +78,10 @@ module dpf_str_core
   // Events that end an issued line
   input pf_event_t [PbufEventLanes-1:0] pbuf_event_i,
   input pf_event_t                      cand_drop_i,
-  input pf_event_t [     TrigLanes-1:0] head_drop_i
+  input pf_event_t [     TrigLanes-1:0] head_drop_i,
+
+  // Pending lines allocated for this core's LLC requests
+  input pbuf_alloc_t [NumLlcPorts-1:0] issued_i
 );
 
   localparam int unsigned LocalWidth = (Spc > 1) ? $clog2(Spc) : 1;
@@ -97,6 +105,8 @@ module dpf_str_core
   logic [Spc-1:0][        PopWidth-1:0] late_pop;
   logic [Spc-1:0][  StreamRetained-1:0] kept_clear;
   logic [Spc-1:0][       SkipWidth-1:0] kept_skip;
+  logic [Spc-1:0]                       live_any;
+  logic [Spc-1:0]                       found_pending;
   logic                                 lookup_miss;
   logic                                 trigger;
 
@@ -120,12 +130,16 @@ module dpf_str_core
       assign addr_match[s][k] = lookup_i.valid && active_i[s] && (32'(qcount_i[s]) > k) &&
                                 (front_i[s][k] == lookup_i.addr);
     end
+    // A requested address no longer matches a miss. It marks where the core
+    // is only for a lookup that finds its line pending or hits it.
     for (genvar j = 0; j < StreamRetained; j++) begin : g_kept
       assign kept_match[s][j] = lookup_i.valid && active_i[s] && retained_valid_i[s][j] &&
-                                (retained_i[s][j] == lookup_i.addr);
+                                (retained_i[s][j] == lookup_i.addr) &&
+                                (!retained_done_i[s][j] || lookup_i.hit || lookup_i.pending);
     end
     assign front_any[s]      = |addr_match[s];
     assign kept_any[s]       = |kept_match[s];
+    assign live_any[s]       = |(kept_match[s] & ~retained_done_i[s]);
     assign addr_match_any[s] = front_any[s] || kept_any[s];
 
     // The first matching position and every address ahead of it leave
@@ -156,10 +170,13 @@ module dpf_str_core
     assign match_o[s] = addr_match_any[s];
 
     // A miss on a kept address advances from there and skips again. A hit
-    // only retires the kept addresses up to it.
-    assign late_hit[s] = lookup_miss && addr_match_any[s];
+    // only retires the kept addresses up to it. A lookup that finds a
+    // requested line pending is late in the buffer alone, and it skips the
+    // stream as a late advance would.
+    assign late_hit[s] = lookup_miss && (front_any[s] || live_any[s]);
+    assign found_pending[s] = lookup_miss && kept_any[s] && !live_any[s];
     assign retain_clear_o[s] = kept_any[s] ? kept_clear[s] : late_hit[s] ? '1 : '0;
-    assign skip_set_o[s] = late_hit[s] && cand_waited_q;
+    assign skip_set_o[s] = (late_hit[s] || found_pending[s]) && cand_waited_q;
     assign skip_value_o[s] = kept_any[s] ? kept_skip[s] : SkipWidth'(SkipDistance);
   end
 
@@ -238,6 +255,33 @@ module dpf_str_core
           refund_o[s] = refund_o[s] + 1'b1;
         end
       end
+    end
+  end
+
+  // ==========================================================================
+  // Requests and drops of chosen addresses
+  // ==========================================================================
+
+  // The buffer allocates a request's pending line in the request cycle, and a
+  // drop event arrives in the cycle the request would have been valid, so
+  // either one ends the stream's oldest chosen address that still waits
+  logic [Spc-1:0][NumLlcPorts-1:0] requested;
+  logic                            unused_issued;
+
+  for (genvar s = 0; s < Spc; s++) begin : g_resolve
+    for (genvar p = 0; p < NumLlcPorts; p++) begin : g_port
+      assign requested[s][p] = issued_i[p].valid &&
+                               (issued_i[p].stream == StreamIdWidth'(StreamBase + s)) &&
+                               (issued_i[p].gen == gen_i[s]);
+    end
+    assign resolve_o[s]      = (requested[s] != '0) || (refund_o[s] != '0);
+    assign resolve_drop_o[s] = (refund_o[s] != '0);
+  end
+
+  always_comb begin
+    unused_issued = 1'b0;
+    for (int p = 0; p < NumLlcPorts; p++) begin
+      unused_issued = unused_issued ^ (^{issued_i[p].addr, issued_i[p].inflight});
     end
   end
 
@@ -422,6 +466,32 @@ module dpf_str_core
   a_pick_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(pick))
     else $error("dpf_str_core: two contexts picked");
+  for (genvar s = 0; s < Spc; s++) begin : g_resolve_checks
+    logic       oldest_wait;
+    line_addr_t oldest_addr;
+
+    always_comb begin
+      oldest_wait = 1'b0;
+      oldest_addr = '0;
+      for (int j = 0; j < StreamRetained; j++) begin
+        if (retained_wait_i[s][j]) begin
+          oldest_wait = 1'b1;
+          oldest_addr = retained_i[s][j];
+        end
+      end
+    end
+
+    a_one_resolve: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0({requested[s], refund_o[s] != '0}) && (refund_o[s] <= RelWidth'(1)))
+      else $error("dpf_str_core: stream %0d ends two chosen addresses in one cycle", StreamBase + s);
+    for (genvar p = 0; p < NumLlcPorts; p++) begin : g_port
+      a_request_order: assert property (@(posedge clk_i) disable iff (!rst_ni)
+        requested[s][p] && active_i[s] && !wait_lost_i[s] && oldest_wait |->
+          oldest_addr == issued_i[p].addr)
+        else $error("dpf_str_core: stream %0d request %h out of choice order", StreamBase + s,
+                    issued_i[p].addr);
+    end
+  end
   a_no_trigger_on_hit: assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_i.valid && (lookup_i.hit || lookup_i.pending) |-> !trigger)
     else $error("dpf_str_core: trigger on a buffer hit or pending line");

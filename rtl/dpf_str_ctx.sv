@@ -17,7 +17,8 @@ module dpf_str_ctx
   localparam int unsigned RelWidth   = 4,
   localparam int unsigned OfferSlots = 1,
   localparam int unsigned PushWidth  = 4,
-  localparam int unsigned SkipWidth  = 2
+  localparam int unsigned SkipWidth  = 2,
+  localparam int unsigned LostWidth  = HeldWidth
 ) (
   input logic                       clk_i,
   input logic                       rst_ni,
@@ -48,6 +49,8 @@ module dpf_str_ctx
   input logic [StreamRetained-1:0] retain_clear_i,
   input logic                      skip_set_i,
   input logic [     SkipWidth-1:0] skip_value_i,
+  input logic                      resolve_i,
+  input logic                      resolve_drop_i,
 
   // History requests
   input logic hist_grant_i,
@@ -100,6 +103,9 @@ module dpf_str_ctx
   output line_addr_t [  StreamRetained-1:0] retained_o,
   output logic       [  StreamRetained-1:0] retained_valid_o,
   output logic       [  StreamRetained-1:0] retained_hist_o,
+  output logic       [  StreamRetained-1:0] retained_wait_o,
+  output logic       [  StreamRetained-1:0] retained_done_o,
+  output logic                              wait_lost_o,
   output logic       [StreamQueueMatch-1:0] front_hist_o,
   output logic       [       SkipWidth-1:0] skip_o,
   output logic                              confirmed_o,
@@ -173,6 +179,9 @@ module dpf_str_ctx
   line_addr_t [ StreamRetained-1:0] retained_q;
   logic       [ StreamRetained-1:0] retained_valid_q;
   logic       [ StreamRetained-1:0] retained_hist_q;
+  logic       [ StreamRetained-1:0] retained_wait_q;
+  logic       [ StreamRetained-1:0] retained_done_q;
+  logic       [      LostWidth-1:0] wait_lost_q;
 
   // Line slots, oldest first
   hist_slot_t                       line_head_q;
@@ -645,22 +654,92 @@ module dpf_str_ctx
     end
   end
 
+  // A chosen address, and the first successor, stays matchable only until its
+  // LLC request is valid or it is dropped. The arbiter ends the candidates of
+  // one core in the order it takes them, so each end belongs to the oldest
+  // chosen address still waiting, which may have been pushed out already. A
+  // requested address stays as a marker for lookups that find it pending or
+  // hit it, and a dropped one leaves.
+  logic [StreamRetained-1:0] resolve_clear;
+  logic [StreamRetained-1:0] wait_left;
+  logic [StreamRetained-1:0] done_left;
+  logic [StreamRetained-1:0] valid_left;
+  logic                      lost_resolve;
+  logic [     LostWidth-1:0] wait_count;
+  logic [     LostWidth-1:0] lost_next;
+
+  assign lost_resolve = resolve_i && (wait_lost_q != '0);
+
+  always_comb begin
+    resolve_clear = '0;
+    for (int j = 0; j < StreamRetained; j++) begin
+      if (retained_wait_q[j]) begin
+        resolve_clear = StreamRetained'(1) << j;
+      end
+    end
+    if (!resolve_i || lost_resolve) begin
+      resolve_clear = '0;
+    end
+  end
+
+  assign wait_left  = retained_wait_q & ~resolve_clear;
+  assign done_left  = retained_done_q | (resolve_drop_i ? '0 : resolve_clear);
+  assign valid_left = retained_valid_q & ~(resolve_drop_i ? resolve_clear : '0) & ~retain_clear_i;
+
+  always_comb begin
+    wait_count = LostWidth'(choose_i);
+    for (int j = 0; j < StreamRetained; j++) begin
+      wait_count = wait_count + LostWidth'(wait_left[j]);
+    end
+  end
+
+  // Waiting addresses that leave the kept ones are counted, so that later
+  // ends still pair with the right address. Each one taken is also a held
+  // line, so the held count's width bounds the count whatever the arbiter's
+  // depth.
+  always_comb begin
+    lost_next = wait_lost_q - LostWidth'(lost_resolve);
+    if (flush) begin
+      lost_next = lost_next + wait_count;
+    end else if (retain_push) begin
+      lost_next = lost_next + LostWidth'(wait_left[StreamRetained-1]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retained_valid_q <= '0;
       retained_hist_q  <= '0;
+      retained_wait_q  <= '0;
+      retained_done_q  <= '0;
+      wait_lost_q      <= '0;
     end else if (alloc_i) begin
       retained_valid_q <= StreamRetained'(alloc_issued_i != '0);
       retained_hist_q  <= '0;
-    end else if (kill || flush) begin
+      retained_wait_q  <= StreamRetained'(alloc_issued_i != '0);
+      retained_done_q  <= '0;
+      wait_lost_q      <= '0;
+    end else if (kill) begin
       retained_valid_q <= '0;
+      retained_wait_q  <= '0;
+      retained_done_q  <= '0;
+      wait_lost_q      <= '0;
+    end else if (flush) begin
+      retained_valid_q <= '0;
+      retained_wait_q  <= '0;
+      retained_done_q  <= '0;
+      wait_lost_q      <= lost_next;
     end else if (retain_push) begin
-      retained_valid_q <= {
-        retained_valid_q[StreamRetained-2:0] & ~retain_clear_i[StreamRetained-2:0], 1'b1
-      };
-      retained_hist_q <= {retained_hist_q[StreamRetained-2:0], succ_left_q == '0};
+      retained_valid_q <= {valid_left[StreamRetained-2:0], 1'b1};
+      retained_hist_q  <= {retained_hist_q[StreamRetained-2:0], succ_left_q == '0};
+      retained_wait_q  <= {wait_left[StreamRetained-2:0], choose_i};
+      retained_done_q  <= {done_left[StreamRetained-2:0], 1'b0};
+      wait_lost_q      <= lost_next;
     end else begin
-      retained_valid_q <= retained_valid_q & ~retain_clear_i;
+      retained_valid_q <= valid_left;
+      retained_wait_q  <= wait_left;
+      retained_done_q  <= done_left;
+      wait_lost_q      <= lost_next;
     end
   end
 
@@ -717,6 +796,9 @@ module dpf_str_ctx
   assign retained_o       = retained_q;
   assign retained_valid_o = retained_valid_q;
   assign retained_hist_o  = retained_hist_q;
+  assign retained_wait_o  = retained_wait_q;
+  assign retained_done_o  = retained_done_q;
+  assign wait_lost_o      = (wait_lost_q != '0);
   assign skip_o           = skip_q;
   assign confirmed_o      = confirmed_q;
   assign catching_o       = catching_q;
@@ -829,6 +911,13 @@ module dpf_str_ctx
   a_one_pop_source: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(choose_i && (pop_i != '0)))
     else $error("dpf_str_ctx: chosen and advanced in one cycle");
+  a_resolve_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    resolve_i && active_q && !alloc_i |-> (retained_wait_q != '0) || (wait_lost_q != '0))
+    else $error("dpf_str_ctx: request or drop without a chosen address waiting");
+  a_lost_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(wait_lost_q) + 32'($countones(retained_wait_q)) <= 2 ** LostWidth - 2)
+    else $error("dpf_str_ctx: %0d chosen addresses wait for their request",
+                32'(wait_lost_q) + 32'($countones(retained_wait_q)));
   a_ahead_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(ahead_q) <= LookaheadMax)
     else $error("dpf_str_ctx: run-ahead count %0d above the maximum lookahead", ahead_q);

@@ -394,6 +394,7 @@ module dpf_top
     .cand_drop_i     (cand_drop),
     .head_drop_i     (head_drop),
     .pbuf_event_i    (pbuf_event),
+    .pbuf_alloc_i    (pbuf_alloc),
     .realloc_o       (realloc),
     .kill_o          (stream_kill),
     .hist_req_o      (hist_req),

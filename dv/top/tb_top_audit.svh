@@ -444,8 +444,10 @@ endtask
 // ==========================================================================
 
 // At lookahead 1 a new stream requests both stored successors before its first history read
-// returns, and nothing more until the demand has confirmed both
-localparam int unsigned AuditReadLatency = 400;
+// returns, and nothing more until the demand has confirmed both. The read latency stays within
+// the bound that the block is sized for, because a catching-up stream whose first line comes
+// later than that bound plus its request path is killed.
+localparam int unsigned AuditReadLatency = 60;
 
 task automatic test_successors_at_once();
   line_addr_t      chain         [$];

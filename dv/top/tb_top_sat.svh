@@ -564,8 +564,13 @@ task automatic test_w2_fast_core(input longint unsigned window, input longint un
   longint unsigned        refused;
   logic            [31:0] value;
   counters_t              snap;
+  bit                     fast_idle;
   if ($value$plusargs("window=%d", window));
   if ($value$plusargs("warm=%d", warm));
+
+  // With +fast_idle the fast core presents nothing, to show what the slow cores do alone. The
+  // test then fails on the fast core's checks.
+  fast_idle = $test$plusargs("fast_idle");
   if (NumCores < FastSlowCores + 2) begin
     tb_error($sformatf("w2: needs %0d cores, the build has %0d", FastSlowCores + 2, NumCores));
     return;
@@ -639,7 +644,7 @@ task automatic test_w2_fast_core(input longint unsigned window, input longint un
       push_op(c, OpAccessFast, chains[(c+k)%FastSlowCores][i], 16'h1, 16'h1, 1'b0, SatGap);
     end
   end
-  for (int k = 0; k < passes; k++) begin
+  for (int k = 0; k < passes && !fast_idle; k++) begin
     foreach (fast_chain[i]) push_op(Fast, OpLookup, fast_chain[i], 16'h1, 16'h1, 1'b0, 1);
   end
 

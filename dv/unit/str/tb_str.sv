@@ -47,6 +47,7 @@ module tb_str;
   pf_event_t       [       TrigLanes-1:0]                     head_drop;
   pf_event_t       [       TrigLanes-1:0]                     head_drop_late;
   pf_event_t       [        NumCores-1:0][PbufEventLanes-1:0] pbuf_event;
+  pbuf_alloc_t     [        NumCores-1:0][   NumLlcPorts-1:0] pbuf_alloc;
   stream_realloc_t [StreamAllocLanes-1:0]                     realloc;
   logic            [  Cfg.NumStreams-1:0]                     stream_kill;
   hist_req_t                                                  hist_req;
@@ -73,6 +74,7 @@ module tb_str;
     .cand_drop_i     (cand_drop),
     .head_drop_i     (head_drop),
     .pbuf_event_i    (pbuf_event),
+    .pbuf_alloc_i    (pbuf_alloc),
     .realloc_o       (realloc),
     .kill_o          (stream_kill),
     .hist_req_o      (hist_req),
@@ -100,6 +102,7 @@ module tb_str;
     .cand_drop_i     (cand_drop),
     .head_drop_i     (head_drop),
     .pbuf_event_i    (pbuf_event),
+    .pbuf_alloc_i    (pbuf_alloc),
     .realloc_o       (realloc),
     .hist_req_o      (hist_req),
     .hist_req_ready_i(hist_req_ready),
@@ -171,6 +174,8 @@ module tb_str;
   } pfq_t;
 
   pfq_t          pfq_pending     [          $];
+  pfq_t          llc_requests    [          $];
+  longint        core_ended      [   NumCores];
   longint        last_miss       [   NumCores] [line_addr_t];
   int            tb_errors;
   bit            passed;
@@ -193,6 +198,7 @@ module tb_str;
   int            hist_lat_min;
   int            hist_lat_max;
   bit            auto_events;
+  bit            auto_requests;
   bit            events_used;
   bit            coherent_pbuf;
   int            ev_lat_min;
@@ -268,6 +274,16 @@ module tb_str;
             end
           end
           sched = keep;
+          begin
+            pfq_t left[$];
+            left.delete();
+            foreach (llc_requests[i]) begin
+              if (!(llc_requests[i].stream == int'(realloc[l].stream) &&
+                    llc_requests[i].gen != dut.gen[realloc[l].stream] + 2'd1))
+                left.push_back(llc_requests[i]);
+            end
+            llc_requests = left;
+          end
         end
       end
 
@@ -315,6 +331,18 @@ module tb_str;
     cyc <= cyc + 1;
   end
 
+  // The arbiter requests or drops a head in the cycle after its allocation,
+  // and a core's candidates in the order taken, from three cycles after the
+  // take. The cycle is left open (-1) while no test mode resolves lines.
+  function automatic longint request_cycle(int c, bit is_head, int wait_cycles);
+    longint ends;
+    if (is_head) return cyc + 1;
+    ends = cyc + 3 + longint'(wait_cycles);
+    if (ends <= core_ended[c]) ends = core_ended[c] + 1;
+    core_ended[c] = ends;
+    return ends;
+  endfunction
+
   // One ending event per line
   function automatic void line_issued(int c, line_addr_t addr, int stream, gen_t gen, bit is_head,
                                       int lane);
@@ -322,14 +350,17 @@ module tb_str;
     int        pick;
     int        ev_lane;
     longint    due;
+    longint    ends;
     ev.valid  = 1'b1;
     ev.stream = stream_id_t'(stream);
     ev.gen    = gen;
     if (coherent_pbuf) begin
-      pfq_pending.push_back('{cyc + 1, c, addr, stream, gen, is_head, lane});
+      pfq_pending.push_back('{request_cycle(c, is_head, 0), c, addr, stream, gen, is_head, lane});
       return;
     end
     if (!auto_events) begin
+      ends = auto_requests ? request_cycle(c, is_head, 0) : -1;
+      llc_requests.push_back('{ends, c, addr, stream, gen, is_head, lane});
       return;
     end
 
@@ -338,7 +369,11 @@ module tb_str;
     for (int l = 0; l < StreamAllocLanes; l++) begin
       if (!is_head && realloc[l].valid && int'(realloc[l].stream) == stream) return;
     end
+
+    // Some candidates wait in the arbiter, as for a credit
+    ends = request_cycle(c, is_head, (urange(0, 99) < 25) ? urange(1, 8) : 0);
     due  = cyc + longint'(urange(ev_lat_min, ev_lat_max));
+    if (due <= ends) due = ends + 1;
     pick = events_used ? 0 : urange(0, 99);
     if (pick < 40) begin
       ev.kind = EvUsed;
@@ -358,8 +393,9 @@ module tb_str;
     end else begin
       ev.kind = EvDropped;
       ev_lane = is_head ? LaneHeadDrop + lane : LaneCandDrop;
-      if (is_head) due = cyc + 1;
+      due     = ends;
     end
+    if (ev.kind != EvDropped) llc_requests.push_back('{ends, c, addr, stream, gen, is_head, lane});
     sched.push_back('{due, c, ev_lane, ev});
     if (debug)
       $display(
@@ -387,6 +423,7 @@ module tb_str;
       cand_drop      <= '0;
       head_drop_late <= '0;
       pbuf_event     <= '0;
+      pbuf_alloc     <= '0;
       hist_req_ready <= 1'b0;
       hist_rsp       <= '0;
     end else begin
@@ -474,11 +511,55 @@ module tb_str;
         );
     end
     sched = keep;
+
+    // LLC requests, as the buffer allocations of their pending lines
+    begin
+      pbuf_alloc_t al      [NumCores] [NumLlcPorts];
+      int          used    [NumCores];
+      pfq_t        waiting [$];
+      for (int c = 0; c < NumCores; c++) begin
+        used[c] = 0;
+        for (int p = 0; p < NumLlcPorts; p++) al[c][p] = '0;
+      end
+      foreach (llc_requests[i]) begin
+        pfq_t r;
+        r = llc_requests[i];
+
+        // Lines taken while no test mode resolved them go once one does
+        if (r.due < 0 && (auto_events || auto_requests || coherent_pbuf)) begin
+          r.due = (core_ended[r.core] < cyc) ? cyc : core_ended[r.core] + 1;
+          core_ended[r.core] = r.due;
+        end
+        if (r.due < 0 || r.due > cyc || used[r.core] == NumLlcPorts) begin
+          if (r.due >= 0 && r.due <= cyc)
+            err($sformatf("core %0d: more than two requests in one cycle", r.core));
+          waiting.push_back(r);
+          continue;
+        end
+        al[r.core][used[r.core]] = '{
+            valid: 1'b1,
+            addr: r.addr,
+            inflight: '0,
+            stream: stream_id_t'(r.stream),
+            gen: r.gen
+        };
+        used[r.core]++;
+        if (debug)
+          $display("cycle %0d request core %0d stream %0d gen %0d addr %h", cyc, r.core, r.stream,
+                   r.gen, r.addr);
+      end
+      llc_requests = waiting;
+      for (int c = 0; c < NumCores; c++) begin
+        for (int p = 0; p < NumLlcPorts; p++) pbuf_alloc[c][p] <= al[c][p];
+      end
+    end
+
     for (int c = 0; c < NumCores; c++) begin
       lookup[c]    <= lk_now[c];
       cand_drop[c] <= ev_cand[c];
       for (int e = 0; e < PbufEventLanes; e++) pbuf_event[c][e] <= ev_pbuf[c][e];
-      cand_ready[c] <= (urange(0, 99) < cand_ready_pct);
+      // The arbiter's input stage fills while its candidates wait
+      cand_ready[c] <= (urange(0, 99) < cand_ready_pct) && (core_ended[c] <= cyc + 3);
     end
     for (int l = 0; l < TrigLanes; l++) begin
       head_drop_late[l] <= ev_head[l];
@@ -602,6 +683,7 @@ module tb_str;
               p.gen,
               1'b0
           };
+          llc_requests.push_back('{cyc, p.core, p.addr, p.stream, p.gen, p.is_head, p.lane});
           if (debug) $display("cycle %0d buffer line %h pending", cyc, p.addr);
         end
       end
@@ -742,6 +824,16 @@ module tb_str;
     ev.stream = stream_id_t'(stream);
     ev.gen    = gen;
     sched.push_back('{cyc, c, lane, ev});
+
+    // A drop ends the stream's oldest line not yet requested
+    if (kind == EvDropped) begin
+      foreach (llc_requests[i]) begin
+        if (llc_requests[i].stream == stream && llc_requests[i].gen == gen) begin
+          llc_requests.delete(i);
+          break;
+        end
+      end
+    end
   endtask
 
   function automatic bit offering();
@@ -751,6 +843,11 @@ module tb_str;
     for (int l = 0; l < TrigLanes; l++) begin
       if (head[l].valid) return 1;
     end
+    return 0;
+  endfunction
+
+  function automatic bit requests_due();
+    foreach (llc_requests[i]) if (llc_requests[i].due >= 0) return 1;
     return 0;
   endfunction
 
@@ -764,7 +861,8 @@ module tb_str;
     while (idle < 4 && n < max_cycles) begin
       tick();
       n++;
-      idle = (sched.size() != 0 || hpend.size() != 0 || hist_req.valid || offering()) ? 0 : idle + 1;
+      idle = (sched.size() != 0 || requests_due() || hpend.size() != 0 || hist_req.valid ||
+              offering()) ? 0 : idle + 1;
     end
     if (n >= max_cycles) err("events or history responses still outstanding");
   endtask
@@ -803,6 +901,7 @@ module tb_str;
     hist_lat_min    = 3;
     hist_lat_max    = 12;
     auto_events     = 0;
+    auto_requests   = 0;
     events_used     = 0;
     coherent_pbuf   = 0;
     ev_lat_min      = 5;
@@ -813,8 +912,9 @@ module tb_str;
     flush_start_req = 0;
     inv_all_req     = 0;
     for (int c = 0; c < NumCores; c++) begin
-      lk_set[c] = 0;
-      lk_req[c] = '0;
+      lk_set[c]      = 0;
+      lk_req[c]      = '0;
+      core_ended[c]  = 0;
     end
 
     cfg                = '0;
@@ -876,6 +976,7 @@ module tb_str;
       "one_first_line":         test_one_first_line();
       "w3_diverging":           test_w3_diverging();
       "start_slot_race":        test_start_slot_race();
+      "x3_kept_until_request":  test_x3_kept_until_request();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});

@@ -38,6 +38,7 @@ module tb_str_model
   input pf_event_t       [        NumCores-1:0]                       cand_drop_i,
   input pf_event_t       [       TrigLanes-1:0]                       head_drop_i,
   input pf_event_t       [        NumCores-1:0][  PbufEventLanes-1:0] pbuf_event_i,
+  input pbuf_alloc_t     [        NumCores-1:0][     NumLlcPorts-1:0] pbuf_alloc_i,
   input stream_realloc_t [StreamAllocLanes-1:0]                       realloc_o,
   input hist_req_t                                                    hist_req_o,
   input logic                                                         hist_req_ready_i,
@@ -88,6 +89,9 @@ module tb_str_model
 
   // Start state and kept addresses (newest first)
   qentry_t    m_kept       [NumStreams] [        $];
+  qentry_t    m_out        [NumStreams] [        $];
+  bit         m_requested  [       int];
+  bit         m_dropped    [       int];
   int         m_skip       [NumStreams];
   bit         m_confirmed  [NumStreams];
   bit         m_catching   [NumStreams];
@@ -262,6 +266,7 @@ module tb_str_model
         m_ln_data[s][k].delete();
       end
       m_kept[s].delete();
+      m_out[s].delete();
       m_skip[s]        = 0;
       m_confirmed[s]   = 0;
       m_catching[s]    = 0;
@@ -369,6 +374,7 @@ module tb_str_model
     bit                       late_seen       [NumStreams];
     int                       confirm         [NumStreams];
     int                       refund          [NumStreams];
+    line_addr_t               requested       [NumStreams] [$];
     bit                       inc             [NumStreams];
     bit                       adv             [NumStreams];
     bit                       any_match       [NumStreams];
@@ -377,6 +383,7 @@ module tb_str_model
     int                       skip_new        [NumStreams];
     bit                       dup_k           [NumStreams];
     bit                       catch_here;
+    bit                       live_hit;
     int                       catch_skip;
     int                       refused_now     [  NumCores];
     bit                       mism_core       [  NumCores];
@@ -429,6 +436,8 @@ module tb_str_model
                    cand_exp_prev[c][s].gen
                    ));
             m_staged[c] = cand_id_prev[c][s];
+            // Waiting for its LLC request or drop, in the order chosen
+            m_out[s].push_back('{cand_o[c].addr, cand_id_prev[c][s], 0, 0});
             // The chosen address leaves the queue and is kept matchable,
             // unless a catch-up match replaced the queue in that cycle
             if (!m_flushed[s]) begin
@@ -590,23 +599,33 @@ module tb_str_model
           int s;
           s = c * Spc + i;
           if (!m_active[s]) continue;
-          // Kept addresses come before the queue. The oldest match decides.
+          // Kept addresses come before the queue. The oldest match decides. A
+          // requested address only marks the core's place for a lookup that
+          // hits it or finds it pending, and a dropped one is gone.
+          live_hit = 0;
           for (int j = 0; j < m_kept[s].size(); j++) begin
-            if (m_kept[s][j].addr == lookup_i[c].addr) begin
-              addr_hit[s] = 1;
-              kept_cut[s] = j;
-              if (m_kept[s][j].hist) hist_hit[s] = 1;
-            end
+            int id;
+            id = m_kept[s][j].id;
+            if (m_kept[s][j].addr != lookup_i[c].addr || m_dropped.exists(id)) continue;
+            if (m_requested.exists(id) && !lookup_i[c].hit && !lookup_i[c].pending) continue;
+            addr_hit[s] = 1;
+            kept_cut[s] = j;
+            if (!m_requested.exists(id)) live_hit = 1;
+            if (m_kept[s][j].hist) hist_hit[s] = 1;
           end
           for (int k = 0; k < StreamQueueMatch && k < m_q[s].size(); k++) begin
             if (m_q[s][k].addr == lookup_i[c].addr) begin
               addr_hit[s] = 1;
+              live_hit    = 1;
               if (m_q[s][k].hist) hist_hit[s] = 1;
               if (!lookup_i[c].hit && late_pop[s] == 0 && kept_cut[s] < 0) late_pop[s] = k + 1;
             end
           end
           any_match[s] = addr_hit[s];
-          if (!lookup_i[c].hit && addr_hit[s]) begin
+          // Late in the buffer alone, and a skip as after a late advance
+          if (!lookup_i[c].hit && addr_hit[s] && !live_hit && m_cand_waited[c])
+            skip_new[s] = (kept_cut[s] >= SkipDist) ? 0 : SkipDist - kept_cut[s];
+          if (!lookup_i[c].hit && live_hit) begin
             adv[s] = 1;
             // Skipping only while the core's candidate waits in the arbiter
             if (m_cand_waited[c])
@@ -653,6 +672,17 @@ module tb_str_model
       if (s < NumStreams && head_drop_i[l].gen == m_gen[s]) begin
         rel[s]++;
         refund[s]++;
+      end
+    end
+
+    // LLC requests, seen as the buffer allocating their pending lines
+    for (int c = 0; c < NumCores; c++) begin
+      for (int p = 0; p < NumLlcPorts; p++) begin
+        int s;
+        if (!pbuf_alloc_i[c][p].valid) continue;
+        s = int'(pbuf_alloc_i[c][p].stream);
+        if (s < NumStreams && core_of(s) == c && pbuf_alloc_i[c][p].gen == m_gen[s])
+          requested[s].push_back(pbuf_alloc_i[c][p].addr);
       end
     end
 
@@ -811,7 +841,11 @@ module tb_str_model
 
           // The head on its path stays matchable from allocation on
           m_kept[s].delete();
-          if (head_issue) m_kept[s].push_back('{e.succ0, next_id++, 0, 0});
+          m_out[s].delete();
+          if (head_issue) begin
+            m_kept[s].push_back('{e.succ0, next_id++, 0, 0});
+            m_out[s].push_back(m_kept[s][0]);
+          end
           m_skip[s]        = 0;
           m_confirmed[s]   = 0;
           m_catching[s]    = 1;
@@ -1111,6 +1145,7 @@ module tb_str_model
         m_active[s] = 0;
         m_q[s].delete();
         m_kept[s].delete();
+        m_out[s].delete();
         m_skip[s]      = 0;
         m_confirmed[s] = 0;
         m_catching[s]  = 0;
@@ -1124,6 +1159,36 @@ module tb_str_model
         m_ln_out[s]    = 0;
         continue;
       end
+
+      // A chosen address, or the head, stops being matchable once its
+      // request is valid or it is dropped. The arbiter ends a core's
+      // candidates in the order it takes them.
+      if (m_active[s] && requested[s].size() + refund[s] > 1)
+        fail($sformatf("stream %0d: %0d requests and %0d drops in one cycle", s,
+                       requested[s].size(), refund[s]));
+      foreach (requested[s][k]) begin
+        if (m_out[s].size() == 0) begin
+          if (m_active[s]) fail($sformatf("stream %0d request %h with no address chosen", s,
+                                          requested[s][k]));
+        end else begin
+          qentry_t e;
+          e = m_out[s].pop_front();
+          if (e.addr != requested[s][k])
+            fail($sformatf("stream %0d request %h, oldest chosen address %h", s, requested[s][k],
+                           e.addr));
+          m_requested[e.id] = 1;
+        end
+      end
+      repeat (refund[s]) begin
+        if (m_out[s].size() == 0) begin
+          if (m_active[s]) fail($sformatf("stream %0d drop with no address chosen", s));
+        end else begin
+          qentry_t e;
+          e = m_out[s].pop_front();
+          m_dropped[e.id] = 1;
+        end
+      end
+
       if (credit[s]) m_age[s] = cyc;
       if (on_path[s] || ((s == push_stream) && !r_unwritten && (push_complete || r_dist == 0) &&
                          catch_here)) begin

@@ -862,7 +862,7 @@ task automatic test_maint();
   int         s [8];
 
   auto_events    = 1;
-  cand_ready_pct = 50;
+  cand_ready_pct = 0;
   for (int i = 0; i < 8; i++) begin
     run_addrs(110 + i, 40, q);
     record_run(i % 4, 1100 + 10 * i, q, 0, e);
@@ -870,11 +870,13 @@ task automatic test_maint();
     idx_map[e.addr] = e;
     trigger_stream(i / 2, e, s[i]);
     // A core has one stream waiting for its first line, so the walk reaches
-    // a recorded address before the next trigger of the core
+    // a recorded address before the next trigger of the core. The address
+    // is still queued, because a requested one would be pending.
     tick(20);
     do_lookup(i / 2, q[3]);
     tick(2);
   end
+  cand_ready_pct = 50;
   tick(10);
 
   // ASID flush kills matches
@@ -2302,5 +2304,77 @@ task automatic test_start_slot_race();
     tick(1 + (i % 3));
   end
   hist_ready_pct = 100;
+  release_and_drain(300);
+endtask
+
+// A kept address ends in the cycle its LLC request is valid or its drop
+// arrives. A lookup seen in that cycle still matches it, and a later one finds
+// the line pending or, after a snoop, misses and matches nothing of the
+// stream, so it is counted late at most once and can be a trigger.
+task automatic test_x3_kept_until_request();
+  line_addr_t q    [$];
+  line_addr_t dropped;
+  idx_entry_t e;
+  int         s;
+  int         late;
+  int         trigs;
+
+  cand_ready_pct = 0;
+  auto_requests  = 1;
+  run_addrs(320, 36, q);
+  record_run(1, 3200, q, 0, e);
+  trigger_stream(2, e, s);
+  tick(30);
+  check(s >= 0 && dut.active[s] && cand[2].valid && cand[2].addr == q[2],
+        "second stored successor not offered");
+
+  // First successor, requested in the cycle after the allocation and snooped
+  send_event(2, 1, EvSnooped, s, dut.gen[s]);
+  tick(2);
+  do_lookup(2, q[1]);
+  watch_lookup(2, 4, late, trigs);
+  check(late == 0 && trigs == 1, $sformatf(
+        "miss on a requested first successor: late %0d, triggers %0d, expected 0 and 1", late,
+        trigs));
+
+  // Second successor, requested three cycles after its take
+  cand_ready_pct = 100;
+  tick();
+  cand_ready_pct = 0;
+  tick(5);
+  do_lookup(2, q[2], 1'b0, 1'b1);
+  send_event(2, 0, EvLate, s, dut.gen[s]);
+  watch_lookup(2, 4, late, trigs);
+  check(late == 0 && trigs == 0, $sformatf(
+        "lookup of a pending requested line: stream late %0d, triggers %0d, expected 0 and 0", late,
+        trigs));
+
+  // A lookup seen in the request cycle is still a late match
+  check(cand[2].valid && cand[2].addr == q[3], "third address not offered");
+  cand_ready_pct = 100;
+  tick();
+  cand_ready_pct = 0;
+  tick(2);
+  do_lookup(2, q[3]);
+  watch_lookup(2, 4, late, trigs);
+  check(late == 1 && trigs == 0, $sformatf(
+        "lookup in the request cycle: late %0d, triggers %0d, expected 1 and 0", late, trigs));
+
+  // A dropped candidate ends as well
+  auto_requests = 0;
+  tick(10);
+  check(cand[2].valid, "no candidate offered after the late advance");
+  dropped        = cand[2].addr;
+  cand_ready_pct = 100;
+  tick();
+  cand_ready_pct = 0;
+  tick(2);
+  send_event(2, LaneCandDrop, EvDropped, s, dut.gen[s]);
+  tick(2);
+  do_lookup(2, dropped);
+  watch_lookup(2, 4, late, trigs);
+  check(late == 0 && trigs == 1, $sformatf(
+        "miss on a dropped candidate: late %0d, triggers %0d, expected 0 and 1", late, trigs));
+
   release_and_drain(300);
 endtask
