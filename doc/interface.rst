@@ -602,7 +602,14 @@ arrives after it has chosen such an address, or a catch-up compare
 
 A stream offers its queued addresses in order, one per cycle at most. An
 address leaves the queue in the cycle it is chosen as the stream's
-candidate, and is kept matchable from then on (below). It
+candidate, and is kept matchable from then on (below). Each core offers one
+candidate at a time. When it is taken in cycle o, the core chooses its next
+candidate in cycle o and offers it from cycle o+1, so a core can be taken in
+every cycle and one stream can supply every take. A stream never offers an
+address of its current generation that has been taken. The boundary thus
+never limits a core. The LLC ports do, with two requests per cycle and one
+per core, so at saturation a core is taken once per NumCores / 2 cycles (8
+at 16 cores, 2 at 4 cores). A stream
 keeps a run-ahead count and a depth, which change only as the table below
 lists, and a held count, which is the number of its issued lines that have
 not yet ended in an event. The run-ahead count stands for the lines the
@@ -1121,6 +1128,10 @@ meet on one address or resource.
    * - Two allocations of one core in one cycle
      - Lane 0 before lane 1 before the start lane. The first is made, and the
        others are refused and counted in REFUSED.
+   * - Take of a candidate and the choice of the core's next candidate
+     - Both happen in the take's cycle. The next candidate is the following
+       address of the same stream or an address of another stream, never
+       the taken one (section 5.2).
    * - Catch-up match and a choice of the same stream in one cycle
      - The chosen address is offered and issued as usual. The queue is
        replaced by the line's addresses after the match, and the kept

@@ -315,8 +315,16 @@ module dpf_str_core
     end
   end
 
-  assign pick_o[0]       = pick;
-  assign pick_valid_o[0] = (pick != '0);
+  // Whether a context can be had, from the flops without the choice itself,
+  // because it gates the first successor's issue. The credit order is total,
+  // so an open context always has an oldest one.
+  logic pick_any;
+
+  assign pick_any = (waiting != '0) ? ((waiting & ~confirmed_i) != '0) :
+                                      ((active_i & confirmed_i & catching_i) != '1);
+
+  assign pick_o[0] = pick;
+  assign pick_valid_o[0] = pick_any;
   for (genvar p = 1; p < PickLanes; p++) begin : g_no_pick
     assign pick_o[p]       = '0;
     assign pick_valid_o[p] = 1'b0;
@@ -328,7 +336,12 @@ module dpf_str_core
 
   // An address leaves the queue when it is chosen and stays matchable among
   // the kept addresses, so a lookup after its take is still a late match.
+  // The choice and the take reach the context from flops, one cycle later,
+  // and the context shows the core its state with both already applied.
   pf_cand_t                  cand_q;
+  logic     [       Spc-1:0] choose_q;
+  logic     [       Spc-1:0] issue_q;
+  logic     [       Spc-1:0] take;
   logic     [LocalWidth-1:0] cand_local;
   logic                      handshake;
   logic                      cand_kill;
@@ -357,11 +370,11 @@ module dpf_str_core
     logic                  held_room;
 
     assign is_cand = (cand_local == LocalWidth'(s));
-    assign issue_o[s] = handshake && is_cand && (cand_q.gen == gen_i[s]);
-    assign ahead_next = ahead_i[s] + IssueWidth'(issue_o[s]);
+    assign take[s] = handshake && is_cand && (cand_q.gen == gen_i[s]);
+    assign ahead_next = ahead_i[s] + IssueWidth'(take[s]);
     assign within_limits = (ahead_next < limit) && (ahead_next < depth_i[s]);
     // Detached lines included, a stream holds at most twice its lookahead
-    assign held_room = (held_i[s] + HeldWidth'(issue_o[s])) < {limit, 1'b0};
+    assign held_room = (held_i[s] + HeldWidth'(take[s])) < {limit, 1'b0};
 
     // Allowed to issue, nothing queued, and a history read under way
     assign starved[s] = active_i[s] && (qcount_i[s] == '0) && reading_i[s] &&
@@ -372,7 +385,6 @@ module dpf_str_core
                          (qcount_i[s] != '0) && (skip_i[s] == '0) &&
                          ((within_limits && held_room) || exempt_i[s]);
     assign advance_o[s] = late_hit[s];
-    assign choose_o[s] = load && gnt[s];
     assign pop_o[s] = (late_hit[s] && !kept_any[s]) ? late_pop[s] : '0;
   end
 
@@ -401,6 +413,19 @@ module dpf_str_core
     end
   end
 
+  // A take in the cycle of a reallocation belongs to the previous occupant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      choose_q <= '0;
+      issue_q  <= '0;
+    end else begin
+      choose_q <= load ? gnt : '0;
+      issue_q  <= take & ~alloc_i;
+    end
+  end
+
+  assign choose_o  = choose_q;
+  assign issue_o   = issue_q;
   assign cand_o    = cand_q;
   assign starved_o = |starved;
 
@@ -422,6 +447,9 @@ module dpf_str_core
   a_pick_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(pick))
     else $error("dpf_str_core: two contexts picked");
+  a_pick_any: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_any == (pick != '0))
+    else $error("dpf_str_core: context availability differs from the pick");
   a_no_trigger_on_hit: assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_i.valid && (lookup_i.hit || lookup_i.pending) |-> !trigger)
     else $error("dpf_str_core: trigger on a buffer hit or pending line");

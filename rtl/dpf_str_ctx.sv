@@ -118,6 +118,7 @@ module dpf_str_ctx
   localparam int unsigned FirstBound = HistReadBound + HistPathCycles;
   localparam int unsigned FirstWidth = $clog2(FirstBound + 2);
   localparam int unsigned SkipDistance = (Cfg.NumCores / NumLlcPorts + 3) / 3;
+  localparam int unsigned AheadWidth = IssueWidth + 2;
 
   typedef logic [QIdxWidth-1:0] qidx_t;
 
@@ -150,7 +151,6 @@ module dpf_str_ctx
   logic                             end_q;
   logic                             mark_q;
   logic       [KillThreshWidth-1:0] mismatch_q;
-  logic       [     IssueWidth-1:0] ahead_q;
   logic       [     IssueWidth-1:0] depth_q;
   qidx_t                            head_q;
   logic       [      QCntWidth-1:0] qcount_q;
@@ -186,6 +186,27 @@ module dpf_str_ctx
   logic       [      PushWidth-1:0] line_skip_q      [LineSlots];
   logic                             pend_q;
   logic                             first_q;
+
+  // Registered choice and take of the core, and their effect on the state
+  logic                             exempt_q;
+  qidx_t                            exempt_slot_q;
+  logic                             flushed_q;
+  logic       [      HeldWidth-1:0] held_q;
+  logic       [     AheadWidth-1:0] ahead_raw_q;
+  logic                             chosen;
+  line_addr_t                       chosen_addr;
+  logic       [        QIdxWidth:0] head_chosen;
+  qidx_t                            head;
+  logic       [      QCntWidth-1:0] qcount;
+  logic       [      QCntWidth-1:0] succ_left;
+  logic                             chosen_hist;
+  logic                             exempt;
+  line_addr_t [ StreamRetained-1:0] retained;
+  logic       [ StreamRetained-1:0] retained_valid;
+  logic       [ StreamRetained-1:0] retained_hist;
+  logic       [      HeldWidth-1:0] held;
+  logic       [     AheadWidth-1:0] ahead_sum;
+  logic       [     IssueWidth-1:0] ahead;
 
   logic                             confirmed;
   logic                             mismatch_kill;
@@ -227,6 +248,38 @@ module dpf_str_ctx
   end
 
   // ==========================================================================
+  // Choice and take of the previous cycle
+  // ==========================================================================
+
+  // The core registers its choice and the arbiter's take, so they arrive one
+  // cycle late. Everything the core reads is this view, with both applied, so
+  // the next choice never repeats an address that has already left.
+  assign chosen      = choose_i && !flushed_q;
+  assign head_chosen = {1'b0, head_q} + (QIdxWidth + 1)'(chosen);
+  assign head        = qwrap(head_chosen);
+  assign qcount      = qcount_q - QCntWidth'(chosen);
+  assign succ_left   = (chosen && (succ_left_q != '0)) ? succ_left_q - 1'b1 : succ_left_q;
+  assign chosen_hist = chosen_hist_q || (chosen && (succ_left_q == '0));
+  assign exempt      = exempt_q && !(chosen && (head_chosen > {1'b0, exempt_slot_q}));
+
+  always_comb begin
+    retained       = retained_q;
+    retained_valid = retained_valid_q;
+    retained_hist  = retained_hist_q;
+    if (chosen) begin
+      retained       = {retained_q[StreamRetained-2:0], chosen_addr};
+      retained_valid = {retained_valid_q[StreamRetained-2:0], 1'b1};
+      retained_hist  = {retained_hist_q[StreamRetained-2:0], succ_left_q == '0};
+    end
+  end
+
+  // The run-ahead register holds the count before the take and before the
+  // clamp at zero, so that the late take gives the count of an early one
+  assign held = held_q + HeldWidth'(issue_i);
+  assign ahead_sum = ahead_raw_q + AheadWidth'(issue_i);
+  assign ahead = ahead_sum[AheadWidth-1] ? '0 : IssueWidth'(ahead_sum);
+
+  // ==========================================================================
   // Kill decision
   // ==========================================================================
 
@@ -234,7 +287,7 @@ module dpf_str_ctx
   assign mismatch_inc = {1'b0, mismatch_q} + 1'b1;
   assign mismatch_kill = mismatch_i && !confirmed && !catching_q && (kill_threshold_i != '0) &&
                          (mismatch_inc >= {1'b0, kill_threshold_i});
-  assign end_kill = end_q && !mark_q && (qcount_q == '0);
+  assign end_kill = end_q && !mark_q && (qcount == '0);
   assign mismatch_full = (kill_threshold_i != '0) && (mismatch_q >= kill_threshold_i);
 
   // Catching up: every line compared with the mismatch count at the
@@ -248,7 +301,7 @@ module dpf_str_ctx
 
   // A stream that reached a mark ends without a kill once its queue is
   // empty. Its last candidate is not withdrawn, so only a kill goes out.
-  assign finish = active_q && !alloc_i && end_q && mark_q && (qcount_q == '0);
+  assign finish = active_q && !alloc_i && end_q && mark_q && (qcount == '0);
   assign kill = killed || finish;
 
   // ==========================================================================
@@ -322,6 +375,16 @@ module dpf_str_ctx
 
   assign cancel = kill || alloc_i || rsp_cut;
   assign take = hist_take_i && !cancel;
+
+  // A catch-up match replaces the queue, and a choice made in the same cycle
+  // then takes nothing from the new one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flushed_q <= 1'b0;
+    end else begin
+      flushed_q <= flush;
+    end
+  end
 
   // ==========================================================================
   // Context registers
@@ -465,8 +528,6 @@ module dpf_str_ctx
   // Issue counts
   // ==========================================================================
 
-  logic [HeldWidth-1:0] held_q;
-
   // Every line ends in exactly one event, so the lines held, detached ones
   // included, are counted exactly
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -475,34 +536,33 @@ module dpf_str_ctx
     end else if (alloc_i) begin
       held_q <= HeldWidth'(alloc_issued_i);
     end else begin
-      held_q <= held_q + HeldWidth'(issue_i) - HeldWidth'(release_i);
+      held_q <= held - HeldWidth'(release_i);
     end
   end
 
-  // Run-ahead count and depth
-  logic [IssueWidth:0] ahead_sum;
-  logic [IssueWidth:0] ahead_drop;
-  logic [IssueWidth:0] depth_sum;
+  // Run-ahead count and depth. A late advance or a kill leaves the register
+  // at minus one, which a take in flight raises only to zero.
+  logic [AheadWidth-1:0] ahead_drop;
+  logic [  IssueWidth:0] depth_sum;
 
-  assign ahead_sum  = {1'b0, ahead_q} + (IssueWidth + 1)'(issue_i);
-  assign ahead_drop = (IssueWidth + 1)'(confirm_i) + (IssueWidth + 1)'(refund_i);
+  assign ahead_drop = AheadWidth'(confirm_i) + AheadWidth'(refund_i);
   assign depth_sum  = {1'b0, depth_q} + (IssueWidth + 1)'(confirm_i) + (IssueWidth + 1)'(advance_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ahead_q <= '0;
-      depth_q <= '0;
+      ahead_raw_q <= '0;
+      depth_q     <= '0;
     end else if (alloc_i) begin
-      ahead_q <= alloc_issued_i;
-      depth_q <= IssueWidth'(DepthStart);
+      ahead_raw_q <= AheadWidth'(alloc_issued_i);
+      depth_q     <= IssueWidth'(DepthStart);
     end else if (kill) begin
-      ahead_q <= '0;
-      depth_q <= '0;
+      ahead_raw_q <= '1;
+      depth_q     <= '0;
     end else begin
-      if (advance_i || (ahead_drop >= ahead_sum)) begin
-        ahead_q <= '0;
+      if (advance_i) begin
+        ahead_raw_q <= '1;
       end else begin
-        ahead_q <= IssueWidth'(ahead_sum - ahead_drop);
+        ahead_raw_q <= AheadWidth'(ahead) - ahead_drop;
       end
       if (depth_sum > (IssueWidth + 1)'(LookaheadMax)) begin
         depth_q <= IssueWidth'(LookaheadMax);
@@ -513,11 +573,9 @@ module dpf_str_ctx
   end
 
   // Second stored successor, exempt from the lookahead and run-ahead limits
-  logic                 exempt_q;
-  logic [QIdxWidth-1:0] exempt_slot_q;
-  logic [  QIdxWidth:0] head_after_pop;
+  logic [QIdxWidth:0] head_after_pop;
 
-  assign head_after_pop = {1'b0, head_q} + (QIdxWidth + 1)'(pop_total);
+  assign head_after_pop = head_chosen + (QIdxWidth + 1)'(pop_total);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -532,7 +590,7 @@ module dpf_str_ctx
   end
 
   for (genvar k = 0; k < OfferSlots; k++) begin : g_exempt
-    assign exempt_o[k] = exempt_q && (head_q + QIdxWidth'(k) == exempt_slot_q);
+    assign exempt_o[k] = exempt && (head + QIdxWidth'(k) == exempt_slot_q);
   end
 
   // ==========================================================================
@@ -558,7 +616,7 @@ module dpf_str_ctx
       qcount_q <= QCntWidth'(apply_len - apply_skip);
     end else begin
       head_q   <= qwrap(head_after_pop);
-      qcount_q <= qcount_q - QCntWidth'(pop_total) + (apply ? QCntWidth'(apply_len) : '0);
+      qcount_q <= qcount - QCntWidth'(pop_total) + (apply ? QCntWidth'(apply_len) : '0);
     end
   end
 
@@ -568,10 +626,10 @@ module dpf_str_ctx
 
 
   // Skipped addresses leave one per cycle when nothing else pops
-  assign skip_pop    = (skip_q != '0) && (qcount_q != '0) && (pop_i == '0) && !choose_i;
-  assign pop_total   = (pop_i != '0) ? pop_i : PopWidth'(choose_i || skip_pop);
-  assign retain_push = choose_i || skip_pop;
-  assign succ_pop    = (QCntWidth'(pop_total) > succ_left_q) ? succ_left_q : QCntWidth'(pop_total);
+  assign skip_pop    = (skip_q != '0) && (qcount != '0) && (pop_i == '0);
+  assign pop_total   = (pop_i != '0) ? pop_i : PopWidth'(skip_pop);
+  assign retain_push = skip_pop;
+  assign succ_pop    = (QCntWidth'(pop_total) > succ_left) ? succ_left : QCntWidth'(pop_total);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -609,7 +667,7 @@ module dpf_str_ctx
       if (match_i || confirmed) begin
         confirmed_q <= 1'b1;
       end
-      if (hist_hit_i || ((confirm_i != '0) && chosen_hist_q) || catch_here) begin
+      if (hist_hit_i || ((confirm_i != '0) && chosen_hist) || catch_here) begin
         catching_q <= 1'b0;
       end
       if (rsp_keep && catching_q && !rsp_catch_hit_i) begin
@@ -620,7 +678,7 @@ module dpf_str_ctx
       end else if (match_i) begin
         caught_q <= 1'b0;
       end
-      if (choose_i && (succ_left_q == '0)) begin
+      if (chosen_hist) begin
         chosen_hist_q <= 1'b1;
       end
       if (rsp_here_i && rsp_match_i && (rsp_slot_i == first_slot_q)) begin
@@ -641,7 +699,7 @@ module dpf_str_ctx
         skip_q <= skip_q - 1'b1;
       end
 
-      succ_left_q <= flush ? '0 : succ_left_q - succ_pop;
+      succ_left_q <= flush ? '0 : succ_left - succ_pop;
     end
   end
 
@@ -656,11 +714,12 @@ module dpf_str_ctx
       retained_valid_q <= '0;
     end else if (retain_push) begin
       retained_valid_q <= {
-        retained_valid_q[StreamRetained-2:0] & ~retain_clear_i[StreamRetained-2:0], 1'b1
+        retained_valid[StreamRetained-2:0] & ~retain_clear_i[StreamRetained-2:0], 1'b1
       };
-      retained_hist_q <= {retained_hist_q[StreamRetained-2:0], succ_left_q == '0};
+      retained_hist_q <= {retained_hist[StreamRetained-2:0], succ_left == '0};
     end else begin
-      retained_valid_q <= retained_valid_q & ~retain_clear_i;
+      retained_valid_q <= retained_valid & ~retain_clear_i;
+      retained_hist_q  <= retained_hist;
     end
   end
 
@@ -669,7 +728,9 @@ module dpf_str_ctx
     if (alloc_i) begin
       retained_q[0] <= alloc_entry_i.succ0;
     end else if (retain_push) begin
-      retained_q <= {retained_q[StreamRetained-2:0], front_o[0]};
+      retained_q <= {retained[StreamRetained-2:0], front_o[0]};
+    end else if (chosen) begin
+      retained_q <= retained;
     end
   end
 
@@ -701,9 +762,9 @@ module dpf_str_ctx
   assign seq_o            = seq_q;
   assign slot_o           = slot_q;
   assign tail_o           = tail;
-  assign qcount_o         = qcount_q;
-  assign held_o           = held_q;
-  assign ahead_o          = ahead_q;
+  assign qcount_o         = qcount;
+  assign held_o           = held;
+  assign ahead_o          = ahead;
   assign depth_o          = depth_q;
   assign kill_o           = killed;
   assign line_head_o      = line_head_q;
@@ -714,47 +775,61 @@ module dpf_str_ctx
   assign hist_pend_o      = pend_q;
   assign reading_o        = (lines_out_q != '0);
 
-  assign retained_o       = retained_q;
-  assign retained_valid_o = retained_valid_q;
-  assign retained_hist_o  = retained_hist_q;
+  assign retained_o       = retained;
+  assign retained_valid_o = retained_valid;
+  assign retained_hist_o  = retained_hist;
   assign skip_o           = skip_q;
   assign confirmed_o      = confirmed_q;
   assign catching_o       = catching_q;
   assign first_out_o      = first_out_q;
 
   for (genvar k = 0; k < StreamQueueMatch; k++) begin : g_front_hist
-    assign front_hist_o[k] = (QCntWidth'(k) >= succ_left_q);
+    assign front_hist_o[k] = (QCntWidth'(k) >= succ_left);
   end
 
   // The front is read through interleaved banks, so that each entry feeds one
-  // small multiplexer rather than every front read port.
+  // small multiplexer rather than every front read port. One entry more is
+  // read for the cycle in which a choice arrives.
   logic       [BankWidth-1:0] head_bank;
   line_addr_t [    Banks-1:0] bank_out;
+  line_addr_t [    Banks-1:0] bank_next;
+  line_addr_t [      Banks:0] stored_front;
 
   assign head_bank = head_q[BankWidth-1:0];
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     line_addr_t [BankRows-1:0] rows;
     qidx_t                     reach;
+    logic       [RowWidth-1:0] row;
+    logic       [RowWidth-1:0] row_next;
 
     for (genvar r = 0; r < BankRows; r++) begin : g_row
       assign rows[r] = queue_q[r*Banks+b];
     end
 
     // Banks below the head bank hold entries of the next row
-    assign reach       = qwrap({1'b0, head_q} + (QIdxWidth + 1)'(Banks - 1 - b));
-    assign bank_out[b] = rows[RowWidth'(reach>>BankWidth)];
+    assign reach        = qwrap({1'b0, head_q} + (QIdxWidth + 1)'(Banks - 1 - b));
+    assign row          = RowWidth'(reach >> BankWidth);
+    assign row_next     = (32'(row) == BankRows - 1) ? '0 : row + 1'b1;
+    assign bank_out[b]  = rows[row];
+    assign bank_next[b] = rows[row_next];
   end
 
+  for (genvar k = 0; k < Banks; k++) begin : g_stored
+    assign stored_front[k] = bank_out[head_bank+BankWidth'(k)];
+  end
+  assign stored_front[Banks] = bank_next[head_bank];
+  assign chosen_addr         = stored_front[0];
+
   for (genvar k = 0; k < StreamQueueMatch; k++) begin : g_front
-    assign front_o[k] = bank_out[head_bank+BankWidth'(k)];
+    assign front_o[k] = chosen ? stored_front[k+1] : stored_front[k];
   end
 
   // Ask for the next line as soon as its share of the queue is free, counting
   // the shares of the lines already asked for
   logic [RoomWidth-1:0] room_need;
 
-  assign room_need = RoomWidth'(qcount_q) + RoomWidth'(SlotsPerLine) * RoomWidth'(lines_out_q + 1'b1)
+  assign room_need = RoomWidth'(qcount) + RoomWidth'(SlotsPerLine) * RoomWidth'(lines_out_q + 1'b1)
                    - RoomWidth'(slot_q);
 
   assign can_ask = rd_pending_q && !rd_wait_q && (32'(lines_out_q) < LineSlots) &&
@@ -799,10 +874,10 @@ module dpf_str_ctx
     unresolved <= 2 * LookaheadMax)
     else $error("dpf_str_ctx: %0d unresolved lines", unresolved);
   a_pop_within: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !alloc_i && !kill |-> 32'(pop_total) <= 32'(qcount_q))
+    !alloc_i && !kill |-> 32'(pop_total) <= 32'(qcount))
     else $error("dpf_str_ctx: pop beyond queued addresses");
   a_queue_fits: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(qcount_q) + SlotsPerLine * 32'(lines_out_q) - 32'(slot_q) <= QueueDepth ||
+    32'(qcount) + SlotsPerLine * 32'(lines_out_q) - 32'(slot_q) <= QueueDepth ||
     lines_out_q == '0)
     else $error("dpf_str_ctx: queue overflow");
   a_lines_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -821,17 +896,17 @@ module dpf_str_ctx
     active_q |-> (32'(depth_q) >= DepthStart) && (32'(depth_q) <= LookaheadMax))
     else $error("dpf_str_ctx: depth %0d out of range", depth_q);
   a_exempt_near_head: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    exempt_q |-> head_q <= exempt_slot_q)
+    exempt |-> head <= exempt_slot_q)
     else $error("dpf_str_ctx: exempt successor behind the queue head");
   a_flush_within: assert property (@(posedge clk_i) disable iff (!rst_ni)
     flush |-> apply_skip <= apply_len)
     else $error("dpf_str_ctx: catch-up match beyond the line");
-  a_one_pop_source: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(choose_i && (pop_i != '0)))
-    else $error("dpf_str_ctx: chosen and advanced in one cycle");
+  a_chosen_queued: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chosen |-> qcount_q != '0)
+    else $error("dpf_str_ctx: choice of an empty queue");
   a_ahead_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(ahead_q) <= LookaheadMax)
-    else $error("dpf_str_ctx: run-ahead count %0d above the maximum lookahead", ahead_q);
+    32'(ahead) <= LookaheadMax)
+    else $error("dpf_str_ctx: run-ahead count %0d above the maximum lookahead", ahead);
   // verilog_format: on
 `endif
 

@@ -199,6 +199,7 @@ module tb_str;
   int            ev_lat_max;
   int            llc_latency;
   int            ev_delivered    [ NumStreams];
+  bit            watch_offers;
 
   // One-cycle test requests
   pbuf_lookup_t  lk_req          [   NumCores];
@@ -217,6 +218,11 @@ module tb_str;
   } alloc_t;
 
   alloc_t alloc_log[$];
+
+  // Takes seen by the offer monitor
+  typedef logic [StreamIdWidth+$bits(gen_t)+$bits(line_addr_t)-1:0] offer_key_t;
+
+  longint taken_keys[offer_key_t];
 
   function automatic void err(string msg);
     tb_errors++;
@@ -293,6 +299,20 @@ module tb_str;
                 head[l].addr
             );
           line_issued(int'(head[l].core), head[l].addr, int'(head[l].stream), head[l].gen, 1'b1, l);
+        end
+      end
+      // A taken address of a stream generation is never offered again
+      for (int c = 0; c < NumCores; c++) begin
+        if (watch_offers && cand[c].valid) begin
+          offer_key_t key;
+          key = {cand[c].stream, cand[c].gen, cand[c].addr};
+          if (taken_keys.exists(key)) begin
+            err($sformatf("cycle %0d core %0d offers %h of stream %0d gen %0d again, taken in cycle %0d",
+                          cyc, c, cand[c].addr, cand[c].stream, cand[c].gen, taken_keys[key]));
+          end
+        end
+        if (cand[c].valid && cand_ready[c]) begin
+          taken_keys[{cand[c].stream, cand[c].gen, cand[c].addr}] = cyc;
         end
       end
       for (int c = 0; c < NumCores; c++) begin
@@ -807,6 +827,7 @@ module tb_str;
     coherent_pbuf   = 0;
     ev_lat_min      = 5;
     ev_lat_max      = 40;
+    watch_offers    = 0;
     llc_latency     = 60;
     start_set       = 0;
     start_req       = '0;
@@ -876,6 +897,10 @@ module tb_str;
       "one_first_line":         test_one_first_line();
       "w3_diverging":           test_w3_diverging();
       "start_slot_race":        test_start_slot_race();
+      "offer_every_cycle":      test_offer_takes(0);
+      "offer_after_wait":       test_offer_takes(1);
+      "offer_take_realloc":     test_offer_take_realloc();
+      "offer_take_kill":        test_offer_take_kill();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});

@@ -2304,3 +2304,169 @@ task automatic test_start_slot_race();
   hist_ready_pct = 100;
   release_and_drain(300);
 endtask
+
+// ==========================================================================
+// Registered choice and take
+// ==========================================================================
+
+// Takes of a stream in the cycle after its previous take
+function automatic int back_to_back(int s, longint from);
+  longint last;
+  int     n;
+  last = -2;
+  n    = 0;
+  foreach (issued_log[i]) begin
+    if (issued_log[i].is_head || issued_log[i].stream != s || issued_log[i].cycle < from) continue;
+    if (issued_log[i].cycle == last + 1) n++;
+    last = issued_log[i].cycle;
+  end
+  return n;
+endfunction
+
+// Events come back within two cycles, so the depth grows and only the ports
+// limit the takes
+task automatic fast_credits();
+  auto_events  = 1;
+  events_used  = 1;
+  ev_lat_min   = 1;
+  ev_lat_max   = 2;
+  hist_lat_max = 4;
+endtask
+
+// A stream taken in every cycle, or in short bursts after waits, offers
+// each address of its walk once and in order
+task automatic test_offer_takes(bit waits);
+  line_addr_t q    [$];
+  line_addr_t want [$];
+  idx_entry_t e;
+  int         s;
+  int         pairs;
+  longint     from;
+
+  watch_offers   = 1;
+  lookahead[0]   = 5'd16;
+  cand_ready_pct = waits ? 0 : 100;
+  fast_credits();
+  run_addrs(500, 36, q);
+  record_run(0, 5000, q, 0, e);
+  from = cyc;
+  start_stream(0, e, s);
+  if (waits) begin
+    for (int i = 0; i < 24; i++) begin
+      tick(3 + i % 4);
+      cand_ready_pct = 100;
+      tick(2 + i % 3);
+      cand_ready_pct = 0;
+    end
+  end
+  cand_ready_pct = 100;
+  tick(60);
+
+  for (int i = 1; i < q.size(); i++) want.push_back(q[i]);
+  expect_list("taken addresses", cand_log[s], want);
+  pairs = back_to_back(s, from);
+  check(pairs >= 16, $sformatf("%0d takes in the cycle after a take, expected at least 16", pairs));
+  release_and_drain(300);
+endtask
+
+// The arbiter takes the candidate of a stream in the cycle its context is
+// given to a new stream, whose successors are then taken in every cycle
+task automatic test_offer_take_realloc();
+  line_addr_t q    [$];
+  line_addr_t r    [$];
+  line_addr_t want [$];
+  idx_entry_t e;
+  int         s;
+  int         s_new;
+  longint     at;
+
+  watch_offers   = 1;
+  cand_ready_pct = 0;
+  hist_lat_min   = 200;
+  hist_lat_max   = 200;
+  run_addrs(510, 36, q);
+  record_run(0, 5100, q, 0, e);
+  start_stream(0, e, s);
+  tick(10);
+  check(cand[0].valid && cand[0].addr == q[1] && int'(cand[0].stream) == s,
+        "first successor not offered");
+
+  // The stream still waits for its first line, so a new start replaces it
+  run_addrs(511, 36, r);
+  record_run(1, 5110, r, 0, e);
+  do_start(0, e);
+  cand_ready_pct = 100;
+  tick();
+  at = cyc - 1;
+  check(alloc_log.size() != 0 && alloc_log[alloc_log.size()-1].cycle == at, "start not allocated");
+  s_new = alloc_log[alloc_log.size()-1].stream;
+  check(s_new == s, "start took another context than the waiting stream's");
+  check(issued_log.size() != 0 && issued_log[issued_log.size()-1].cycle == at &&
+        issued_log[issued_log.size()-1].addr == q[1], "candidate not taken in the allocation cycle");
+  tick(20);
+
+  want = '{q[1], r[1], r[2]};
+  expect_list("taken addresses", cand_log[s], want);
+  check(back_to_back(s, at) >= 1, "successors of the new stream not taken in consecutive cycles");
+  hist_lat_min = 3;
+  hist_lat_max = 12;
+  release_and_drain(300);
+endtask
+
+// The arbiter takes the candidate of a stream in the cycle a flush kills it,
+// and the core's other stream is then taken in every cycle
+task automatic test_offer_take_kill();
+  line_addr_t q     [$];
+  line_addr_t r     [$];
+  line_addr_t want  [$];
+  idx_entry_t e;
+  int         s_kill;
+  int         s_keep;
+  int         taken;
+  longint     at;
+
+  watch_offers   = 1;
+  lookahead[0]   = 5'd16;
+  cand_ready_pct = 0;
+  fast_credits();
+  run_addrs(520, 36, q);
+  record_run(0, 5200, q, 0, e);
+  e.asid = 16'h101;
+  start_stream(0, e, s_kill);
+  tick(20);
+  run_addrs(521, 36, r);
+  record_run(1, 5210, r, 0, e);
+  e.asid = 16'h100;
+  start_stream(0, e, s_keep);
+  tick(20);
+
+  // Both streams take turns until the flushed one is on offer
+  cand_ready_pct = 100;
+  tick(6);
+  cand_ready_pct = 0;
+  tick();
+  while (!(cand[0].valid && int'(cand[0].stream) == s_kill)) begin
+    cand_ready_pct = 100;
+    tick();
+    cand_ready_pct = 0;
+    tick();
+  end
+  taken             = cand_log[s_kill].size();
+  mt.flush_use_asid = 1'b1;
+  mt.flush_asid     = 16'h101;
+  mt.flush          = 1'b1;
+  flush_start_req   = 1;
+  cand_ready_pct    = 100;
+  tick();
+  at = cyc - 1;
+  mt = '0;
+  check(!dut.active[s_kill], "flush left the stream active");
+  check(cand_log[s_kill].size() == taken + 1, "candidate not taken in the kill cycle");
+  tick(60);
+
+  check(cand_log[s_kill].size() == taken + 1, "killed stream offered again");
+  for (int i = 1; i < r.size(); i++) want.push_back(r[i]);
+  expect_list("taken addresses of the other stream", cand_log[s_keep], want);
+  check(back_to_back(s_keep, at) >= 16, "other stream not taken in consecutive cycles");
+  release_and_drain(300);
+endtask
