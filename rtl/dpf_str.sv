@@ -196,13 +196,23 @@ module dpf_str
   for (genvar c = 0; c < NumCores; c++) begin : g_pick
     assign pick_any[c] = pick_valid[c][0];
 
-    always_comb begin
-      pick_local[c] = '0;
-      pick_gen[c]   = '0;
-      for (int i = 0; i < Spc; i++) begin
-        pick_local[c] = pick_local[c] | (pick[c][0][i] ? LocalWidth'(i) : '0);
-        pick_gen[c]   = pick_gen[c] | (pick[c][0][i] ? gen[c*Spc+i] : '0);
+    // Each bit is one OR over the contexts, so it maps as a tree
+    for (genvar b = 0; b < LocalWidth; b++) begin : g_local_bit
+      logic [Spc-1:0] with_bit;
+
+      for (genvar i = 0; i < Spc; i++) begin : g_ctx
+        assign with_bit[i] = pick[c][0][i] && (((i >> b) & 1) != 0);
       end
+      assign pick_local[c][b] = |with_bit;
+    end
+
+    for (genvar b = 0; b < $bits(gen_t); b++) begin : g_gen_bit
+      logic [Spc-1:0] with_bit;
+
+      for (genvar i = 0; i < Spc; i++) begin : g_ctx
+        assign with_bit[i] = pick[c][0][i] && gen[c*Spc+i][b];
+      end
+      assign pick_gen[c][b] = |with_bit;
     end
   end
 
@@ -379,16 +389,37 @@ module dpf_str
   assign rsp_limit     = rsp_complete ? 5'(SlotsPerLine) :
                          (rsp_q.status == HistOk) ? {1'b0, rsp_q.filled} : '0;
 
-  // Stop at the fill limit or the first empty slot or mark from the start slot
+  // Stop at the fill limit or the first empty slot or mark from the start
+  // slot. The first one is found by a prefix tree, not a scan of the slots.
+  logic [SlotsPerLine-1:0] slot_marked;
+  logic [SlotsPerLine-1:0] stop_at;
+  logic [SlotsPerLine-1:0] stop_before;
+  logic [SlotsPerLine-1:0] stop_first;
+
+  for (genvar k = 0; k < SlotsPerLine; k++) begin : g_stop
+    assign slot_marked[k] = (rsp_q.line.slot[k] == MarkSlot);
+    assign stop_at[k]     = ((rsp_q.line.slot[k] == EmptySlot) || slot_marked[k]) &&
+                            (k >= 32'(rsp_start)) && (k < 32'(rsp_limit));
+  end
+
   always_comb begin
-    rsp_stop = rsp_limit;
-    rsp_mark = 1'b0;
-    for (int k = SlotsPerLine - 1; k >= 0; k--) begin
-      if ((k >= 32'(rsp_start)) && (k < 32'(rsp_limit)) &&
-          ((rsp_q.line.slot[k] == EmptySlot) || (rsp_q.line.slot[k] == MarkSlot))) begin
-        rsp_stop = 5'(k);
-        rsp_mark = (rsp_q.line.slot[k] == MarkSlot);
+    stop_before = stop_at << 1;
+    for (int d = 1; d < SlotsPerLine; d = d * 2) begin
+      stop_before = stop_before | (stop_before << d);
+    end
+  end
+
+  assign stop_first = stop_at & ~stop_before;
+  assign rsp_mark   = |(stop_first & slot_marked);
+
+  always_comb begin
+    rsp_stop = (stop_at == '0) ? rsp_limit : '0;
+    for (int b = 0; b < SlotWidth; b++) begin
+      logic [SlotsPerLine-1:0] with_bit;
+      for (int k = 0; k < SlotsPerLine; k++) begin
+        with_bit[k] = k[b];
       end
+      rsp_stop[b] = rsp_stop[b] | (|(stop_first & with_bit));
     end
   end
 

@@ -165,18 +165,13 @@ module dpf_str_hist
   // ==========================================================================
 
   for (genvar r = 0; r < NumCores; r++) begin : g_ring
-    logic staged;
+    logic [NumCores-1:0] staged;
 
-    always_comb begin
-      staged = 1'b0;
-      for (int c = 0; c < NumCores; c++) begin
-        if (stage_live[c] && (32'(stage_q[c].core) == r)) begin
-          staged = 1'b1;
-        end
-      end
+    for (genvar c = 0; c < NumCores; c++) begin : g_stage
+      assign staged[c] = stage_live[c] && (32'(stage_q[c].core) == r);
     end
 
-    assign ring_busy_o[r] = staged || (req_q.valid && (32'(req_q.core) == r));
+    assign ring_busy_o[r] = (staged != '0) || (req_q.valid && (32'(req_q.core) == r));
   end
 
   // ==========================================================================
