@@ -860,7 +860,11 @@ Answered lines join the queue in sequence order, at most one line per cycle.
 A line answered before an older one waits until the older one has joined.
 The first line of a new stream is requested ahead of every read-ahead line:
 each core offers one request per cycle, a first line before read-ahead, and
-the cores are served round robin, first lines before read-ahead.
+the cores are served round robin, first lines before read-ahead. A read-ahead
+request that has been its core's offer for 32 cycles is served with the first
+lines, and a first line of its core no longer replaces it. Streams that keep
+starting therefore hold back a read-ahead for at most those 32 cycles and one
+round over the cores.
 
 5.2.2 Candidates in the arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1072,6 +1076,9 @@ meet on one address or resource.
        complete and current copy. The answer is never lost.
    * - History read of a line beyond the open line
      - Answered as not yet written, never stale (section 5.4).
+   * - First lines of new streams and a read-ahead waiting behind them
+     - First lines are served first. A read-ahead that has waited 32 cycles
+       as its core's offer is served with them, round robin (section 5.2.1).
    * - Two history reads of one stream context in flight, with the context
        killed or reallocated between them
      - Each answer carries its read's token. An answer whose token the

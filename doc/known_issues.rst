@@ -64,11 +64,6 @@ reason.
      - After a core hits both stored successors of a recorded chain, the
        third line is never requested (seed 1204). It passed before the stream
        start changes, and the cause was not traced.
-   * - unit/str16/random_one
-     - The sixteen-core stream test passes in the plain build but fails in
-       the coverage build of CI, whose drawn initial state differs, with two
-       history reads that the model expected and the stream engine withheld
-       (streams 57 and 58, seed 11). It was not traced.
    * - make synth
      - The whole default build misses 2.5 ns at the slow corner by 293.5 ps
        at 4,284 of 379,866 endpoints, without placement or wires. The worst

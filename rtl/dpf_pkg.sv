@@ -59,6 +59,7 @@ package dpf_pkg;
   localparam int unsigned StreamLookups   = 8;
   localparam int unsigned HistReadBound   = 80;
   localparam int unsigned HistPathCycles  = 16;
+  localparam int unsigned HistAheadWait   = 32;
   localparam int unsigned PbufEventLanes  = 6;
   localparam int unsigned PbufProbes      = 3;
   localparam int unsigned StreamAllocLanes = 3;

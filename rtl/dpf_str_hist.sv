@@ -36,6 +36,7 @@ module dpf_str_hist
   localparam int unsigned Spc = NumStreams / NumCores;
   localparam int unsigned LocalWidth = (Spc > 1) ? $clog2(Spc) : 1;
   localparam int unsigned CoreSelWidth = (NumCores > 1) ? $clog2(NumCores) : 1;
+  localparam int unsigned AgeWidth = $clog2(HistAheadWait + 1);
 
   // ==========================================================================
   // Stage one, per core
@@ -47,6 +48,7 @@ module dpf_str_hist
   logic      [NumCores-1:0]                 stage_live;
   logic      [NumCores-1:0]                 stage_taken;
   logic      [NumCores-1:0]                 stage_first_live;
+  logic      [NumCores-1:0]                 stage_aged;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core
     localparam int unsigned Lo = c * Spc;
@@ -85,9 +87,28 @@ module dpf_str_hist
     assign stage_live[c]       = stage_q[c].valid && pend_i[Lo+32'(stage_local_q[c])];
     assign stage_first_live[c] = stage_live[c] && stage_first_q[c];
 
+    // A read-ahead staged for HistAheadWait cycles ranks with first lines and
+    // is no longer preempted, because first lines of other streams can
+    // otherwise hold it back for as long as streams keep starting.
+    logic [AgeWidth-1:0] age_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        age_q <= '0;
+      end else if (load) begin
+        age_q <= '0;
+      end else if (stage_live[c] && !stage_first_q[c] && !stage_aged[c]) begin
+        age_q <= age_q + 1'b1;
+      end
+    end
+
+    assign stage_aged[c] = stage_live[c] && !stage_first_q[c] &&
+                           (age_q == AgeWidth'(HistAheadWait));
+
     // First line preempts read-ahead
-    assign preempt             = stage_live[c] && !stage_first_q[c] && any_first && !stage_taken[c];
-    assign load                = !stage_live[c] || stage_taken[c] || preempt;
+    assign preempt       = stage_live[c] && !stage_first_q[c] && any_first && !stage_taken[c] &&
+                           !stage_aged[c];
+    assign load          = !stage_live[c] || stage_taken[c] || preempt;
 
     always_comb begin
       pick        = '0;
@@ -127,13 +148,15 @@ module dpf_str_hist
 
   hist_req_t                    req_q;
   logic                         out_load;
+  logic      [    NumCores-1:0] core_urgent;
   logic      [    NumCores-1:0] core_req;
   logic      [    NumCores-1:0] core_gnt;
   logic      [CoreSelWidth-1:0] core_gnt_idx;
   logic                         core_gnt_valid;
 
   assign out_load = !req_q.valid || hist_req_ready_i;
-  assign core_req = (stage_first_live != '0) ? stage_first_live : stage_live;
+  assign core_urgent = stage_first_live | stage_aged;
+  assign core_req    = (core_urgent != '0) ? core_urgent : stage_live;
 
   dpf_rr_arb #(
     .N(NumCores)
@@ -195,8 +218,9 @@ module dpf_str_hist
     (take_o & ~pend_i) == '0)
     else $error("dpf_str_hist: request taken from a context that withdrew it");
   a_first_ahead: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    out_load && core_gnt_valid && (stage_first_live != '0) |-> stage_first_q[core_gnt_idx])
-    else $error("dpf_str_hist: read-ahead chosen over a first line");
+    out_load && core_gnt_valid && (stage_first_live != '0) |->
+    stage_first_q[core_gnt_idx] || stage_aged[core_gnt_idx])
+    else $error("dpf_str_hist: read-ahead chosen over a first line before its wait");
   // verilog_format: on
 `endif
 

@@ -876,6 +876,7 @@ module tb_str;
       "one_first_line":         test_one_first_line();
       "w3_diverging":           test_w3_diverging();
       "start_slot_race":        test_start_slot_race();
+      "read_ahead_wait":        test_read_ahead_wait();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});

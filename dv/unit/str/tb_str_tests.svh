@@ -2304,3 +2304,77 @@ task automatic test_start_slot_race();
   hist_ready_pct = 100;
   release_and_drain(300);
 endtask
+
+// ==========================================================================
+// Read-ahead behind a flood of first lines
+// ==========================================================================
+
+// The other cores start two streams per cycle between them, in turn, so a
+// first line is always waiting, and the history port takes a request every
+// other cycle.
+// Core 0's stream has its first line taken and then wants its second line.
+// That read-ahead must be taken within its wait of HistAheadWait cycles plus a
+// round over the cores, whatever the first lines do.
+task automatic test_read_ahead_wait();
+  line_addr_t q         [$];
+  line_addr_t head      [$];
+  idx_entry_t e;
+  int         s;
+  int         log_start;
+  longint     first_at;
+  longint     ahead_at;
+  int         flood;
+  int         bound;
+
+  auto_events    = 1;
+  hist_ready_pct = 50;
+  run_addrs(700, 60, q);
+  record_run(0, 7000, q, 0, e);
+  idx_map[e.addr] = e;
+  log_start       = model.hreq_log.size();
+  first_at        = -1;
+  ahead_at        = -1;
+  s               = -1;
+  flood           = 0;
+
+  for (int t = 0; t < 500; t++) begin
+    for (int k = 0; k < 2; k++) begin
+      idx_entry_t f;
+      int         c;
+      c = 1 + (2 * t + k) % (int'(NumCores) - 1);
+      run_addrs(1000 + 500 * c + t, 3, head);
+      f              = make_entry(head[0], c, 9000 + t, 0, head[1], head[2]);
+      idx_map[f.addr] = f;
+      do_lookup(c, f.addr);
+    end
+    if (t == 40) do_lookup(0, e.addr);
+    tick();
+    if (t >= 40 && s < 0) begin
+      foreach (alloc_log[i]) if (alloc_log[i].stream < Spc) s = alloc_log[i].stream;
+    end
+    for (int i = log_start; i < model.hreq_log.size(); i++) begin
+      if (model.hreq_log[i].stream == s && model.hreq_log[i].first && first_at < 0)
+        first_at = model.hreq_log[i].cycle;
+      if (model.hreq_log[i].stream == s && !model.hreq_log[i].first && ahead_at < 0)
+        ahead_at = model.hreq_log[i].cycle;
+      if (model.hreq_log[i].first && model.hreq_log[i].stream >= Spc) flood++;
+    end
+    log_start = model.hreq_log.size();
+  end
+
+  // A request of every core can come first in the round, each at the port's
+  // rate of one per two cycles
+  bound = int'(HistAheadWait) + 4 * int'(NumCores) + 20;
+  check(s >= 0, "core 0 started no stream");
+  check(first_at >= 0, "core 0's first line was never requested");
+  check(flood > 100, $sformatf("only %0d first lines of the other cores requested", flood));
+  check(ahead_at >= 0, "core 0's read-ahead was never requested during the flood");
+  if (first_at >= 0 && ahead_at >= 0)
+    check(ahead_at - first_at <= longint'(bound), $sformatf(
+          "core 0's read-ahead waited %0d cycles after its first line, bound %0d",
+          ahead_at - first_at, bound));
+  $display("read-ahead wait: first line at %0d, read-ahead at %0d, %0d first lines of other cores",
+           first_at, ahead_at, flood);
+  hist_ready_pct = 100;
+  wait_quiet();
+endtask
