@@ -40,11 +40,19 @@ reason.
        288 per core on the revision the test was written on), because the
        twelve cores starve of history reads without it too.
    * - top/1/region_end_short and top/1/region_end_long
-     - Streams stop at region-end marks, but on the scan that ends before the
-       recorded one a stream issues more than 16 leaves past the current end,
-       and 4 (short) and 9 (long) streams of the follower are killed where
-       none may be. The kills were not traced, and the catching-up kills of
-       section 5.2 of the interface specification are the likely cause.
+     - On the scan that ends before the recorded one a stream issues more
+       than 16 leaves past the current end, and 4 (short) and 9 (long)
+       streams of the follower are killed where none may be. A lookup that
+       finds its line pending still matches the line's kept address, so it is
+       a late advance that detaches every issued line and lets the stream
+       issue past its lookahead. A lone core's prefetches all take port 0, so
+       the burst evicts the next leaves from that bank of eight lines. The
+       walk then misses, one stream is killed by the mismatches, and the
+       streams started on those misses are killed by the first catching-up
+       rule of section 5.2 of the interface specification once their lines
+       up to the mark are compared. A copy whose kept addresses do not match
+       a lookup that finds its line pending passes both tests (the kept
+       address row below).
    * - top/1, top/2 and top/3 fill_lookup, fill_snoop and lookup_snoop, and
        top/0/e2e_chain and top/2/e2e_chain
      - LATE rises by one more than expected. A stream keeps its last four
@@ -55,11 +63,14 @@ reason.
        valid, so the stream engine must drop a kept address once the LLC
        request for it is valid.
    * - top/1/flush_asid, top/1/flush_vmid and top/1/flush_both
-     - After the stream start changes the walks of the classes a flush keeps
-       start a new stream on most lookups (27 allocations in about 41 lookups
-       of one core) and hit only 10 to 19 of 40 to 46 lookups, where at least
-       half must hit, and in flush_vmid and flush_both a kept class stops
-       prefetching during the flush. The cause was not found.
+     - The walks of the classes a flush keeps start a new stream on most
+       lookups (27 allocations in about 41 lookups of one core) and hit only
+       10 to 19 of 40 to 46 lookups, where at least half must hit. The cause
+       is the one of the region-end tests: a late advance on a pending line
+       lets the stream overrun its core's port-0 bank, the evicted lines miss
+       and start streams on the same walk, and their lines evict more. A copy
+       whose kept addresses do not match a lookup that finds its line pending
+       passes all three tests (the kept address row above).
    * - top/1/successors_at_once
      - After a core hits both stored successors of a recorded chain, the
        third line is never requested (seed 1204). It passed before the stream
@@ -162,8 +173,33 @@ fixed.
        exactly.
    * - Reallocation tests
      - top/1/v2_realloc and v2_realloc_held start 10 streams where 2 would
-       follow their chain, which was not traced, and their KILLED count
-       assumes that no later trigger takes a filler's context first.
+       follow their chain. The new stream's next line slot stays busy until
+       the old occupant's held read returns 600 cycles later, beyond the read
+       latency bound of section 5.2.1 of the interface specification, so the
+       stream runs dry after its first line. The walk's next miss starts a
+       second stream on the same chain. Its candidates are dropped as lines
+       already in flight, which gives back its run-ahead count, so it runs
+       ahead and its lines evict the walk's next lines, and every later miss
+       starts another stream. A copy whose kept addresses do not match a
+       lookup that finds its line pending starts 10 streams as well. The
+       KILLED count of the tests assumes that no later trigger takes a
+       filler's context first.
+   * - Buffer banks of a lone core
+     - By reading ``dpf_pfq_sel``: the arbiter gives port 0 to a candidate
+       whenever port 0 has room, and a valid line counts as room because it
+       can be evicted. The prefetches
+       of a core that runs alone therefore all fill bank 0 and evict its
+       oldest valid lines, which the walk needs next, while bank 1 stays
+       empty. A stream holding more lines than half the buffer loses lines
+       before use (the region-end and flush rows above).
+   * - Unit testbench seeds
+     - With ``$urandom`` the plain and coverage builds of the stream unit
+       testbench draw different stimulus from one seed, from the first lookup
+       on and also with random initial state turned off
+       (``+verilator+rand+reset+0``), so a seed does not fix the stimulus
+       across builds. The Verilator mechanism was not found. With a generator
+       of the testbench's own, unit/str16/level_skip took one address within
+       the demand window of its lookup, so that change was not kept.
    * - Review finding R5 stimulus
      - top/0/r5_latency holds 117 of 128 prefetches in flight at its bursts
        (seed 502) against 112 required, and two other seeds held 113 and 114,
