@@ -897,6 +897,7 @@ module tb_str;
       "one_first_line":         test_one_first_line();
       "w3_diverging":           test_w3_diverging();
       "start_slot_race":        test_start_slot_race();
+      "read_ahead_wait":        test_read_ahead_wait();
       "offer_every_cycle":      test_offer_takes(0);
       "offer_after_wait":       test_offer_takes(1);
       "offer_take_realloc":     test_offer_take_realloc();
