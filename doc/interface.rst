@@ -602,7 +602,14 @@ arrives after it has chosen such an address, or a catch-up compare
 
 A stream offers its queued addresses in order, one per cycle at most. An
 address leaves the queue in the cycle it is chosen as the stream's
-candidate, and is kept matchable from then on (below). It
+candidate, and is kept matchable from then on (below). Each core offers one
+candidate at a time. When it is taken in cycle o, the core chooses its next
+candidate in cycle o and offers it from cycle o+1, so a core can be taken in
+every cycle and one stream can supply every take. A stream never offers an
+address of its current generation that has been taken. The boundary thus
+never limits a core. The LLC ports do, with two requests per cycle and one
+per core, so at saturation a core is taken once per NumCores / 2 cycles (8
+at 16 cores, 2 at 4 cores). A stream
 keeps a run-ahead count and a depth, which change only as the table below
 lists, and a held count, which is the number of its issued lines that have
 not yet ended in an event. The run-ahead count stands for the lines the
@@ -875,7 +882,11 @@ Answered lines join the queue in sequence order, at most one line per cycle.
 A line answered before an older one waits until the older one has joined.
 The first line of a new stream is requested ahead of every read-ahead line:
 each core offers one request per cycle, a first line before read-ahead, and
-the cores are served round robin, first lines before read-ahead.
+the cores are served round robin, first lines before read-ahead. A read-ahead
+request that has been its core's offer for 32 cycles is served with the first
+lines, and a first line of its core no longer replaces it. Streams that keep
+starting therefore hold back a read-ahead for at most those 32 cycles and one
+round over the cores.
 
 5.2.2 Candidates in the arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1089,6 +1100,9 @@ meet on one address or resource.
        complete and current copy. The answer is never lost.
    * - History read of a line beyond the open line
      - Answered as not yet written, never stale (section 5.4).
+   * - First lines of new streams and a read-ahead waiting behind them
+     - First lines are served first. A read-ahead that has waited 32 cycles
+       as its core's offer is served with them, round robin (section 5.2.1).
    * - Two history reads of one stream context in flight, with the context
        killed or reallocated between them
      - Each answer carries its read's token. An answer whose token the
@@ -1145,6 +1159,10 @@ meet on one address or resource.
    * - Two allocations of one core in one cycle
      - Lane 0 before lane 1 before the start lane. The first is made, and the
        others are refused and counted in REFUSED.
+   * - Take of a candidate and the choice of the core's next candidate
+     - Both happen in the take's cycle. The next candidate is the following
+       address of the same stream or an address of another stream, never
+       the taken one (section 5.2).
    * - Catch-up match and a choice of the same stream in one cycle
      - The chosen address is offered and issued as usual. The queue is
        replaced by the line's addresses after the match, and the kept
