@@ -1250,7 +1250,7 @@ W1 states.
        mark_mode_change, mark_tail, reserved_lines; unit/hwc/mark_place,
        mark_room, mark_turns, random_marks, saturation_marks (and their
        16-core forms); top/0/region_end_saturation; top/1/region_end_short
-       and region_end_long (known issues); make accept, accept_scan at 75.8%
+       and region_end_long; make accept, accept_scan at 75.8%
        accuracy and 76.4% coverage
    * - W5
      - Two layouts of 10 GB each and a CI run on one 24 GB machine. A layout
@@ -1303,8 +1303,8 @@ The following cases were found while the revisions were built.
        stream as a late advance would and adds nothing to LATE (interface
        specification, sections 5.2 and 5.2.2).
      - unit/str/x3_kept_until_request, unit/str16/level_skip,
-       top/1/fill_lookup, fill_snoop and lookup_snoop and their build-2 and
-       build-3 forms, top/0/e2e_chain and top/2/e2e_chain
+       top/1/fill_lookup, fill_snoop and lookup_snoop, top/0/e2e_chain (the
+       build-2 and build-3 forms were not run after the fix, known issues)
    * - X4
      - With the demand rule applied over a candidate's whole wait, the R5
        walks no longer bring the in-flight table near full, because the

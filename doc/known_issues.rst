@@ -41,6 +41,11 @@ reason.
        with the fast core idle (plusarg ``+fast_idle``) gives 921 to 1,081,
        so the twelve cores starve of history reads without the fast core, as
        in top/0/saturation_short, and the fast core's refusals are counted.
+   * - top/2 and top/3 fill_lookup, fill_snoop and lookup_snoop, and
+       top/2/e2e_chain
+     - They failed because a requested kept address still matched, the fault
+       that the build-1 forms and top/0/e2e_chain now pass without. Builds 2
+       and 3 were not run after the fix, so the tests stay marked.
    * - top/1/v2_realloc and top/1/v2_realloc_held
      - KILLED of the follower rises by 1 where the test expects 4 (seeds 902
        and 905). The test counts on its three filler streams dying by the
@@ -51,29 +56,6 @@ reason.
        matched an address that four streams kept after their candidates for
        it were dropped as in flight. The expected count does not follow from
        the interface specification.
-   * - top/1/region_end_short and top/1/region_end_long
-     - On the scan that ends before the recorded one a stream issues more
-       than 16 leaves past the current end, and 4 (short) and 9 (long)
-       streams of the follower are killed where none may be. A lookup that
-       finds its line pending still matches the line's kept address, so it is
-       a late advance that detaches every issued line and lets the stream
-       issue past its lookahead. A lone core's prefetches all take port 0, so
-       the burst evicts the next leaves from that bank of eight lines. The
-       walk then misses, one stream is killed by the mismatches, and the
-       streams started on those misses are killed by the first catching-up
-       rule of section 5.2 of the interface specification once their lines
-       up to the mark are compared. A copy whose kept addresses do not match
-       a lookup that finds its line pending passes both tests (the kept
-       address row below).
-   * - top/1/flush_asid, top/1/flush_vmid and top/1/flush_both
-     - The walks of the classes a flush keeps start a new stream on most
-       lookups (27 allocations in about 41 lookups of one core) and hit only
-       10 to 19 of 40 to 46 lookups, where at least half must hit. The cause
-       is the one of the region-end tests: a late advance on a pending line
-       lets the stream overrun its core's port-0 bank, the evicted lines miss
-       and start streams on the same walk, and their lines evict more. A copy
-       whose kept addresses do not match a lookup that finds its line pending
-       passes all three tests (the kept address row above).
    * - make synth
      - The whole default build misses 2.5 ns at the slow corner by 293.5 ps
        at 4,284 of 379,866 endpoints, without placement or wires. The worst
@@ -190,7 +172,8 @@ fixed.
        of a core that runs alone therefore all fill bank 0 and evict its
        oldest valid lines, which the walk needs next, while bank 1 stays
        empty. A stream holding more lines than half the buffer loses lines
-       before use (the region-end and flush rows above).
+       before use, which a late advance on a pending line caused before
+       chosen addresses stopped matching at their request.
    * - Unit testbench seeds
      - With ``$urandom`` the plain and coverage builds of the stream unit
        testbench draw different stimulus from one seed, from the first lookup
