@@ -1215,7 +1215,7 @@ W1 states.
        (interface specification, section 5.2).
      - unit/str/first_succ_cycle4, unit/str/p9_taken_lookup,
        unit/str16/level_skip, top/1/w1_first_successor,
-       top/0/saturation_short (0.341 issues per cycle, known issues)
+       top/0/saturation_short (0.312 issues per cycle, known issues)
    * - W2
      - A core walks a recorded chain at one lookup per cycle. No stream is
        confirmed, every lookup is a trigger, contexts are reallocated every

@@ -27,13 +27,15 @@ reason.
        how many sampled updates the hash puts on one array, so a 16-entry
        queue per bank keeps a small drop rate.
    * - top/0/saturation (make accept) and top/0/saturation_short
-     - The recurring trace issues 0.341 prefetches per cycle against 2
-       (top/0/saturation_short, seed 703, 1,000-cycle window, 23 cycles with
+     - The recurring trace issues 0.312 prefetches per cycle against 2
+       (top/0/saturation_short, seed 703, 1,000-cycle window, 20 cycles with
        two issues) and 0.311 over 4,000 cycles (``make accept``, seed 701),
        and HIST_STARVED rises in the window. Streams
        now survive their stored successors, but their first history lines
        arrive about 70 cycles after allocation, when the core is more than
-       eight lookups past them. Earlier attempts reached 0.099 and 0.105.
+       eight lookups past them. The revision before the read-ahead wait rule
+       (interface specification, section 5.2.1) and the stop tree of the
+       history answer issued 0.333 in top/0/saturation_short. Earlier attempts reached 0.099 and 0.105.
    * - top/0/w2_fast_core
      - Beside twelve cores at the saturation rate, one core walking a chain
        at one lookup per cycle leaves the others' HIST_STARVED rising (102 to
@@ -76,12 +78,18 @@ reason.
        third line is never requested (seed 1204). It passed before the stream
        start changes, and the cause was not traced.
    * - make synth
-     - The whole default build misses 2.5 ns at the slow corner by 293.5 ps
-       at 4,284 of 379,866 endpoints, without placement or wires. The worst
-       paths run from a stream context's offer through the arbiter into its
-       in-flight table, because the arbiter's take still reaches the contexts
-       combinationally and the per-group registered copies of architecture
-       section 15.2 are not built. Earlier attempts missed by 583.3 ps.
+     - The whole default build missed 2.5 ns at the slow corner by 293.5 ps
+       at 4,284 of 379,866 endpoints, without placement or wires, and has not
+       been run since the stream engine's choice and take were registered.
+       Its worst paths ran from a stream context through the choice of a
+       context for a new stream and the first successor's issue into the
+       arbiter's in-flight table, and 505 endpoints inside the stream engine
+       failed on the history answer's path into the contexts. Maintenance
+       kills, allocations and the arbiter's head drops still reach every
+       context group from one source, because a registered copy of each would
+       move a cycle that the interface specification states. The history
+       answer does too, because its checks read the state of the answering
+       context in the answer's cycle. Earlier attempts missed by 583.3 ps.
    * - make pnr
      - Build 1's layout has not passed with its default unit list, and of
        this revision only ``dpf_pfq_issue`` and ``dpf_pfq_sel`` are routed
