@@ -27,20 +27,34 @@ reason.
        how many sampled updates the hash puts on one array, so a 16-entry
        queue per bank keeps a small drop rate.
    * - top/0/saturation (make accept) and top/0/saturation_short
-     - The recurring trace issues 0.312 prefetches per cycle against 2
+     - The recurring trace issued 0.312 prefetches per cycle against 2
        (top/0/saturation_short, seed 703, 1,000-cycle window, 20 cycles with
-       two issues) and 0.311 over 4,000 cycles (``make accept``, seed 701),
-       and HIST_STARVED rises in the window. Streams
-       now survive their stored successors, but their first history lines
-       arrive about 70 cycles after allocation, when the core is more than
-       eight lookups past them. The revision before the read-ahead wait rule
-       (interface specification, section 5.2.1) and the stop tree of the
-       history answer issued 0.333 in top/0/saturation_short. Earlier attempts reached 0.099 and 0.105.
+       two issues) on the revision before kept addresses ended at their LLC
+       request, and 0.311 over 4,000 cycles (``make accept``, seed 701), and
+       HIST_STARVED rises in the window. This revision has not been measured.
+       Streams now survive their stored successors, but their first history
+       lines arrive about 70 cycles after allocation, when the core is more
+       than eight lookups past them. The revision before the read-ahead wait
+       rule (interface specification, section 5.2.1) and the stop tree of the
+       history answer issued 0.333 in top/0/saturation_short. Earlier
+       attempts reached 0.099 and 0.105.
    * - top/0/w2_fast_core
      - Beside twelve cores at the saturation rate, one core walking a chain
-       at one lookup per cycle leaves the others' HIST_STARVED rising (102 to
-       288 per core on the revision the test was written on), because the
-       twelve cores starve of history reads without it too.
+       at one lookup per cycle leaves the others' HIST_STARVED rising by 929
+       to 1,060 per core over the 1,000-cycle window (seed 707). The same run
+       with the fast core idle (plusarg ``+fast_idle``) gives 921 to 1,081,
+       so the twelve cores starve of history reads without the fast core, as
+       in top/0/saturation_short, and the fast core's refusals are counted.
+   * - top/1/v2_realloc and top/1/v2_realloc_held
+     - KILLED of the follower rises by 1 where the test expects 4 (seeds 902
+       and 905). The test counts on its three filler streams dying by the
+       lookup limit, but the new walk's stream runs out of queued addresses,
+       its misses start nine streams, and these replace the fillers by the
+       oldest-credit rule. Before chosen addresses stopped matching at their
+       request, three of the new streams died by the duplicate rule, because
+       a hit matched an address that four streams kept after their
+       candidates for it were dropped as in flight. The expected count does
+       not follow from the interface specification.
    * - top/1/region_end_short and top/1/region_end_long
      - On the scan that ends before the recorded one a stream issues more
        than 16 leaves past the current end, and 4 (short) and 9 (long)
@@ -55,15 +69,17 @@ reason.
        up to the mark are compared. A copy whose kept addresses do not match
        a lookup that finds its line pending passes both tests (the kept
        address row below).
-   * - top/1, top/2 and top/3 fill_lookup, fill_snoop and lookup_snoop, and
-       top/0/e2e_chain and top/2/e2e_chain
-     - LATE rises by one more than expected. A stream keeps its last four
-       chosen addresses matchable until later choices push them out, so a
-       lookup of a line whose request is already valid is a late match of the
-       stream as well as a lookup of a pending (or snooped) line. The
-       architecture keeps an address matchable only until its request is
-       valid, so the stream engine must drop a kept address once the LLC
-       request for it is valid.
+   * - top/2 and top/3 fill_lookup, fill_snoop and lookup_snoop, and
+       top/2/e2e_chain
+     - LATE rose by one more than expected while a kept address still
+       matched after its LLC request was valid. Builds 2 and 3 have not been
+       run since kept addresses end at their request.
+   * - unit/str/offer_take_kill
+     - Since the unit testbench models LLC requests, the test no longer finds
+       the flushed stream's candidate taken in the kill cycle, so its count of
+       that stream's takes differs. The model reports no error and no taken
+       address is offered again. The test's alignment of take and kill was not
+       traced.
    * - top/1/flush_asid, top/1/flush_vmid and top/1/flush_both
      - The walks of the classes a flush keeps start a new stream on most
        lookups (27 allocations in about 41 lookups of one core) and hit only
@@ -73,10 +89,6 @@ reason.
        and start streams on the same walk, and their lines evict more. A copy
        whose kept addresses do not match a lookup that finds its line pending
        passes all three tests (the kept address row above).
-   * - top/1/successors_at_once
-     - After a core hits both stored successors of a recorded chain, the
-       third line is never requested (seed 1204). It passed before the stream
-       start changes, and the cause was not traced.
    * - make synth
      - The whole default build missed 2.5 ns at the slow corner by 293.5 ps
        at 4,284 of 379,866 endpoints, without placement or wires, and has not
@@ -209,7 +221,7 @@ fixed.
        of the testbench's own, unit/str16/level_skip took one address within
        the demand window of its lookup, so that change was not kept.
    * - Review finding R5 stimulus
-     - top/0/r5_latency holds 117 of 128 prefetches in flight at its bursts
+     - top/0/r5_latency holds 116 of 128 prefetches in flight at its bursts
        (seed 502) against 112 required, and two other seeds held 113 and 114,
        so the margin depends on the seed. Its walks now give 26 to 37
        index-hit latency samples where the earlier walks gave about 1,300.
