@@ -48,13 +48,13 @@ reason.
    * - top/1/v2_realloc and top/1/v2_realloc_held
      - KILLED of the follower rises by 1 where the test expects 4 (seeds 902
        and 905). The test counts on its three filler streams dying by the
-       lookup limit, but the new walk's stream runs out of queued addresses,
-       its misses start nine streams, and these replace the fillers by the
-       oldest-credit rule. Before chosen addresses stopped matching at their
-       request, three of the new streams died by the duplicate rule, because
-       a hit matched an address that four streams kept after their
-       candidates for it were dropped as in flight. The expected count does
-       not follow from the interface specification.
+       lookup limit, but the walk starts nine more streams (reallocation
+       tests, section 2), and these replace the fillers by the oldest-credit
+       rule. Before chosen addresses stopped matching at their request, three
+       of the new streams died by the duplicate rule instead, because a hit
+       matched an address that four streams kept after their candidates for
+       it were dropped as in flight. The expected count does not follow from
+       the interface specification.
    * - top/1/region_end_short and top/1/region_end_long
      - On the scan that ends before the recorded one a stream issues more
        than 16 leaves past the current end, and 4 (short) and 9 (long)
@@ -69,17 +69,6 @@ reason.
        up to the mark are compared. A copy whose kept addresses do not match
        a lookup that finds its line pending passes both tests (the kept
        address row below).
-   * - top/2 and top/3 fill_lookup, fill_snoop and lookup_snoop, and
-       top/2/e2e_chain
-     - LATE rose by one more than expected while a kept address still
-       matched after its LLC request was valid. Builds 2 and 3 have not been
-       run since kept addresses end at their request.
-   * - unit/str/offer_take_kill
-     - Since the unit testbench models LLC requests, the test no longer finds
-       the flushed stream's candidate taken in the kill cycle, so its count of
-       that stream's takes differs. The model reports no error and no taken
-       address is offered again. The test's alignment of take and kill was not
-       traced.
    * - top/1/flush_asid, top/1/flush_vmid and top/1/flush_both
      - The walks of the classes a flush keeps start a new stream on most
        lookups (27 allocations in about 41 lookups of one core) and hit only

@@ -491,9 +491,6 @@ module dpf_str_core
   a_pick_onehot: assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(pick))
     else $error("dpf_str_core: two contexts picked");
-  a_pick_any: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_any == (pick != '0))
-    else $error("dpf_str_core: context availability differs from the pick");
   for (genvar s = 0; s < Spc; s++) begin : g_resolve_checks
     logic       oldest_wait;
     line_addr_t oldest_addr;
@@ -520,6 +517,9 @@ module dpf_str_core
                     issued_i[p].addr);
     end
   end
+  a_pick_any: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_any == (pick != '0))
+    else $error("dpf_str_core: context availability differs from the pick");
   a_no_trigger_on_hit: assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_i.valid && (lookup_i.hit || lookup_i.pending) |-> !trigger)
     else $error("dpf_str_core: trigger on a buffer hit or pending line");

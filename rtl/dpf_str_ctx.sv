@@ -731,15 +731,32 @@ module dpf_str_ctx
   // chosen address still waiting, which may have been pushed out already. A
   // requested address stays as a marker for lookups that find it pending or
   // hit it, and a dropped one leaves.
+  logic [StreamRetained-1:0] retained_wait;
+  logic [StreamRetained-1:0] retained_done;
+  logic [     LostWidth-1:0] lost_view;
   logic [StreamRetained-1:0] resolve_clear;
   logic [StreamRetained-1:0] wait_left;
   logic [StreamRetained-1:0] done_left;
   logic [StreamRetained-1:0] valid_left;
   logic                      lost_resolve;
+  logic [     LostWidth-1:0] lost_base;
   logic [     LostWidth-1:0] wait_count;
   logic [     LostWidth-1:0] lost_next;
 
-  assign lost_resolve = resolve_i && (wait_lost != '0);
+  // The late choice enters as a waiting address. A choice that a catch-up
+  // match discarded still goes to the arbiter, so it is counted as lost.
+  always_comb begin
+    retained_wait = retained_wait_q;
+    retained_done = retained_done_q;
+    if (chosen) begin
+      retained_wait = {retained_wait_q[StreamRetained-2:0], 1'b1};
+      retained_done = {retained_done_q[StreamRetained-2:0], 1'b0};
+    end
+  end
+
+  assign lost_view = wait_lost_q + LostWidth'(chosen && retained_wait_q[StreamRetained-1]) +
+                     LostWidth'(choose_i && flushed_q);
+  assign lost_resolve = resolve_i && (lost_view != '0);
 
   always_comb begin
     resolve_clear = '0;
@@ -756,6 +773,7 @@ module dpf_str_ctx
   assign wait_left  = retained_wait & ~resolve_clear;
   assign done_left  = retained_done | (resolve_drop_i ? '0 : resolve_clear);
   assign valid_left = retained_valid & ~(resolve_drop_i ? resolve_clear : '0) & ~retain_clear_i;
+  assign lost_base  = lost_view - LostWidth'(lost_resolve);
 
   always_comb begin
     wait_count = '0;
@@ -769,11 +787,11 @@ module dpf_str_ctx
   // line, so the held count's width bounds the count whatever the arbiter's
   // depth.
   always_comb begin
-    lost_next = wait_lost - LostWidth'(lost_resolve);
+    lost_next = lost_base;
     if (flush) begin
-      lost_next = lost_next + wait_count;
+      lost_next = lost_base + wait_count;
     end else if (retain_push) begin
-      lost_next = lost_next + LostWidth'(wait_left[StreamRetained-1]);
+      lost_next = lost_base + LostWidth'(wait_left[StreamRetained-1]);
     end
   end
 
@@ -872,7 +890,7 @@ module dpf_str_ctx
   assign retained_hist_o  = retained_hist;
   assign retained_wait_o  = retained_wait;
   assign retained_done_o  = retained_done;
-  assign wait_lost_o      = (wait_lost != '0);
+  assign wait_lost_o      = (lost_view != '0);
   assign skip_o           = skip_q;
   assign confirmed_o      = confirmed_q;
   assign catching_o       = catching_q;
@@ -1000,12 +1018,12 @@ module dpf_str_ctx
     chosen |-> qcount_q != '0)
     else $error("dpf_str_ctx: choice of an empty queue");
   a_resolve_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    resolve_i && active_q && !alloc_i |-> (retained_wait != '0) || (wait_lost != '0))
+    resolve_i && active_q && !alloc_i |-> (retained_wait != '0) || (lost_view != '0))
     else $error("dpf_str_ctx: request or drop without a chosen address waiting");
   a_lost_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(wait_lost) + 32'($countones(retained_wait)) <= 2 ** LostWidth - 2)
+    32'(lost_view) + 32'($countones(retained_wait)) <= 2 ** LostWidth - 2)
     else $error("dpf_str_ctx: %0d chosen addresses wait for their request",
-                32'(wait_lost) + 32'($countones(retained_wait)));
+                32'(lost_view) + 32'($countones(retained_wait)));
   a_ahead_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(ahead) <= LookaheadMax)
     else $error("dpf_str_ctx: run-ahead count %0d above the maximum lookahead", ahead);

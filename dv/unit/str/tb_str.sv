@@ -390,8 +390,10 @@ module tb_str;
       if (!is_head && realloc[l].valid && int'(realloc[l].stream) == stream) return;
     end
 
-    // Some candidates wait in the arbiter, as for a credit
-    ends = request_cycle(c, is_head, (urange(0, 99) < 25) ? urange(1, 8) : 0);
+    // Some candidates wait in the arbiter, as for a credit, where the test
+    // does not take every offer
+    ends = request_cycle(c, is_head,
+                         (cand_ready_pct < 100 && urange(0, 99) < 25) ? urange(1, 8) : 0);
     due  = cyc + longint'(urange(ev_lat_min, ev_lat_max));
     if (due <= ends) due = ends + 1;
     pick = events_used ? 0 : urange(0, 99);
@@ -997,12 +999,12 @@ module tb_str;
       "one_first_line":         test_one_first_line();
       "w3_diverging":           test_w3_diverging();
       "start_slot_race":        test_start_slot_race();
+      "x3_kept_until_request":  test_x3_kept_until_request();
       "read_ahead_wait":        test_read_ahead_wait();
       "offer_every_cycle":      test_offer_takes(0);
       "offer_after_wait":       test_offer_takes(1);
       "offer_take_realloc":     test_offer_take_realloc();
       "offer_take_kill":        test_offer_take_kill();
-      "x3_kept_until_request":  test_x3_kept_until_request();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});
