@@ -213,9 +213,6 @@ module dpf_str_ctx
   line_addr_t [ StreamRetained-1:0] retained;
   logic       [ StreamRetained-1:0] retained_valid;
   logic       [ StreamRetained-1:0] retained_hist;
-  logic       [ StreamRetained-1:0] retained_wait;
-  logic       [ StreamRetained-1:0] retained_done;
-  logic       [      LostWidth-1:0] wait_lost;
   logic       [      HeldWidth-1:0] held;
   logic       [     AheadWidth-1:0] ahead_sum;
   logic       [     IssueWidth-1:0] ahead;
@@ -278,22 +275,12 @@ module dpf_str_ctx
     retained       = retained_q;
     retained_valid = retained_valid_q;
     retained_hist  = retained_hist_q;
-    retained_wait  = retained_wait_q;
-    retained_done  = retained_done_q;
     if (chosen) begin
       retained       = {retained_q[StreamRetained-2:0], chosen_addr};
       retained_valid = {retained_valid_q[StreamRetained-2:0], 1'b1};
       retained_hist  = {retained_hist_q[StreamRetained-2:0], succ_left_q == '0};
-      retained_wait  = {retained_wait_q[StreamRetained-2:0], 1'b1};
-      retained_done  = {retained_done_q[StreamRetained-2:0], 1'b0};
     end
   end
-
-  // A chosen address still waits for its request when a catch-up match of
-  // its choice cycle dropped the kept addresses, and one pushed out by the
-  // late choice waits beyond them
-  assign wait_lost = wait_lost_q + LostWidth'(chosen && retained_wait_q[StreamRetained-1]) +
-                     LostWidth'(choose_i && flushed_q);
 
   // The run-ahead register holds the count before the take and before the
   // clamp at zero, so that the late take gives the count of an early one

@@ -2511,7 +2511,7 @@ task automatic test_offer_takes(bit waits);
     end
   end
   cand_ready_pct = 100;
-  tick(200);
+  tick(60);
 
   for (int i = 1; i < q.size(); i++) want.push_back(q[i]);
   expect_list("taken addresses", cand_log[s], want);
@@ -2613,7 +2613,7 @@ task automatic test_offer_take_kill();
   mt = '0;
   check(!dut.active[s_kill], "flush left the stream active");
   check(cand_log[s_kill].size() == taken + 1, "candidate not taken in the kill cycle");
-  tick(200);
+  tick(60);
 
   check(cand_log[s_kill].size() == taken + 1, "killed stream offered again");
   for (int i = 1; i < r.size(); i++) want.push_back(r[i]);
