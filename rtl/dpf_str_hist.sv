@@ -108,7 +108,7 @@ module dpf_str_hist
     // First line preempts read-ahead
     assign preempt       = stage_live[c] && !stage_first_q[c] && any_first && !stage_taken[c] &&
                            !stage_aged[c];
-    assign load          = !stage_live[c] || stage_taken[c] || preempt;
+    assign load = !stage_live[c] || stage_taken[c] || preempt;
 
     always_comb begin
       pick        = '0;
@@ -154,7 +154,7 @@ module dpf_str_hist
   logic      [CoreSelWidth-1:0] core_gnt_idx;
   logic                         core_gnt_valid;
 
-  assign out_load = !req_q.valid || hist_req_ready_i;
+  assign out_load    = !req_q.valid || hist_req_ready_i;
   assign core_urgent = stage_first_live | stage_aged;
   assign core_req    = (core_urgent != '0) ? core_urgent : stage_live;
 
