@@ -27,55 +27,52 @@ reason.
        how many sampled updates the hash puts on one array, so a 16-entry
        queue per bank keeps a small drop rate.
    * - top/0/saturation (make accept) and top/0/saturation_short
-     - The recurring trace issues 0.341 prefetches per cycle against 2
-       (top/0/saturation_short, seed 703, 1,000-cycle window, 23 cycles with
-       two issues) and 0.311 over 4,000 cycles (``make accept``, seed 701),
-       and HIST_STARVED rises in the window. Streams
-       now survive their stored successors, but their first history lines
-       arrive about 70 cycles after allocation, when the core is more than
-       eight lookups past them. Earlier attempts reached 0.099 and 0.105.
+     - The recurring trace issued 0.312 prefetches per cycle against 2
+       (top/0/saturation_short, seed 703, 1,000-cycle window, 20 cycles with
+       two issues) on the revision before kept addresses ended at their LLC
+       request, and 0.311 over 4,000 cycles (``make accept``, seed 701), and
+       HIST_STARVED rises in the window. This revision has not been measured.
+       Streams now survive their stored successors, but their first history
+       lines arrive about 70 cycles after allocation, when the core is more
+       than eight lookups past them. The revision before the read-ahead wait
+       rule (interface specification, section 5.2.1) and the stop tree of the
+       history answer issued 0.333 in top/0/saturation_short. Earlier
+       attempts reached 0.099 and 0.105.
    * - top/0/w2_fast_core
      - Beside twelve cores at the saturation rate, one core walking a chain
-       at one lookup per cycle leaves the others' HIST_STARVED rising (102 to
-       288 per core on the revision the test was written on), because the
-       twelve cores starve of history reads without it too.
-   * - top/1/region_end_short and top/1/region_end_long
-     - Streams stop at region-end marks, but on the scan that ends before the
-       recorded one a stream issues more than 16 leaves past the current end,
-       and 4 (short) and 9 (long) streams of the follower are killed where
-       none may be. The kills were not traced, and the catching-up kills of
-       section 5.2 of the interface specification are the likely cause.
-   * - top/1, top/2 and top/3 fill_lookup, fill_snoop and lookup_snoop, and
-       top/0/e2e_chain and top/2/e2e_chain
-     - LATE rises by one more than expected. A stream keeps its last four
-       chosen addresses matchable until later choices push them out, so a
-       lookup of a line whose request is already valid is a late match of the
-       stream as well as a lookup of a pending (or snooped) line. The
-       architecture keeps an address matchable only until its request is
-       valid, so the stream engine must drop a kept address once the LLC
-       request for it is valid.
-   * - top/1/flush_asid, top/1/flush_vmid and top/1/flush_both
-     - After the stream start changes the walks of the classes a flush keeps
-       start a new stream on most lookups (27 allocations in about 41 lookups
-       of one core) and hit only 10 to 19 of 40 to 46 lookups, where at least
-       half must hit, and in flush_vmid and flush_both a kept class stops
-       prefetching during the flush. The cause was not found.
-   * - top/1/successors_at_once
-     - After a core hits both stored successors of a recorded chain, the
-       third line is never requested (seed 1204). It passed before the stream
-       start changes, and the cause was not traced.
-   * - unit/str16/random_one
-     - The sixteen-core stream test passes in the plain build but fails in
-       the coverage build of CI, whose drawn initial state differs, with two
-       history reads that the model expected and the stream engine withheld
-       (streams 57 and 58, seed 11). It was not traced.
+       at one lookup per cycle leaves the others' HIST_STARVED rising by 929
+       to 1,060 per core over the 1,000-cycle window (seed 707). The same run
+       with the fast core idle (plusarg ``+fast_idle``) gives 921 to 1,081,
+       so the twelve cores starve of history reads without the fast core, as
+       in top/0/saturation_short, and the fast core's refusals are counted.
+   * - top/2 and top/3 fill_lookup, fill_snoop and lookup_snoop, and
+       top/2/e2e_chain
+     - They failed because a requested kept address still matched, the fault
+       that the build-1 forms and top/0/e2e_chain now pass without. Builds 2
+       and 3 were not run after the fix, so the tests stay marked.
+   * - top/1/v2_realloc and top/1/v2_realloc_held
+     - KILLED of the follower rises by 1 where the test expects 4 (seeds 902
+       and 905). The test counts on its three filler streams dying by the
+       lookup limit, but the walk starts nine more streams (reallocation
+       tests, section 2), and these replace the fillers by the oldest-credit
+       rule. Before chosen addresses stopped matching at their request, three
+       of the new streams died by the duplicate rule instead, because a hit
+       matched an address that four streams kept after their candidates for
+       it were dropped as in flight. The expected count does not follow from
+       the interface specification.
    * - make synth
-     - The whole default build misses 2.5 ns at the slow corner by 293.5 ps
-       at 4,284 of 379,866 endpoints, without placement or wires. The worst
-       paths run from a stream context's offer through the arbiter into its
-       in-flight table, because the arbiter's take still reaches the contexts
-       combinationally and the per-group registered copies of architecture
-       section 15.2 are not built. Earlier attempts missed by 583.3 ps.
+     - The whole default build missed 2.5 ns at the slow corner by 293.5 ps
+       at 4,284 of 379,866 endpoints, without placement or wires, and has not
+       been run since the stream engine's choice and take were registered.
+       Its worst paths ran from a stream context through the choice of a
+       context for a new stream and the first successor's issue into the
+       arbiter's in-flight table, and 505 endpoints inside the stream engine
+       failed on the history answer's path into the contexts. Maintenance
+       kills, allocations and the arbiter's head drops still reach every
+       context group from one source, because a registered copy of each would
+       move a cycle that the interface specification states. The history
+       answer does too, because its checks read the state of the answering
+       context in the answer's cycle. Earlier attempts missed by 583.3 ps.
    * - make pnr
      - Build 1's layout has not passed with its default unit list. Of this
        revision ``dpf_rec``, ``dpf_idx_admit``, ``dpf_pfq_sel`` and
@@ -170,10 +167,36 @@ fixed.
        exactly.
    * - Reallocation tests
      - top/1/v2_realloc and v2_realloc_held start 10 streams where 2 would
-       follow their chain, which was not traced, and their KILLED count
-       assumes that no later trigger takes a filler's context first.
+       follow their chain. The new stream's next line slot stays busy until
+       the old occupant's held read returns 600 cycles later, beyond the read
+       latency bound of section 5.2.1 of the interface specification, so the
+       stream runs dry after its first line. The walk's next miss starts a
+       second stream on the same chain. Its candidates are dropped as lines
+       already in flight, which gives back its run-ahead count, so it runs
+       ahead and its lines evict the walk's next lines, and every later miss
+       starts another stream. A copy whose kept addresses do not match a
+       lookup that finds its line pending starts 10 streams as well. The
+       KILLED count of the tests assumes that no later trigger takes a
+       filler's context first.
+   * - Buffer banks of a lone core
+     - By reading ``dpf_pfq_sel``: the arbiter gives port 0 to a candidate
+       whenever port 0 has room, and a valid line counts as room because it
+       can be evicted. The prefetches
+       of a core that runs alone therefore all fill bank 0 and evict its
+       oldest valid lines, which the walk needs next, while bank 1 stays
+       empty. A stream holding more lines than half the buffer loses lines
+       before use, which a late advance on a pending line caused before
+       chosen addresses stopped matching at their request.
+   * - Unit testbench seeds
+     - With ``$urandom`` the plain and coverage builds of the stream unit
+       testbench draw different stimulus from one seed, from the first lookup
+       on and also with random initial state turned off
+       (``+verilator+rand+reset+0``), so a seed does not fix the stimulus
+       across builds. The Verilator mechanism was not found. With a generator
+       of the testbench's own, unit/str16/level_skip took one address within
+       the demand window of its lookup, so that change was not kept.
    * - Review finding R5 stimulus
-     - top/0/r5_latency holds 117 of 128 prefetches in flight at its bursts
+     - top/0/r5_latency holds 116 of 128 prefetches in flight at its bursts
        (seed 502) against 112 required, and two other seeds held 113 and 114,
        so the margin depends on the seed. Its walks now give 26 to 37
        index-hit latency samples where the earlier walks gave about 1,300.

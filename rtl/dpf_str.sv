@@ -23,6 +23,7 @@ module dpf_str
   input  pf_event_t       [    Cfg.NumCores-1:0]                     cand_drop_i,
   input  pf_event_t       [       TrigLanes-1:0]                     head_drop_i,
   input  pf_event_t       [    Cfg.NumCores-1:0][PbufEventLanes-1:0] pbuf_event_i,
+  input  pbuf_alloc_t     [    Cfg.NumCores-1:0][   NumLlcPorts-1:0] pbuf_alloc_i,
   output stream_realloc_t [StreamAllocLanes-1:0]                     realloc_o,
   output logic            [  Cfg.NumStreams-1:0]                     kill_o,
   output hist_req_t                                                  hist_req_o,
@@ -101,6 +102,11 @@ module dpf_str
   line_addr_t [NumStreams-1:0][  StreamRetained-1:0]          retained;
   logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_valid;
   logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_hist;
+  logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_wait;
+  logic       [NumStreams-1:0]                                wait_lost;
+  logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_done;
+  logic       [NumStreams-1:0]                                resolve_drop;
+  logic       [NumStreams-1:0]                                resolve;
   logic       [NumStreams-1:0][StreamQueueMatch-1:0]          front_hist;
   logic       [NumStreams-1:0][       SkipWidth-1:0]          skip;
   logic       [NumStreams-1:0]                                confirmed;
@@ -196,13 +202,23 @@ module dpf_str
   for (genvar c = 0; c < NumCores; c++) begin : g_pick
     assign pick_any[c] = pick_valid[c][0];
 
-    always_comb begin
-      pick_local[c] = '0;
-      pick_gen[c]   = '0;
-      for (int i = 0; i < Spc; i++) begin
-        pick_local[c] = pick_local[c] | (pick[c][0][i] ? LocalWidth'(i) : '0);
-        pick_gen[c]   = pick_gen[c] | (pick[c][0][i] ? gen[c*Spc+i] : '0);
+    // Each bit is one OR over the contexts, so it maps as a tree
+    for (genvar b = 0; b < LocalWidth; b++) begin : g_local_bit
+      logic [Spc-1:0] with_bit;
+
+      for (genvar i = 0; i < Spc; i++) begin : g_ctx
+        assign with_bit[i] = pick[c][0][i] && (((i >> b) & 1) != 0);
       end
+      assign pick_local[c][b] = |with_bit;
+    end
+
+    for (genvar b = 0; b < $bits(gen_t); b++) begin : g_gen_bit
+      logic [Spc-1:0] with_bit;
+
+      for (genvar i = 0; i < Spc; i++) begin : g_ctx
+        assign with_bit[i] = pick[c][0][i] && gen[c*Spc+i][b];
+      end
+      assign pick_gen[c][b] = |with_bit;
     end
   end
 
@@ -379,16 +395,37 @@ module dpf_str
   assign rsp_limit     = rsp_complete ? 5'(SlotsPerLine) :
                          (rsp_q.status == HistOk) ? {1'b0, rsp_q.filled} : '0;
 
-  // Stop at the fill limit or the first empty slot or mark from the start slot
+  // Stop at the fill limit or the first empty slot or mark from the start
+  // slot. The first one is found by a prefix tree, not a scan of the slots.
+  logic [SlotsPerLine-1:0] slot_marked;
+  logic [SlotsPerLine-1:0] stop_at;
+  logic [SlotsPerLine-1:0] stop_before;
+  logic [SlotsPerLine-1:0] stop_first;
+
+  for (genvar k = 0; k < SlotsPerLine; k++) begin : g_stop
+    assign slot_marked[k] = (rsp_q.line.slot[k] == MarkSlot);
+    assign stop_at[k]     = ((rsp_q.line.slot[k] == EmptySlot) || slot_marked[k]) &&
+                            (k >= 32'(rsp_start)) && (k < 32'(rsp_limit));
+  end
+
   always_comb begin
-    rsp_stop = rsp_limit;
-    rsp_mark = 1'b0;
-    for (int k = SlotsPerLine - 1; k >= 0; k--) begin
-      if ((k >= 32'(rsp_start)) && (k < 32'(rsp_limit)) &&
-          ((rsp_q.line.slot[k] == EmptySlot) || (rsp_q.line.slot[k] == MarkSlot))) begin
-        rsp_stop = 5'(k);
-        rsp_mark = (rsp_q.line.slot[k] == MarkSlot);
+    stop_before = stop_at << 1;
+    for (int d = 1; d < SlotsPerLine; d = d * 2) begin
+      stop_before = stop_before | (stop_before << d);
+    end
+  end
+
+  assign stop_first = stop_at & ~stop_before;
+  assign rsp_mark   = |(stop_first & slot_marked);
+
+  always_comb begin
+    rsp_stop = (stop_at == '0) ? rsp_limit : '0;
+    for (int b = 0; b < SlotWidth; b++) begin
+      logic [SlotsPerLine-1:0] with_bit;
+      for (int k = 0; k < SlotsPerLine; k++) begin
+        with_bit[k] = k[b];
       end
+      rsp_stop[b] = rsp_stop[b] | (|(stop_first & with_bit));
     end
   end
 
@@ -592,6 +629,8 @@ module dpf_str
       .retain_clear_i  (retain_clear[s]),
       .skip_set_i      (skip_set[s]),
       .skip_value_i    (skip_value[s]),
+      .resolve_i       (resolve[s]),
+      .resolve_drop_i  (resolve_drop[s]),
       .hist_grant_i    (hist_grant[s]),
       .hist_take_i     (hist_take[s]),
       .hist_drop_i     (hist_drop[s]),
@@ -636,6 +675,9 @@ module dpf_str
       .retained_o      (retained[s]),
       .retained_valid_o(retained_valid[s]),
       .retained_hist_o (retained_hist[s]),
+      .retained_wait_o (retained_wait[s]),
+      .retained_done_o (retained_done[s]),
+      .wait_lost_o     (wait_lost[s]),
       .front_hist_o    (front_hist[s]),
       .skip_o          (skip[s]),
       .confirmed_o     (confirmed[s]),
@@ -686,11 +728,16 @@ module dpf_str
       .hist_hit_o      (hist_hit[Hi:Lo]),
       .dup_kill_o      (dup_kill[Hi:Lo]),
       .retain_clear_o  (retain_clear[Hi:Lo]),
+      .resolve_o       (resolve[Hi:Lo]),
+      .resolve_drop_o  (resolve_drop[Hi:Lo]),
       .skip_set_o      (skip_set[Hi:Lo]),
       .skip_value_o    (skip_value[Hi:Lo]),
       .retained_i      (retained[Hi:Lo]),
       .retained_valid_i(retained_valid[Hi:Lo]),
       .retained_hist_i (retained_hist[Hi:Lo]),
+      .retained_wait_i (retained_wait[Hi:Lo]),
+      .retained_done_i (retained_done[Hi:Lo]),
+      .wait_lost_i     (wait_lost[Hi:Lo]),
       .front_hist_i    (front_hist[Hi:Lo]),
       .skip_i          (skip[Hi:Lo]),
       .confirmed_i     (confirmed[Hi:Lo]),
@@ -706,7 +753,8 @@ module dpf_str
       .cand_ready_i    (cand_ready_i[c]),
       .pbuf_event_i    (pbuf_event_i[c]),
       .cand_drop_i     (cand_drop_i[c]),
-      .head_drop_i     (head_drop_i)
+      .head_drop_i     (head_drop_i),
+      .issued_i        (pbuf_alloc_i[c])
     );
   end
 

@@ -862,7 +862,7 @@ task automatic test_maint();
   int         s [8];
 
   auto_events    = 1;
-  cand_ready_pct = 50;
+  cand_ready_pct = 0;
   for (int i = 0; i < 8; i++) begin
     run_addrs(110 + i, 40, q);
     record_run(i % 4, 1100 + 10 * i, q, 0, e);
@@ -870,11 +870,13 @@ task automatic test_maint();
     idx_map[e.addr] = e;
     trigger_stream(i / 2, e, s[i]);
     // A core has one stream waiting for its first line, so the walk reaches
-    // a recorded address before the next trigger of the core
+    // a recorded address before the next trigger of the core. The address
+    // is still queued, because a requested one would be pending.
     tick(20);
     do_lookup(i / 2, q[3]);
     tick(2);
   end
+  cand_ready_pct = 50;
   tick(10);
 
   // ASID flush kills matches
@@ -1497,6 +1499,9 @@ task automatic test_v2_token();
     foreach (q[j]) check(cand_log[t][i] != q[j], "new stream prefetched the old stream's history");
   end
   auto_events = 1;
+
+  // Lines taken before the events were automatic have none of their own
+  wait_quiet();
   for (int i = issued_of(t); i > 0; i--) send_event(3, 2, EvEvicted, t, dut.gen[t]);
   wait_quiet();
 endtask
@@ -2302,5 +2307,317 @@ task automatic test_start_slot_race();
     tick(1 + (i % 3));
   end
   hist_ready_pct = 100;
+  release_and_drain(300);
+endtask
+
+// A kept address ends in the cycle its LLC request is valid or its drop
+// arrives. A lookup seen in that cycle still matches it, and a later one finds
+// the line pending or, after a snoop, misses and matches nothing of the
+// stream, so it is counted late at most once and can be a trigger.
+task automatic test_x3_kept_until_request();
+  line_addr_t q    [$];
+  line_addr_t dropped;
+  idx_entry_t e;
+  int         s;
+  int         late;
+  int         trigs;
+
+  cand_ready_pct = 0;
+  auto_requests  = 1;
+  run_addrs(320, 36, q);
+  record_run(1, 3200, q, 0, e);
+  trigger_stream(2, e, s);
+  tick(30);
+  check(s >= 0 && dut.active[s] && cand[2].valid && cand[2].addr == q[2],
+        "second stored successor not offered");
+
+  // First successor, requested in the cycle after the allocation and snooped
+  send_event(2, 1, EvSnooped, s, dut.gen[s]);
+  tick(2);
+  do_lookup(2, q[1]);
+  watch_lookup(2, 4, late, trigs);
+  check(late == 0 && trigs == 1, $sformatf(
+        "miss on a requested first successor: late %0d, triggers %0d, expected 0 and 1", late,
+        trigs));
+
+  // Second successor, requested three cycles after its take
+  cand_ready_pct = 100;
+  tick();
+  cand_ready_pct = 0;
+  tick(5);
+  do_lookup(2, q[2], 1'b0, 1'b1);
+  send_event(2, 0, EvLate, s, dut.gen[s]);
+  watch_lookup(2, 4, late, trigs);
+  check(late == 0 && trigs == 0, $sformatf(
+        "lookup of a pending requested line: stream late %0d, triggers %0d, expected 0 and 0", late,
+        trigs));
+
+  // A lookup seen in the request cycle is still a late match
+  check(cand[2].valid && cand[2].addr == q[3], "third address not offered");
+  cand_ready_pct = 100;
+  tick();
+  cand_ready_pct = 0;
+  tick(2);
+  do_lookup(2, q[3]);
+  watch_lookup(2, 4, late, trigs);
+  check(late == 1 && trigs == 0, $sformatf(
+        "lookup in the request cycle: late %0d, triggers %0d, expected 1 and 0", late, trigs));
+
+  // A dropped candidate ends as well
+  auto_requests = 0;
+  tick(10);
+  check(cand[2].valid, "no candidate offered after the late advance");
+  dropped        = cand[2].addr;
+  cand_ready_pct = 100;
+  tick();
+  cand_ready_pct = 0;
+  tick(2);
+  send_event(2, LaneCandDrop, EvDropped, s, dut.gen[s]);
+  tick(2);
+  do_lookup(2, dropped);
+  watch_lookup(2, 4, late, trigs);
+  check(late == 0 && trigs == 1, $sformatf(
+        "miss on a dropped candidate: late %0d, triggers %0d, expected 0 and 1", late, trigs));
+
+  release_and_drain(300);
+endtask
+
+// ==========================================================================
+// Read-ahead behind a flood of first lines
+// ==========================================================================
+
+// The other cores start two streams per cycle between them, in turn, so a
+// first line is always waiting, and the history port takes a request every
+// other cycle.
+// Core 0's stream has its first line taken and then wants its second line.
+// That read-ahead must be taken within its wait of HistAheadWait cycles plus a
+// round over the cores, whatever the first lines do.
+task automatic test_read_ahead_wait();
+  line_addr_t q         [$];
+  line_addr_t head      [$];
+  idx_entry_t e;
+  int         s;
+  int         log_start;
+  longint     first_at;
+  longint     ahead_at;
+  int         flood;
+  int         bound;
+
+  auto_events    = 1;
+  hist_ready_pct = 50;
+  run_addrs(700, 60, q);
+  record_run(0, 7000, q, 0, e);
+  idx_map[e.addr] = e;
+  log_start       = model.hreq_log.size();
+  first_at        = -1;
+  ahead_at        = -1;
+  s               = -1;
+  flood           = 0;
+
+  for (int t = 0; t < 500; t++) begin
+    for (int k = 0; k < 2; k++) begin
+      idx_entry_t f;
+      int         c;
+      c = 1 + (2 * t + k) % (int'(NumCores) - 1);
+      run_addrs(1000 + 500 * c + t, 3, head);
+      f              = make_entry(head[0], c, 9000 + t, 0, head[1], head[2]);
+      idx_map[f.addr] = f;
+      do_lookup(c, f.addr);
+    end
+    if (t == 40) do_lookup(0, e.addr);
+    tick();
+    if (t >= 40 && s < 0) begin
+      foreach (alloc_log[i]) if (alloc_log[i].stream < Spc) s = alloc_log[i].stream;
+    end
+    for (int i = log_start; i < model.hreq_log.size(); i++) begin
+      if (model.hreq_log[i].stream == s && model.hreq_log[i].first && first_at < 0)
+        first_at = model.hreq_log[i].cycle;
+      if (model.hreq_log[i].stream == s && !model.hreq_log[i].first && ahead_at < 0)
+        ahead_at = model.hreq_log[i].cycle;
+      if (model.hreq_log[i].first && model.hreq_log[i].stream >= Spc) flood++;
+    end
+    log_start = model.hreq_log.size();
+  end
+
+  // A request of every core can come first in the round, each at the port's
+  // rate of one per two cycles
+  bound = int'(HistAheadWait) + 4 * int'(NumCores) + 20;
+  check(s >= 0, "core 0 started no stream");
+  check(first_at >= 0, "core 0's first line was never requested");
+  check(flood > 100, $sformatf("only %0d first lines of the other cores requested", flood));
+  check(ahead_at >= 0, "core 0's read-ahead was never requested during the flood");
+  if (first_at >= 0 && ahead_at >= 0)
+    check(ahead_at - first_at <= longint'(bound), $sformatf(
+          "core 0's read-ahead waited %0d cycles after its first line, bound %0d",
+          ahead_at - first_at, bound));
+  $display("read-ahead wait: first line at %0d, read-ahead at %0d, %0d first lines of other cores",
+           first_at, ahead_at, flood);
+  hist_ready_pct = 100;
+  wait_quiet();
+endtask
+
+// ==========================================================================
+// Registered choice and take
+// ==========================================================================
+
+// Takes of a stream in the cycle after its previous take
+function automatic int back_to_back(int s, longint from);
+  longint last;
+  int     n;
+  last = -2;
+  n    = 0;
+  foreach (issued_log[i]) begin
+    if (issued_log[i].is_head || issued_log[i].stream != s || issued_log[i].cycle < from) continue;
+    if (issued_log[i].cycle == last + 1) n++;
+    last = issued_log[i].cycle;
+  end
+  return n;
+endfunction
+
+// Events come back within two cycles, so the depth grows and only the ports
+// limit the takes
+task automatic fast_credits();
+  auto_events  = 1;
+  events_used  = 1;
+  ev_lat_min   = 1;
+  ev_lat_max   = 2;
+  hist_lat_max = 4;
+endtask
+
+// A stream taken in every cycle, or in short bursts after waits, offers
+// each address of its walk once and in order
+task automatic test_offer_takes(bit waits);
+  line_addr_t q    [$];
+  line_addr_t want [$];
+  idx_entry_t e;
+  int         s;
+  int         pairs;
+  longint     from;
+
+  watch_offers   = 1;
+  lookahead[0]   = 5'd16;
+  cand_ready_pct = waits ? 0 : 100;
+  fast_credits();
+  run_addrs(500, 36, q);
+  record_run(0, 5000, q, 0, e);
+  from = cyc;
+  start_stream(0, e, s);
+  if (waits) begin
+    for (int i = 0; i < 24; i++) begin
+      tick(3 + i % 4);
+      cand_ready_pct = 100;
+      tick(2 + i % 3);
+      cand_ready_pct = 0;
+    end
+  end
+  cand_ready_pct = 100;
+  tick(60);
+
+  for (int i = 1; i < q.size(); i++) want.push_back(q[i]);
+  expect_list("taken addresses", cand_log[s], want);
+  pairs = back_to_back(s, from);
+  check(pairs >= 16, $sformatf("%0d takes in the cycle after a take, expected at least 16", pairs));
+  release_and_drain(300);
+endtask
+
+// The arbiter takes the candidate of a stream in the cycle its context is
+// given to a new stream, whose successors are then taken in every cycle
+task automatic test_offer_take_realloc();
+  line_addr_t q    [$];
+  line_addr_t r    [$];
+  line_addr_t want [$];
+  idx_entry_t e;
+  int         s;
+  int         s_new;
+  longint     at;
+
+  watch_offers   = 1;
+  cand_ready_pct = 0;
+  hist_lat_min   = 200;
+  hist_lat_max   = 200;
+  run_addrs(510, 36, q);
+  record_run(0, 5100, q, 0, e);
+  start_stream(0, e, s);
+  tick(10);
+  check(cand[0].valid && cand[0].addr == q[1] && int'(cand[0].stream) == s,
+        "first successor not offered");
+
+  // The stream still waits for its first line, so a new start replaces it
+  run_addrs(511, 36, r);
+  record_run(1, 5110, r, 0, e);
+  do_start(0, e);
+  cand_ready_pct = 100;
+  tick();
+  at = cyc - 1;
+  check(alloc_log.size() != 0 && alloc_log[alloc_log.size()-1].cycle == at, "start not allocated");
+  s_new = alloc_log[alloc_log.size()-1].stream;
+  check(s_new == s, "start took another context than the waiting stream's");
+  check(issued_log.size() != 0 && issued_log[issued_log.size()-1].cycle == at &&
+        issued_log[issued_log.size()-1].addr == q[1], "candidate not taken in the allocation cycle");
+  tick(20);
+
+  want = '{q[1], r[1], r[2]};
+  expect_list("taken addresses", cand_log[s], want);
+  check(back_to_back(s, at) >= 1, "successors of the new stream not taken in consecutive cycles");
+  hist_lat_min = 3;
+  hist_lat_max = 12;
+  release_and_drain(300);
+endtask
+
+// The arbiter takes the candidate of a stream in the cycle a flush kills it,
+// and the core's other stream is then taken in every cycle
+task automatic test_offer_take_kill();
+  line_addr_t q     [$];
+  line_addr_t r     [$];
+  line_addr_t want  [$];
+  idx_entry_t e;
+  int         s_kill;
+  int         s_keep;
+  int         taken;
+  longint     at;
+
+  watch_offers   = 1;
+  lookahead[0]   = 5'd16;
+  cand_ready_pct = 0;
+  fast_credits();
+  run_addrs(520, 36, q);
+  record_run(0, 5200, q, 0, e);
+  e.asid = 16'h101;
+  start_stream(0, e, s_kill);
+  tick(20);
+  run_addrs(521, 36, r);
+  record_run(1, 5210, r, 0, e);
+  e.asid = 16'h100;
+  start_stream(0, e, s_keep);
+  tick(20);
+
+  // Both streams take turns until the flushed one is on offer
+  cand_ready_pct = 100;
+  tick(6);
+  cand_ready_pct = 0;
+  tick();
+  while (!(cand[0].valid && int'(cand[0].stream) == s_kill)) begin
+    cand_ready_pct = 100;
+    tick();
+    cand_ready_pct = 0;
+    tick();
+  end
+  taken             = cand_log[s_kill].size();
+  mt.flush_use_asid = 1'b1;
+  mt.flush_asid     = 16'h101;
+  mt.flush          = 1'b1;
+  flush_start_req   = 1;
+  cand_ready_pct    = 100;
+  tick();
+  at = cyc - 1;
+  mt = '0;
+  check(!dut.active[s_kill], "flush left the stream active");
+  check(cand_log[s_kill].size() == taken + 1, "candidate not taken in the kill cycle");
+  tick(60);
+
+  check(cand_log[s_kill].size() == taken + 1, "killed stream offered again");
+  for (int i = 1; i < r.size(); i++) want.push_back(r[i]);
+  expect_list("taken addresses of the other stream", cand_log[s_keep], want);
+  check(back_to_back(s_keep, at) >= 16, "other stream not taken in consecutive cycles");
   release_and_drain(300);
 endtask
