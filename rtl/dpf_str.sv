@@ -542,22 +542,60 @@ module dpf_str
     end
   end
 
-  always_comb begin
-    logic [SlotWidth-1:0] last;
-    rsp_catch_hit = 1'b0;
-    last          = '0;
-    for (int j = StreamLookups - 1; j >= 0; j--) begin
-      if (catch_found[j] != '0) begin
-        rsp_catch_hit = 1'b1;
-        for (int k = 0; k < SlotsPerLine; k++) begin
-          if (catch_found[j][k]) begin
-            last = SlotWidth'(k);
-          end
-        end
+  // The lowest lookup index found is the most recent lookup, and its last
+  // slot is taken. Both are isolated by prefix trees, not scans.
+  logic [StreamLookups-1:0]                   catch_any;
+  logic [StreamLookups-1:0]                   catch_below;
+  logic [StreamLookups-1:0]                   catch_first;
+  logic [StreamLookups-1:0][SlotsPerLine-1:0] catch_above;
+  logic [StreamLookups-1:0][SlotsPerLine-1:0] catch_top;
+  logic [StreamLookups-1:0][   SlotWidth-1:0] catch_slot;
+  logic [    SlotWidth-1:0]                   catch_last;
+
+  for (genvar j = 0; j < StreamLookups; j++) begin : g_catch_top
+    assign catch_any[j] = |catch_found[j];
+
+    always_comb begin
+      catch_above[j] = catch_found[j] >> 1;
+      for (int d = 1; d < SlotsPerLine; d = d * 2) begin
+        catch_above[j] = catch_above[j] | (catch_above[j] >> d);
       end
     end
-    rsp_catch_skip = PushWidth'({1'b0, last} - {1'b0, rsp_start} + 1'b1);
+
+    assign catch_top[j] = catch_found[j] & ~catch_above[j];
+
+    always_comb begin
+      for (int b = 0; b < SlotWidth; b++) begin
+        logic [SlotsPerLine-1:0] with_bit;
+        for (int k = 0; k < SlotsPerLine; k++) begin
+          with_bit[k] = k[b];
+        end
+        catch_slot[j][b] = |(catch_top[j] & with_bit);
+      end
+    end
   end
+
+  always_comb begin
+    catch_below = catch_any << 1;
+    for (int d = 1; d < StreamLookups; d = d * 2) begin
+      catch_below = catch_below | (catch_below << d);
+    end
+  end
+
+  assign catch_first = catch_any & ~catch_below;
+
+  always_comb begin
+    for (int b = 0; b < SlotWidth; b++) begin
+      logic [StreamLookups-1:0] with_bit;
+      for (int j = 0; j < StreamLookups; j++) begin
+        with_bit[j] = catch_slot[j][b];
+      end
+      catch_last[b] = |(catch_first & with_bit);
+    end
+  end
+
+  assign rsp_catch_hit  = |catch_any;
+  assign rsp_catch_skip = PushWidth'({1'b0, catch_last} - {1'b0, rsp_start} + 1'b1);
 
   // ==========================================================================
   // History requests
