@@ -719,8 +719,11 @@ the late count of the core's throttle window (section 10) however many
 streams it advances, and one more when it also finds its line pending in
 the buffer. A lookup that finds a requested kept address pending removes it
 and the older kept addresses, and is late in the buffer alone, so the stream
-adds nothing to LATE. A demand miss that matches nothing raises the mismatch
-count of the core's active streams. A hit on a line of a stream, a demand lookup that
+adds nothing to LATE. A pending-drop line does not count as pending here,
+because a snoop or an earlier lookup has already ended its prefetch, and a
+snoop handshaked in the lookup's own cycle is applied first (section 8). A
+demand miss that matches nothing raises the mismatch count of the core's
+active streams. A hit on a line of a stream, a demand lookup that
 finds one of its lines pending, a late advance of the stream and a catch-up
 match (section 5.2.1) each clear that stream's count, and they outweigh an
 unmatched miss in the same cycle.
