@@ -200,6 +200,7 @@ task automatic sat_list();
   sat_add(RegFillsDropped, "FILLS_DROPPED", -1, SatDrop);
   sat_add(RegVictimsDrop, "VICTIMS_DROPPED", -1, SatDrop);
   sat_add(RegStrayOrError, "STRAY_OR_ERROR", -1, SatDrop);
+  sat_add(RegMarksDropped, "MARKS_DROPPED", -1, SatDrop);
   sat_add(RegUpdSampled, "UPD_SAMPLED", -1, SatOther);
   for (int c = 0; c < NumCores; c++) begin
     sat_add(core_reg(c, CntRecDropped), "REC_DROPPED", c, SatDrop);
@@ -269,6 +270,7 @@ task automatic sat_report(input string name, input bit drops_fixed);
       "UPD_DROPPED",
       "FILLS_DROPPED",
       "VICTIMS_DROPPED",
+      "MARKS_DROPPED",
       "STRAY_OR_ERROR",
       "UPD_SAMPLED",
       "TRIGGERS",
