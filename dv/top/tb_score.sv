@@ -134,6 +134,7 @@ module tb_score
 
   bit              trace_llc;
   bit              trace_lat;
+  bit              trace_ports;
 
   // Candidates dropped as in flight for another core, judged at the core's lookup by what a
   // second install of that core's fill would have given
@@ -160,6 +161,7 @@ module tb_score
   initial begin
     trace_llc      = $test$plusargs("trace_llc");
     trace_lat      = $test$plusargs("trace_lat");
+    trace_ports    = $test$plusargs("trace_ports");
     end_probe      = 1'b0;
     dedup_strict   = 1'b0;
     expect_samples = 1'b0;
@@ -456,6 +458,14 @@ module tb_score
           end else if (lk.not_pending) begin
             trigger_misses[c]++;
           end
+          if (trace_ports)
+            tb_info($sformatf(
+                    "lookup core %0d line %h at %0d: %s",
+                    c,
+                    lk.addr,
+                    lk.cycle,
+                    lookup_rsp_i[c].hit === 1'b1 ? "hit" : lk.not_pending ? "miss" : "miss, pending"
+                    ));
           if (lookup_rsp_i[c].valid === 1'b1 && lookup_rsp_i[c].hit === 1'b0 && lk.may_hit) begin
             // The line was evicted before the lookup
             pf_end[lk.probe ? EndHeld : EndUsed][lk.note]--;
@@ -481,6 +491,9 @@ module tb_score
           addr = llc_req_i[p].addr;
           key  = make_key(c, addr);
           stat_issued++;
+          if (trace_ports)
+            tb_info($sformatf(
+                    "request port %0d core %0d line %h id %0d", p, c, addr, llc_req_i[p].id));
           if (c < NumCores) issued_per_core[c]++;
           if (c >= NumCores) continue;
 
