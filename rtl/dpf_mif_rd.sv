@@ -47,12 +47,7 @@ module dpf_mif_rd
   logic                         any_cand;
   logic                         ar_valid_q;
   axi_ax_t                      ar_q;
-  logic                         ar_free;
   logic                         ar_load;
-  logic        [NumClients-1:0] ready_now;
-  logic        [NumClients-1:0] bypass;
-  logic                         bypass_any;
-  mif_queued_t                  bypass_req;
 
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
@@ -86,28 +81,7 @@ module dpf_mif_rd
   // Slots and read address register
   // ==========================================================================
 
-  assign ar_free = !ar_valid_q || ar_ready_i;
-  assign ar_load = ar_free && any_cand;
-
-  // A read accepted while no slot waits and the AR register is free goes
-  // straight to the register, one client per cycle, history first. This saves
-  // the slot cycle on every read of an idle channel.
-  always_comb begin
-    bypass     = '0;
-    bypass_req = req_i[0];
-    for (int unsigned c = 0; c < NumClients; c++) begin
-      ready_now[c] = accept_i[c] && ((dep_i[c] & ~b_clear_i) == '0);
-    end
-    for (int c = NumClients - 1; c >= 0; c--) begin
-      if (ready_now[c] && ar_free && !any_cand) begin
-        bypass     = '0;
-        bypass[c]  = 1'b1;
-        bypass_req = req_i[c];
-      end
-    end
-  end
-
-  assign bypass_any = (bypass != '0);
+  assign ar_load = (!ar_valid_q || ar_ready_i) && any_cand;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,11 +103,11 @@ module dpf_mif_rd
         slot_valid_q[sel] <= 1'b0;
       end
       for (int unsigned c = 0; c < NumClients; c++) begin
-        if (accept_i[c] && !bypass[c]) begin
+        if (accept_i[c]) begin
           slot_valid_q[slot_pick[c]] <= 1'b1;
         end
       end
-      if (ar_load || bypass_any) begin
+      if (ar_load) begin
         ar_valid_q <= 1'b1;
       end else if (ar_ready_i) begin
         ar_valid_q <= 1'b0;
@@ -149,8 +123,6 @@ module dpf_mif_rd
     end
     if (ar_load) begin
       ar_q <= axi_ax_beat(slot_q[sel].id, slot_q[sel].addr, slot_q[sel].len);
-    end else if (bypass_any) begin
-      ar_q <= axi_ax_beat(bypass_req.id, bypass_req.addr, bypass_req.len);
     end
   end
 
@@ -167,9 +139,6 @@ module dpf_mif_rd
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ar_valid_q && !ar_ready_i |=> ar_valid_q && $stable(ar_q))
   else $error("dpf_mif_rd: AR changed before ready");
-  a_bypass_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bypass_any |-> !ar_load && $onehot(bypass))
-  else $error("dpf_mif_rd: bypass beside a slot read or a second bypass");
   a_gnt_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt))
   else $error("dpf_mif_rd: more than one read slot granted");

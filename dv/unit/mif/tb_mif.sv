@@ -847,26 +847,6 @@ module tb_mif;
         if (max_ar_wait > bound)
           $fatal(1, "rd_fair: a read waited %0d cycles for AR, bound %0d", max_ar_wait, bound);
       end
-      "ar_idle": begin
-        // A read accepted while no other read waits and AR is free is
-        // presented in the next cycle, from either client
-        u_mem.ar_ready_pct = 100;
-        u_mem.r_lat_min    = 1;
-        u_mem.r_lat_max    = 4;
-        for (int i = 0; i < 8; i++) begin
-          push_script(i % 2 == 0 ? Hist : Idx, 1'b0, Base + 64'(i) * 256, (i % 2 == 0) ? 1 : 7);
-          wait_cycles(30);
-        end
-        drain("ar_idle");
-        $display("ar_idle: longest wait from acceptance to AR %0d cycles", max_ar_wait);
-        if (reads_ok != 8) $fatal(1, "ar_idle: %0d of 8 reads completed", reads_ok);
-        if (max_ar_wait != 1)
-          $fatal(
-              1,
-              "ar_idle: a read on an idle channel waited %0d cycles for AR, expected 1",
-              max_ar_wait
-          );
-      end
       "errors", "errors_long": begin
         int unsigned rounds;
         rounds       = (test == "errors_long") ? 6 : 3;
