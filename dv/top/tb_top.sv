@@ -1989,6 +1989,7 @@ module tb_top
   `include "tb_top_maint.svh"
   `include "tb_top_race.svh"
   `include "tb_top_sat.svh"
+  `include "tb_top_supply.svh"
   `include "tb_top_accept.svh"
   `include "tb_top_region.svh"
   `include "tb_top_spec.svh"
