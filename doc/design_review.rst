@@ -1314,3 +1314,161 @@ The following cases were found while the revisions were built.
        offered or matched. The index array stores the successor count.
      - unit/str/mark_mid, mark_start, mark_last; unit/idx/refresh;
        top/1/e2e_chain, top/1/random
+
+11 History supply at saturation
+===============================
+
+The saturation trace was followed read by read on this revision
+(top/0/saturation_short, ``make test``, seed 703, 1,000-cycle window). The
+saturation tests report the figures below themselves, and ``+trace_supply``
+prints every read. A stream is allocated in cycle 4 of its trigger, so its
+first line reaches it four cycles later than the table counts from the
+allocation. The table below gives the mean and longest time of each step of
+a first line, in cycles, over the 222 streams allocated in the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Step of the first line
+     - Mean
+     - Longest
+   * - Allocation to the request at the combiner (stream engine)
+     - 5.9
+     - 16
+   * - Request to the combiner's lookup
+     - 2.2
+     - 5
+   * - Lookup to the manager's read slot
+     - 2.2
+     - 5
+   * - Read slot to the AR handshake
+     - 2.4
+     - 8
+   * - AR handshake to the last R beat
+     - 49.9
+     - 165
+   * - Last R beat to the answer leaving the combiner
+     - 3.0
+     - 3
+   * - Answer to the stream
+     - 1.0
+     - 1
+
+The first line reached its stream 66.6 cycles after the allocation on
+average. Of the 222 first lines, 7 arrived within 30 cycles of the allocation and 40
+after 90 cycles or more. The core had made 14.9 lookups since the allocation
+on average when its stream's first line arrived. Of those lines, 101 held
+one of the core's last eight lookups, 70 held none, 3 reached a stream that
+had already stopped catching up, and 48 arrived for a stream that had been
+killed or reallocated. A stream's later lines were requested 65.8 cycles
+after its allocation on average, after its first line had returned. They
+rank as read-ahead, and they also wait for a line slot still busy with a
+read of the context's previous occupant. The wait was not split between
+the two causes.
+
+The memory time dominates. The testbench draws 4 to 40 cycles per read, but
+the history reads keep the R channel full: 449 reads (0.90 beats per cycle)
+were sent in the window, so the last beat came 46 cycles after the AR
+handshake at the median, 87 at the 90th percentile and 187 at most, beyond
+the 80 cycles that section 5.2.1 of the interface specification sizes the
+queue for. Of those reads, 181 (40%) were answered to a stream that no
+longer waited for them, 249 went to streams still catching up, and 19 (4%)
+fed a stream that had caught up with its core.
+
+The table below gives the cause of each of the window's 2,000 LLC port
+slots. A slot's cause is taken in the arbiter's selection two cycles before
+the request, or in its drop checks one cycle before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Port slot
+     - Slots
+   * - LLC request sent
+     - 333
+   * - No candidate of any core in the arbiter
+     - 805
+   * - Candidates of one core only, already on the other port
+     - 380
+   * - First successor dropped in its check
+     - 243
+   * - Ordinary candidate dropped by the demand rule
+     - 213
+   * - Withdrawn, waiting behind a first successor, other drops, bank room
+     - 26
+
+No core had a candidate in the arbiter in 468 cycles of the window. In
+those cycles the 64 contexts were on average 41.5 idle, 16.4 empty while a
+history read was in progress, 3.2 empty with no read, and 2.9 holding
+addresses that their counts kept back. In the window 1,630 index hits were
+refused because their core's waiting stream was confirmed, 226 started a
+stream and 18 replaced a waiting one. Of the 222 streams killed in the
+window, 135 reached the mismatch threshold, 54 were catching up when their
+core passed them, 26 had no first line within 96 cycles, 6 were duplicates
+and 1 had compared every line without a match.
+
+Three changes to the history request and answer path were built and
+measured on the same test, and each was withdrawn, because with it
+top/0/r5_latency, which passes on this revision, fails. Its walk no longer
+brings the in-flight table near full at the bursts (at least 112 of 128 are
+needed, and this revision reaches 117), although every latency check of the
+test still holds. The findings below record them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - Y1
+     - A new stream's second and third lines rank as read-ahead and are
+       requested 66 cycles after the allocation on average, after the first
+       line has returned, so the catch-up compare has only the first line,
+       whose queued slots mostly end before the core's last eight lookups.
+     - Major
+     - Not fixed. A class of start lines (the lines a stream asks for while
+       its first line is outstanding) ranked between first lines and
+       read-ahead in both request stages. Together with Y2 it raised the
+       saturation figure to 0.366 issues per cycle, the later lines were
+       requested 40 cycles after the allocation, and 115 first lines found
+       their core against 62. The R5 walk then reached only 109 of 128.
+     - top/0/saturation_short, top/0/r5_latency
+   * - Y2
+     - A history read waits one cycle in a read slot of the metadata manager
+       on an idle AR channel (2.4 cycles from slot to AR on average).
+     - Minor
+     - Not fixed. A read accepted while no slot waits and the AR register
+       is free went straight to the AR register, which took the step to 1.3
+       cycles.
+     - top/0/saturation_short, top/0/r5_latency
+   * - Y3
+     - A memory answer waits one cycle in the combiner's response register
+       after its last beat has been registered.
+     - Minor
+     - Not fixed. Memory answers left from the last beat's registers, which
+       took the step from 3 to 2 cycles. With Y2 and without Y1 the
+       saturation figure was 0.348 and the R5 walk reached only 106 of 128.
+       With all three changes they were 0.360 and 105.
+     - top/0/saturation_short, top/0/r5_latency
+   * - Y4
+     - The history reads fill the R channel, so a read takes 50 cycles on
+       average from AR to its last beat and up to 187, and 40% of them
+       return to streams already killed or reallocated.
+     - Major
+     - Not fixed. A read sent on AR cannot be withdrawn, and a read waits in
+       the block for only about 6 cycles before AR. The churn of streams
+       (kills and reallocations) must fall for the reads to fit.
+     - top/0/saturation_short (known issues)
+   * - Y5
+     - Port slots go empty for causes outside the history supply: no
+       candidate (40%), candidates of one core only (19%), first successors
+       dropped because their core looks them up at once (12%) and the demand
+       rule (11%).
+     - Major
+     - Not fixed.
+     - top/0/saturation_short (known issues)

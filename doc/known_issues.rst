@@ -27,13 +27,15 @@ reason.
        how many sampled updates the hash puts on one array, so a 16-entry
        queue per bank keeps a small drop rate.
    * - top/0/saturation (make accept) and top/0/saturation_short
-     - The recurring trace issues 0.341 prefetches per cycle against 2
-       (top/0/saturation_short, seed 703, 1,000-cycle window, 23 cycles with
-       two issues) and 0.311 over 4,000 cycles (``make accept``, seed 701),
-       and HIST_STARVED rises in the window. Streams
-       now survive their stored successors, but their first history lines
-       arrive about 70 cycles after allocation, when the core is more than
-       eight lookups past them. Earlier attempts reached 0.099 and 0.105.
+     - The recurring trace issues 0.333 prefetches per cycle against 2
+       (top/0/saturation_short, seed 703, 1,000-cycle window, 20 cycles with
+       two issues), and HIST_STARVED rises in the window. ``make accept``
+       gave 0.311 over 4,000 cycles (seed 701) on an earlier revision and was
+       not run again. First history lines arrive about 67 cycles after
+       allocation, because the history reads fill the R channel and take
+       about 50 cycles from AR to their last beat, and 40% of them return to
+       streams already killed or reallocated (design review, section 11).
+       Earlier attempts reached 0.099 and 0.105.
    * - top/0/w2_fast_core
      - Beside twelve cores at the saturation rate, one core walking a chain
        at one lookup per cycle leaves the others' HIST_STARVED rising (102 to
@@ -230,6 +232,17 @@ fixed.
    * - Buffer macros
      - Each core's buffer data takes 22 fakeregfile_32x46 macros for 16 Kbit,
        because the platform has no two-port macro under 32 rows.
+   * - R5 walk timing
+     - The walk of top/0/r5_latency is tuned to the present history read
+       timing. With one or two cycles saved in the history read path, its
+       lowest in-flight count at the bursts fell from 117 to between 105 and
+       109 of 128, below the 112 it checks, although every latency check held
+       (design review, section 11).
+   * - History reads at saturation
+     - On the saturation trace the history reads keep the R channel full
+       (0.90 beats per cycle), so about one read in ten takes longer than the
+       read latency bound of 80 cycles from AR to its last beat, although the
+       testbench draws 4 to 40 cycles (design review, section 11).
    * - History read IDs
      - 24 history read IDs carry one line per 3 cycles only up to an AXI read
        latency of about 68 cycles, against the 80 cycles the stream engine is
