@@ -256,6 +256,17 @@ fixed.
    * - Buffer macros
      - Each core's buffer data takes 22 fakeregfile_32x46 macros for 16 Kbit,
        because the platform has no two-port macro under 32 rows.
+   * - R5 walk timing
+     - The walk of top/0/r5_latency is tuned to the present history read
+       timing. With one or two cycles saved in the history read path, its
+       lowest in-flight count at the bursts fell from 117 to between 105 and
+       109 of 128, below the 112 it checks, although every latency check held
+       (design review, section 11).
+   * - History reads at saturation
+     - On the saturation trace the history reads keep the R channel full
+       (0.90 beats per cycle), so about one read in ten takes longer than the
+       read latency bound of 80 cycles from AR to its last beat, although the
+       testbench draws 4 to 40 cycles (design review, section 11).
    * - History read IDs
      - 24 history read IDs carry one line per 3 cycles only up to an AXI read
        latency of about 68 cycles, against the 80 cycles the stream engine is
