@@ -24,9 +24,16 @@ VLINT_FLAGS := --lint-only -Wall -Isyn syn/lint.vlt
 VSIM_FLAGS  := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
                --x-initial unique --x-assign unique -Irtl $(VSIM_SIZE)
 
-# C++ optimization, set per testbench with OPT_<unit> or OPT_top<build>. Every
-# testbench takes longer to compile at -O1 than it saves in its runs.
+# C++ optimization, set per testbench with OPT_<unit> or OPT_top<build>. A
+# top-level build compiles its evaluation files at HOT_top<build> (HOT_OPT
+# unless set, none for OPT). A top-level run spends most of its time in
+# them, while the test processes make up most of the C++. Builds 2 and 3 stay
+# at OPT, because their tests take less time than their builds, and -O1 was
+# not measured there.
 OPT         ?= -O0
+HOT_OPT     ?= -O1
+HOT_top2    ?= none
+HOT_top3    ?= none
 RUN_FLAGS   := +verilator+rand+reset+2 +verilator+quiet
 
 # The C++ of the mutant builds goes through ccache where it is installed, with
@@ -100,6 +107,9 @@ COV_FLAGS     := --coverage-line --coverage-user
 COV_TOP_BUILD := 1
 opt_unit     = $(or $(OPT_$(1)),$(OPT))
 opt_top      = $(or $(OPT_top$(1)),$(OPT))
+hot_top      = $(filter-out none,$(or $(HOT_top$(1)),$(HOT_OPT)))
+top_cflags   = -MAKEFLAGS OPT_FAST=$(call opt_top,$(1)) -MAKEFLAGS OPT_SLOW=$(call opt_top,$(1)) \
+               $(if $(call hot_top,$(1)),-MAKEFLAGS HOT_OPT=$(call hot_top,$(1)))
 unit_cov     = $(if $(COVER),cov)
 top_cov      = $(if $(COVER),$(if $(filter $(1),$(COV_TOP_BUILD)),cov))
 
@@ -170,7 +180,7 @@ $(foreach b,$(TOP_BUILDS),$(eval top-b$(b): $(call runtime_stamp,$(call opt_top,
 
 $(addprefix top-b,$(TOP_BUILDS)): top-b%:
 	+@dv/run_top.sh $(BUILD)/top \
-	  "$(VERILATOR) $(TEST_FLAGS) $(if $(call top_cov,$*),$(COV_FLAGS)) -CFLAGS $(call opt_top,$*) \
+	  "$(VERILATOR) $(TEST_FLAGS) $(if $(call top_cov,$*),$(COV_FLAGS)) $(call top_cflags,$*) \
 	  $(call runtime_flags,$(call opt_top,$*),$(call top_cov,$*))" "$(RUN_FLAGS)" $(TOP_LIST) $* none
 
 $(foreach t,$(TOP_TESTS),$(eval $(t): $(firstword $(subst /, ,$(t)))))

@@ -7,6 +7,11 @@
 # calling make, so the C++ is generated here and built by make directly. That
 # make takes its jobs from the job server, or from -j N in the command.
 # verilate leaves the CPU time of both steps in verilate_time.
+#
+# A make word HOT_OPT=LEVEL compiles the evaluation files at LEVEL and the
+# rest at OPT_FAST. A file that defines a coroutine holds test processes and
+# is not an evaluation file. The evaluation files get a precompiled header of
+# their own, because GCC rejects one built at another optimization level.
 
 # CPU time of the finished child processes of this shell, in hundredths of a second
 child_cpu() {
@@ -23,11 +28,12 @@ seconds() {
 
 verilate() {
   local cmd=$1 top=$2 mdir=$3 words word next= build=0 gen=() mk=() start middle status
+  local hot= makefile file
   shift 3
   read -ra words <<< "$cmd"
   for word in "${words[@]}"; do
     case $next in
-      make) mk+=("$word"); next=; continue ;;
+      make) mk+=("$word"); case $word in HOT_OPT=*) hot=${word#HOT_OPT=} ;; esac; next=; continue ;;
       jobs) gen+=("$word"); mk+=(-j "$word"); next=; continue ;;
     esac
     case $word in
@@ -47,7 +53,25 @@ verilate() {
   "${gen[@]}" "$@" -Mdir "$mdir" -o "$top"
   status=$?
   middle=$(child_cpu)
-  [ $status -eq 0 ] && { ${MAKE:-make} -C "$mdir" -f "V$top.mk" "${mk[@]}"; status=$?; }
+  makefile=V$top.mk
+  if [ $status -eq 0 ] && [ -n "$hot" ]; then
+    makefile=V${top}_hot.mk
+    {
+      echo "include V$top.mk"
+      printf 'hot_objs :='
+      for file in "$mdir"/V"$top"*.cpp; do
+        case $file in *__Slow.cpp | *__Syms* | *__ConstPool* | *__main.cpp) continue ;; esac
+        grep -q '^VlCoroutine' "$file" || printf ' \\\n  %s' "$(basename "${file%.cpp}").o"
+      done
+      echo
+      echo "\$(hot_objs): private override OPT_FAST := \$(HOT_OPT)"
+      echo "\$(hot_objs): private override VK_PCH_I_FAST := -include V${top}__pch.h.hot"
+      echo "\$(hot_objs): V${top}__pch.h.hot.gch"
+      echo "V${top}__pch.h.hot.gch: V${top}__pch.h"
+      printf '\t$(OBJCACHE) $(CXX) $(HOT_OPT) $(CXXFLAGS) $(CPPFLAGS) $(CFG_CXXFLAGS_PCH) $< -o $@\n'
+    } > "$mdir/$makefile"
+  fi
+  [ $status -eq 0 ] && { ${MAKE:-make} -C "$mdir" -f "$makefile" "${mk[@]}"; status=$?; }
   verilate_time="verilate $(seconds $((middle - start))) s, C++ $(seconds $(($(child_cpu) - middle))) s CPU"
   return $status
 }
