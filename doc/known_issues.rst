@@ -97,12 +97,16 @@ reason.
        ``dpf_idx`` passes the reset check but its top-level build ran past an
        hour, and ``dpf_hwc``, ``dpf_str`` and ``dpf_pbuf`` were not run.
    * - CI run time
-     - A clean-clone ``.ci/run`` with an empty HOME and 6 jobs took 34
-       minutes wall and 140 CPU minutes while layout and other builds shared
-       the machine, so about 70 minutes on two cores, over the hour it must
-       fit. That run failed on four checks that were fixed or marked after it
-       (lint of build 3, the proof harness build, unit/str16/random_one and
-       top/0/e2e_chain), and it was not repeated.
+     - A clean-clone ``.ci/run`` of an earlier revision (empty HOME, 6 jobs,
+       machine shared with layout runs) took 140 CPU minutes, so about 70
+       minutes on two cores, over the hour it must fit. On this revision the
+       top-level builds and tests alone take 79.0 CPU minutes at -O0 and
+       64.2 with the evaluation files of builds 0 and 1 at -O1 (``make -j2
+       COVER=1`` with the top-level targets, on a shared eight-core
+       machine). The unit testbenches, lint, elaboration, formal and mutants
+       were not timed on this revision, no test length was cut, and the
+       mutant builds do not reuse the unit builds, so the whole set is not
+       shown to fit.
 
 2 Sign-off not complete
 =======================
