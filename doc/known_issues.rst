@@ -78,15 +78,15 @@ reason.
        section 15.2 are not built. Earlier attempts missed by 583.3 ps.
    * - make pnr
      - Build 1's layout has not passed with its default unit list. Of this
-       revision ``dpf_rec``, ``dpf_idx_admit``, ``dpf_pfq_sel`` and
-       ``dpf_pfq_issue`` are routed clean. ``dpf_ifl`` was stopped at its 9
-       GB limit in detailed routing with 5,394 violations (WC setup +264.2 ps
-       after global routing). ``dpf_idx_updq``, lowered to 8 entries, was
+       revision ``dpf_csr``, ``dpf_rec``, ``dpf_idx_admit``, ``dpf_pfq_sel``
+       and ``dpf_pfq_issue`` are routed clean. ``dpf_ifl`` was stopped at its
+       9 GB limit in detailed routing with 5,394 violations (WC setup +264.2
+       ps after global routing). ``dpf_idx_updq``, lowered to 8 entries, was
        stopped by hand in detailed routing with 2,817 violations at 4.1 GB.
        ``dpf_mif`` needed more than 10 GB in detailed routing at build 1
        twice and ``dpf_pfq_inflight`` stopped at 8 GB with about 8,000
        violations, and neither has been routed at its lowered size.
-       ``dpf_csr``, ``dpf_pbuf``, ``dpf_str_ctx``, ``dpf_str_core``,
+       ``dpf_pbuf``, ``dpf_str_ctx``, ``dpf_str_core``,
        ``dpf_idx_array_data``, ``dpf_pfq_filter``, ``dpf_hwc_rd`` and
        ``dpf_hwc_wq`` have no layout of this revision. The own logic of the
        split units and of the top level and the wires between units are not
