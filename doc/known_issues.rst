@@ -90,12 +90,12 @@ reason.
        ``dpf_pfq_filter``, ``dpf_hwc_rd`` and ``dpf_hwc_wq`` were not run. The top level's own logic and the wires
        between units are not laid out.
    * - make gls
-     - ``dpf_hwc``, ``dpf_rec``, ``dpf_csr``, ``dpf_pfq`` and ``dpf_pbuf``
-       pass the smoke test with their netlist and the reset check from
-       unknown state on ef82128. ``dpf_thr``, ``dpf_mif`` and ``dpf_ifl``
-       passed both on earlier RTL. ``dpf_idx`` passes the smoke test on
-       ef82128 at 9.9 GB of the 10 GB limit, and its reset check passed only
-       on earlier RTL. ``dpf_str`` was not run.
+     - ``dpf_hwc``, ``dpf_rec``, ``dpf_csr``, ``dpf_pfq``, ``dpf_pbuf`` and
+       ``dpf_str`` pass the smoke test with their netlist and the reset check
+       from unknown state on ef82128. ``dpf_thr``, ``dpf_mif`` and
+       ``dpf_ifl`` passed both on earlier RTL. ``dpf_idx`` passes the smoke
+       test on ef82128 at 9.9 GB of the 10 GB limit, and its reset check
+       passed only on earlier RTL.
    * - CI run time
      - A clean-clone ``.ci/run`` with an empty HOME and 6 jobs took 34
        minutes wall and 140 CPU minutes while layout and other builds shared
