@@ -89,12 +89,12 @@ reason.
        split units and of the top level and the wires between units are not
        laid out.
    * - make gls
-     - ``dpf_hwc``, ``dpf_rec``, ``dpf_csr``, ``dpf_pfq`` and ``dpf_pbuf``
-       pass the smoke test with their netlist and the reset check from
-       unknown state on ef82128. ``dpf_thr``, ``dpf_mif`` and ``dpf_ifl``
-       passed both on earlier RTL. ``dpf_idx`` passes the smoke test on
-       ef82128 at 9.9 GB of the 10 GB limit, and its reset check passed only
-       on earlier RTL. ``dpf_str`` was not run.
+     - ``dpf_hwc``, ``dpf_rec``, ``dpf_csr``, ``dpf_pfq``, ``dpf_pbuf`` and
+       ``dpf_str`` pass the smoke test with their netlist and the reset check
+       from unknown state on ef82128. ``dpf_thr``, ``dpf_mif`` and
+       ``dpf_ifl`` passed both on earlier RTL. ``dpf_idx`` passes the smoke
+       test on ef82128 at 9.9 GB of the 10 GB limit, and its reset check
+       passed only on earlier RTL.
    * - CI run time
      - A clean-clone ``.ci/run`` of an earlier revision (empty HOME, 6 jobs,
        machine shared with layout runs) took 140 CPU minutes, so about 70
