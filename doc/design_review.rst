@@ -1215,7 +1215,7 @@ W1 states.
        (interface specification, section 5.2).
      - unit/str/first_succ_cycle4, unit/str/p9_taken_lookup,
        unit/str16/level_skip, top/1/w1_first_successor,
-       top/0/saturation_short (0.312 issues per cycle, known issues)
+       top/0/saturation_short (0.315 issues per cycle, known issues)
    * - W2
      - A core walks a recorded chain at one lookup per cycle. No stream is
        confirmed, every lookup is a trigger, contexts are reallocated every
@@ -1303,8 +1303,9 @@ The following cases were found while the revisions were built.
        stream as a late advance would and adds nothing to LATE (interface
        specification, sections 5.2 and 5.2.2).
      - unit/str/x3_kept_until_request, unit/str16/level_skip,
-       top/1/fill_lookup, fill_snoop and lookup_snoop, top/0/e2e_chain (the
-       build-2 and build-3 forms were not run after the fix, known issues)
+       fill_lookup, fill_snoop and lookup_snoop of top-level builds 1 to 3,
+       top/0/e2e_chain, top/2/e2e_chain, top/1/flush_asid, flush_vmid,
+       flush_both, region_end_short and region_end_long
    * - X4
      - With the demand rule applied over a candidate's whole wait, the R5
        walks no longer bring the in-flight table near full, because the

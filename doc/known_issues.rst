@@ -27,17 +27,19 @@ reason.
        how many sampled updates the hash puts on one array, so a 16-entry
        queue per bank keeps a small drop rate.
    * - top/0/saturation (make accept) and top/0/saturation_short
-     - The recurring trace issued 0.312 prefetches per cycle against 2
-       (top/0/saturation_short, seed 703, 1,000-cycle window, 20 cycles with
-       two issues) on the revision before kept addresses ended at their LLC
-       request, and 0.311 over 4,000 cycles (``make accept``, seed 701), and
-       HIST_STARVED rises in the window. This revision has not been measured.
-       Streams now survive their stored successors, but their first history
-       lines arrive about 70 cycles after allocation, when the core is more
-       than eight lookups past them. The revision before the read-ahead wait
-       rule (interface specification, section 5.2.1) and the stop tree of the
-       history answer issued 0.333 in top/0/saturation_short. Earlier
-       attempts reached 0.099 and 0.105.
+     - The recurring trace issues 0.315 prefetches per cycle against 2
+       (top/0/saturation_short, seed 703, 1,000-cycle window, 315 of 2,000
+       port slots), with REFUSED +6,583, STARTED +441, KILLED +417 and
+       HIST_STARVED +26,801 over the counter interval (``make test``). First
+       history lines reach their streams about 67 cycles after allocation,
+       because history reads keep the R channel full and take about 50
+       cycles from AR to their last beat, and 40% of them return to streams
+       already killed or reallocated (design review, section 11). ``make
+       accept`` gave 0.311 over 4,000 cycles (seed 701) on an earlier
+       revision and was not run again. Earlier revisions reached 0.099,
+       0.105 and 0.333 (0.341 on an earlier run of the last of them). The
+       target has been missed on every attempt and is listed with 0.341 as
+       the best figure.
    * - top/0/w2_fast_core
      - Beside twelve cores at the saturation rate, one core walking a chain
        at one lookup per cycle leaves the others' HIST_STARVED rising by 929
@@ -45,11 +47,6 @@ reason.
        with the fast core idle (plusarg ``+fast_idle``) gives 921 to 1,081,
        so the twelve cores starve of history reads without the fast core, as
        in top/0/saturation_short, and the fast core's refusals are counted.
-   * - top/2 and top/3 fill_lookup, fill_snoop and lookup_snoop, and
-       top/2/e2e_chain
-     - They failed because a requested kept address still matched, the fault
-       that the build-1 forms and top/0/e2e_chain now pass without. Builds 2
-       and 3 were not run after the fix, so the tests stay marked.
    * - top/1/v2_realloc and top/1/v2_realloc_held
      - KILLED of the follower rises by 1 where the test expects 4 (seeds 902
        and 905). The test counts on its three filler streams dying by the
@@ -78,7 +75,8 @@ reason.
        revision ``dpf_csr``, ``dpf_rec``, ``dpf_idx_admit``, ``dpf_pfq_sel``
        and ``dpf_pfq_issue`` are routed clean. ``dpf_ifl`` was stopped at its
        9 GB limit in detailed routing with 5,394 violations (WC setup +264.2
-       ps after global routing). ``dpf_idx_updq``, lowered to 8 entries, was
+       ps after global routing), and its run at 4 miss entries was stopped
+       in its first steps to leave the machine's memory to CI and synthesis. ``dpf_idx_updq``, lowered to 8 entries, was
        stopped by hand in detailed routing with 2,817 violations at 4.1 GB.
        ``dpf_mif`` needed more than 10 GB in detailed routing at build 1
        twice and ``dpf_pfq_inflight`` stopped at 8 GB with about 8,000
