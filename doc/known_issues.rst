@@ -58,18 +58,20 @@ reason.
        it were dropped as in flight. The expected count does not follow from
        the interface specification.
    * - make synth
-     - The whole default build missed 2.5 ns at the slow corner by 293.5 ps
-       at 4,284 of 379,866 endpoints, without placement or wires, and has not
-       been run since the stream engine's choice and take were registered.
-       Its worst paths ran from a stream context through the choice of a
-       context for a new stream and the first successor's issue into the
-       arbiter's in-flight table, and 505 endpoints inside the stream engine
-       failed on the history answer's path into the contexts. Maintenance
-       kills, allocations and the arbiter's head drops still reach every
-       context group from one source, because a registered copy of each would
-       move a cycle that the interface specification states. The history
-       answer does too, because its checks read the state of the answering
-       context in the answer's cycle. Earlier attempts missed by 583.3 ps.
+     - The whole default build misses 2.5 ns at the slow corner by 178.6 ps
+       at 4,279 of 381,114 endpoints, without placement or wires, every one
+       of them in the arbiter. The worst paths run from a stream context
+       through the core's decision that a context can take a new stream and
+       the first successor's issue (about 860 ps) into the arbiter's filter
+       compare, selection and in-flight table (about 1,800 ps). The first
+       successor has a stated bound of 6 cycles, so the path needs the
+       arbiter to compare and select the head candidate without waiting for
+       its late qualifier, not a register. Maintenance kills, allocations and
+       the arbiter's head drops still reach every context group from one
+       source, because a registered copy of each would move a cycle that the
+       interface specification states, and so does the history answer.
+       Earlier attempts missed by 583.3 and 293.5 ps, so the miss is listed
+       with -178.6 ps as the best figure.
    * - make pnr
      - Build 1's layout has not passed with its default unit list. Of this
        revision ``dpf_csr``, ``dpf_rec``, ``dpf_idx_admit``, ``dpf_pfq_sel``
