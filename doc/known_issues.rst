@@ -47,10 +47,11 @@ reason.
        with the fast core idle (plusarg ``+fast_idle``) gives 921 to 1,081,
        so the twelve cores starve of history reads without the fast core, as
        in top/0/saturation_short, and the fast core's refusals are counted.
-   * - top/1/v2_realloc and top/1/v2_realloc_held
-     - KILLED of the follower rises by 1 where the test expects 4 (seeds 902
-       and 905). The test counts on its three filler streams dying by the
-       lookup limit, but the walk starts nine more streams (reallocation
+   * - top/1/v2_realloc, v2_realloc_held and v2_realloc_stale
+     - KILLED of the follower rises by 1 where the test expects 4 (seeds 902,
+       905 and 903, the last in the coverage build of CI only). The test
+       counts on its three filler streams dying by the lookup limit, but the
+       walk starts nine more streams (reallocation
        tests, section 2), and these replace the fillers by the oldest-credit
        rule. Before chosen addresses stopped matching at their request, three
        of the new streams died by the duplicate rule instead, because a hit

@@ -1989,7 +1989,11 @@ module tb_top
   `include "tb_top_maint.svh"
   `include "tb_top_race.svh"
   `include "tb_top_sat.svh"
+  // The supply accounting reads the stream engine, combiner and manager
+  // inside, so the gate-level build leaves it out
+`ifndef DPF_GATE_LEVEL
   `include "tb_top_supply.svh"
+`endif
   `include "tb_top_accept.svh"
   `include "tb_top_region.svh"
   `include "tb_top_spec.svh"

@@ -507,7 +507,9 @@ task automatic test_sat_recurring(input longint unsigned window, input int unsig
   sat_figures("saturation", window, start);
   sat_report("saturation", 1'b1);
   sat_slots("saturation");
+`ifndef DPF_GATE_LEVEL
   supply_report("saturation");
+`endif
   if (sat_retires * SatGap * 100 < sat_cycles * NumCores * 99)
     tb_error("the trace did not present a retire every four cycles on every core");
   if (sat_record_rate() * real'(SatGap) < real'(NumCores) * 0.99)
