@@ -97,16 +97,13 @@ reason.
        test on ef82128 at 9.9 GB of the 10 GB limit, and its reset check
        passed only on earlier RTL.
    * - CI run time
-     - A clean-clone ``.ci/run`` of an earlier revision (empty HOME, 6 jobs,
-       machine shared with layout runs) took 140 CPU minutes, so about 70
-       minutes on two cores, over the hour it must fit. On this revision the
-       top-level builds and tests alone take 79.0 CPU minutes at -O0 and
-       64.2 with the evaluation files of builds 0 and 1 at -O1 (``make -j2
-       COVER=1`` with the top-level targets, on a shared eight-core
-       machine). The unit testbenches, lint, elaboration, formal and mutants
-       were not timed on this revision, no test length was cut, and the
-       mutant builds do not reuse the unit builds, so the whole set is not
-       shown to fit.
+     - A clean-clone ``.ci/run`` of this revision (empty HOME, 5 jobs, beside
+       a synthesis and a gate-level run on an eight-core machine) took 24
+       minutes wall and 122 CPU minutes, so about 61 minutes or more on two
+       cores, over the hour it must fit. The top-level builds and tests take
+       64.2 CPU minutes of it with the evaluation files of builds 0 and 1 at
+       -O1 (79.0 at -O0). No test length was cut, and the mutant builds do
+       not reuse the unit builds.
 
 2 Sign-off not complete
 =======================
