@@ -81,6 +81,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_UTILIZATION_dpf_pfq_issue      = 25
 PNR_UTILIZATION_dpf_idx_array_data = 10
 PNR_UTILIZATION_dpf_hwc_rd         = 14
+PNR_UTILIZATION_dpf_str_core       = 22
 
 export CORE_UTILIZATION  ?= $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
