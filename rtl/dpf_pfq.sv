@@ -44,7 +44,7 @@ module dpf_pfq
 
   localparam int unsigned NumCores = Cfg.NumCores;
   localparam int unsigned CountWidth = $clog2(Cfg.InflightMax + 1);
-  localparam int unsigned Queries = NumLlcPorts;
+  localparam int unsigned Queries = TrigLanes + NumLlcPorts;
 
   typedef struct packed {
     core_id_t      core;

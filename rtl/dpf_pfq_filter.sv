@@ -6,7 +6,7 @@ module dpf_pfq_filter
   import dpf_pkg::*;
 #(
   parameter dpf_cfg_t    Cfg    = DefaultCfg,
-  parameter int unsigned Reads  = NumLlcPorts,
+  parameter int unsigned Reads  = TrigLanes + NumLlcPorts,
   parameter int unsigned Writes = NumLlcPorts
 ) (
   input  logic                    clk_i,

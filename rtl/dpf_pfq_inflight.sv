@@ -6,7 +6,7 @@ module dpf_pfq_inflight
   import dpf_pkg::*;
 #(
   parameter  dpf_cfg_t    Cfg        = DefaultCfg,
-  parameter  int unsigned Queries    = NumLlcPorts,
+  parameter  int unsigned Queries    = TrigLanes + NumLlcPorts,
   localparam int unsigned CountWidth = $clog2(Cfg.InflightMax + 1)
 ) (
   input  logic                            clk_i,
@@ -39,7 +39,7 @@ module dpf_pfq_inflight
   typedef logic [MatchWidth-1:0] match_key_t;
 
   // Entries are matched on a 16-bit fold of the line address. A fold
-  // collision only drops a prefetch, and it keeps the match to 2 x 128
+  // collision only drops a prefetch, and it keeps the match to 4 x 128
   // short compares instead of 40-bit ones.
   function automatic match_key_t match_key(line_addr_t addr);
     match_key_t key;

@@ -7,7 +7,7 @@ module dpf_pfq_issue
 #(
   parameter  dpf_cfg_t    Cfg          = DefaultCfg,
   parameter  type         lookup_req_t = dpf_pkg::lookup_req_t,
-  localparam int unsigned Queries      = NumLlcPorts
+  localparam int unsigned Queries      = TrigLanes + NumLlcPorts
 ) (
   input  logic                                                   clk_i,
   input  logic                                                   rst_ni,
@@ -91,34 +91,51 @@ module dpf_pfq_issue
   // Queries
   // ==========================================================================
 
-  // A head that issues holds the slot of its port, so the filter, in-flight
-  // and demand checks of a port serve its head or its slot, never both
-  logic       [TrigLanes-1:0] head_issue;
-  line_addr_t [  Queries-1:0] query_addr;
-  core_id_t   [  Queries-1:0] query_core;
-  logic       [  Queries-1:0] query_demand;
+  // Heads take the first queries and the slots the last ones. No check
+  // waits for the head's issue bit or a kill, which come late from the
+  // stream engine and are applied after the compares.
+  localparam int unsigned SlotQuery = TrigLanes;
+
+  line_addr_t [Queries-1:0] query_addr;
+  core_id_t   [Queries-1:0] query_core;
+  logic       [Queries-1:0] query_demand;
 
   always_comb begin
     for (int unsigned l = 0; l < TrigLanes; l++) begin
-      head_issue[l] = head_i[l].valid && head_i[l].issue;
+      query_addr[l] = head_i[l].addr;
+      query_core[l] = head_i[l].core;
     end
-    for (int unsigned p = 0; p < Queries; p++) begin
-      query_addr[p]   = head_issue[p] ? head_i[p].addr : slot_i[p].addr;
-      query_core[p]   = head_issue[p] ? head_i[p].core : slot_core_i[p];
-      query_demand[p] = 1'b0;
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      query_addr[SlotQuery+p] = slot_i[p].addr;
+      query_core[SlotQuery+p] = slot_core_i[p];
+    end
+
+    // Lookups of the query's core first, then one compare of each
+    for (int unsigned q = 0; q < Queries; q++) begin
+      logic       raw_valid;
+      line_addr_t raw_addr;
+      logic       now_valid;
+      line_addr_t now_addr;
+      logic       miss_valid;
+      line_addr_t miss_addr;
+      raw_valid  = 1'b0;
+      raw_addr   = '0;
+      now_valid  = 1'b0;
+      now_addr   = '0;
+      miss_valid = 1'b0;
+      miss_addr  = '0;
       for (int unsigned c = 0; c < NumCores; c++) begin
-        if (query_core[p] == core_id_t'(c)) begin
-          query_demand[p] = demand_hit(
-            raw_lookup[c],
-            lookup_req_i[c].addr,
-            lookup_i[c].valid,
-            lookup_i[c].addr,
-            miss_valid_q[c],
-            miss_addr_q[c],
-            query_addr[p]
-          );
-        end
+        logic own;
+        own        = query_core[q] == core_id_t'(c);
+        raw_valid  = raw_valid | (own && raw_lookup[c]);
+        raw_addr   = raw_addr | ({LineAddrWidth{own}} & lookup_req_i[c].addr);
+        now_valid  = now_valid | (own && lookup_i[c].valid);
+        now_addr   = now_addr | ({LineAddrWidth{own}} & lookup_i[c].addr);
+        miss_valid = miss_valid | (own && miss_valid_q[c]);
+        miss_addr  = miss_addr | ({LineAddrWidth{own}} & miss_addr_q[c]);
       end
+      query_demand[q] = demand_hit(raw_valid, raw_addr, now_valid, now_addr, miss_valid, miss_addr,
+                                   query_addr[q]);
     end
   end
 
@@ -129,29 +146,34 @@ module dpf_pfq_issue
   // Head candidates
   // ==========================================================================
 
+  // Every reason to drop a head is known early, and the late issue bits
+  // only gate the result
+  logic [TrigLanes-1:0] head_issue;
   logic [TrigLanes-1:0] head_probe;
+  logic [TrigLanes-1:0] head_reject;
+  logic                 head_same;
   logic [TrigLanes-1:0] head_drop;
   logic [TrigLanes-1:0] head_select;
   logic                 head_twin;
 
   always_comb begin
     for (int unsigned l = 0; l < TrigLanes; l++) begin
+      head_issue[l] = head_i[l].valid && head_i[l].issue;
       head_probe[l] = 1'b0;
       for (int unsigned c = 0; c < NumCores; c++) begin
         if (head_i[l].core == core_id_t'(c)) begin
           head_probe[l] = probe_hit_i[c][l];
         end
       end
+      head_reject[l] = filter_hit_i[l] || inflight_hit_i[l] || head_probe[l] || query_demand[l];
     end
+    head_same      = head_i[0].addr == head_i[1].addr;
 
-    head_drop[0]   = head_issue[0] &&
-                     (filter_hit_i[0] || inflight_hit_i[0] || head_probe[0] || query_demand[0]);
-    head_select[0] = head_issue[0] && !head_drop[0];
-    head_twin = head_select[0] && (head_i[0].addr == head_i[1].addr);
-    head_drop[1]   = head_issue[1] &&
-                     (filter_hit_i[1] || inflight_hit_i[1] || head_probe[1] || query_demand[1] ||
-                      head_twin);
-    head_select[1] = head_issue[1] && !head_drop[1];
+    head_select[0] = head_issue[0] && !head_reject[0];
+    head_drop[0]   = head_issue[0] && head_reject[0];
+    head_twin      = head_select[0] && head_same;
+    head_select[1] = head_issue[1] && !head_reject[1] && !head_twin;
+    head_drop[1]   = head_issue[1] && (head_reject[1] || head_twin);
   end
 
   // ==========================================================================
@@ -167,15 +189,39 @@ module dpf_pfq_issue
   // A slot waits while a head holds its port or a head of its core is
   // requested, so a core never gets a head and an ordinary in one cycle. The
   // hold does not wait for the head's own drop checks.
-  logic [NumLlcPorts-1:0] slot_kill;
-  logic [NumLlcPorts-1:0] slot_hold;
-  logic [NumLlcPorts-1:0] slot_probe;
-  logic [NumLlcPorts-1:0] slot_eq_head;
-  logic [NumLlcPorts-1:0] slot_twin;
-  logic [NumLlcPorts-1:0] slot_check;
-  logic [NumLlcPorts-1:0] slot_drop;
-  logic [NumLlcPorts-1:0] slot_select;
+  logic [NumLlcPorts-1:0]                  slot_kill;
+  logic [NumLlcPorts-1:0]                  slot_hold;
+  logic [NumLlcPorts-1:0]                  slot_probe;
+  logic [NumLlcPorts-1:0]                  slot_reject;
+  logic [  TrigLanes-1:0][NumLlcPorts-1:0] slot_head_core;
+  logic [  TrigLanes-1:0][NumLlcPorts-1:0] slot_head_line;
+  logic                                    slot_same;
+  logic [NumLlcPorts-1:0]                  slot_eq_head;
+  logic [NumLlcPorts-1:0]                  slot_twin;
+  logic [NumLlcPorts-1:0]                  slot_check;
+  logic [NumLlcPorts-1:0]                  slot_drop;
+  logic [NumLlcPorts-1:0]                  slot_select;
 
+  // Compares
+  always_comb begin
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      slot_probe[p] = 1'b0;
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (slot_core_i[p] == core_id_t'(c)) begin
+          slot_probe[p] = probe_hit_i[c][PbufProbes-1];
+        end
+      end
+      slot_reject[p] = filter_hit_i[SlotQuery+p] || inflight_hit_i[SlotQuery+p] || slot_probe[p] ||
+                       query_demand[SlotQuery+p] || slot_seen_i[p];
+      for (int unsigned l = 0; l < TrigLanes; l++) begin
+        slot_head_core[l][p] = head_i[l].core == slot_core_i[p];
+        slot_head_line[l][p] = head_i[l].addr == slot_i[p].addr;
+      end
+    end
+    slot_same = slot_i[0].addr == slot_i[1].addr;
+  end
+
+  // Late qualifiers
   always_comb begin
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
       slot_kill[p] = slot_valid_i[p] && kill_any_id[slot_i[p].stream];
@@ -185,31 +231,20 @@ module dpf_pfq_issue
         end
       end
       slot_hold[p] = slot_valid_i[p] && !slot_kill[p] &&
-                     (head_issue[p] ||
-                      (head_issue[0] && (head_i[0].core == slot_core_i[p])) ||
-                      (head_issue[1] && (head_i[1].core == slot_core_i[p])));
-      slot_probe[p] = 1'b0;
-      for (int unsigned c = 0; c < NumCores; c++) begin
-        if (slot_core_i[p] == core_id_t'(c)) begin
-          slot_probe[p] = probe_hit_i[c][PbufProbes-1];
-        end
-      end
-      slot_eq_head[p] = (head_select[0] && (head_i[0].addr == slot_i[p].addr)) ||
-                        (head_select[1] && (head_i[1].addr == slot_i[p].addr));
+                     (head_issue[p] || (head_issue[0] && slot_head_core[0][p]) ||
+                      (head_issue[1] && slot_head_core[1][p]));
+      slot_eq_head[p] = (head_select[0] && slot_head_line[0][p]) ||
+                        (head_select[1] && slot_head_line[1][p]);
       slot_check[p] = slot_valid_i[p] && !slot_kill[p] && !slot_hold[p];
     end
 
     // Drop rules for the two slots, then the equal-line rule in port order
-    slot_drop[0]   = slot_check[0] &&
-                     (filter_hit_i[0] || inflight_hit_i[0] || slot_probe[0] || query_demand[0] ||
-                      slot_seen_i[0] || slot_eq_head[0]);
-    slot_select[0] = slot_check[0] && !slot_drop[0];
-    slot_twin[0] = slot_eq_head[0];
-    slot_twin[1] = slot_eq_head[1] || (slot_select[0] && (slot_i[0].addr == slot_i[1].addr));
-    slot_drop[1]   = slot_check[1] &&
-                     (filter_hit_i[1] || inflight_hit_i[1] || slot_probe[1] || query_demand[1] ||
-                      slot_seen_i[1] || slot_twin[1]);
-    slot_select[1] = slot_check[1] && !slot_drop[1];
+    slot_twin[0]   = slot_eq_head[0];
+    slot_select[0] = slot_check[0] && !slot_reject[0] && !slot_twin[0];
+    slot_drop[0]   = slot_check[0] && (slot_reject[0] || slot_twin[0]);
+    slot_twin[1]   = slot_eq_head[1] || (slot_select[0] && slot_same);
+    slot_select[1] = slot_check[1] && !slot_reject[1] && !slot_twin[1];
+    slot_drop[1]   = slot_check[1] && (slot_reject[1] || slot_twin[1]);
   end
 
   assign slot_hold_o = slot_hold;
@@ -300,8 +335,8 @@ module dpf_pfq_issue
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
       check_drop[TrigLanes+p] = slot_drop[p];
       check_core[TrigLanes+p] = slot_core_i[p];
-      check_reason[TrigLanes+p] =
-          drop_reason(inflight_hit_i[p] || slot_twin[p], slot_probe[p], filter_hit_i[p]);
+      check_reason[TrigLanes+p] = drop_reason(inflight_hit_i[SlotQuery+p] || slot_twin[p],
+                                              slot_probe[p], filter_hit_i[SlotQuery+p]);
     end
 
     // A port checks its head or its slot, so a core counts two drops at most
@@ -440,7 +475,7 @@ module dpf_pfq_issue
   else $error("dpf_pfq_issue: both slots hold one core");
 
   if (TrigLanes != NumLlcPorts) begin : g_lane_check
-    $error("dpf_pfq_issue: the shared checks need one head lane per port");
+    $error("dpf_pfq_issue: every port needs one head lane");
   end
 `endif
 

@@ -180,6 +180,7 @@ module tb_pfq_env
   int         n_refuse_inflight;
   int         n_refuse_credit;
   int         n_refuse_bank;
+  int         n_late_meet;
   int         n_fill;
   int         n_stray;
   int         n_issued_core     [NumCores];
@@ -642,6 +643,7 @@ module tb_pfq_env
       if (m_slot_valid[p] && !slot_kill[p] && !slot_hold[p]) begin
         line_addr_t addr;
         addr = m_slot[p].addr;
+        if (head[p].valid && !head[p].issue) n_late_meet++;
         slot_drop[p] = m_flt_hit(core, addr) || m_inflight_hit(addr) || pb_probe(core, addr) ||
             m_demand(core, addr) || m_wait_miss(core, m_slot_take[p], addr) ||
             (head_select[0] && head[0].addr == addr) || (head_select[1] && head[1].addr == addr) ||
@@ -2403,6 +2405,49 @@ module tb_pfq_env
     expect_true(m_free_count() == Entries, "table empty after the responses");
   endtask
 
+  // Heads without their issue bit beside ordinary candidates on their ports.
+  // The slot's own filter, in-flight and equal-line checks decide then.
+  task automatic test_late_issue();
+    int c0;
+    int c1;
+    int c2;
+    int t;
+    int meets;
+    c0       = 0;
+    c1       = 1 % NumCores;
+    c2       = 2 % NumCores;
+
+    // One line held in flight
+    llc_hold = '{1, 1};
+    offer(c1, 40'hB000, 30);
+    run(4);
+    t     = cyc;
+    meets = n_late_meet;
+    mark_filt();
+
+    // Heads on the line in flight and on a clean line, none issuing
+    for (int i = 0; i < 12; i++) begin
+      trig(0, c0, 0, 40'hB000, 31);
+      trig(1, c0, 0, 40'hB111, 32);
+    end
+    offer(c2, 40'hB000, 33);
+    offer(c2, 40'hB202, 34);
+    offer(c1, 40'hB111, 35);
+    run(24);
+    expect_true(n_late_meet > meets, "slot checked beside a head without its issue bit");
+    expect_true(count_dropped(0, c2, 33, t) == 1 && count_issued(c2, 40'hB000, t) == 0,
+                "slot line in flight dropped beside a head without its issue bit");
+    expect_true(filt_moved(c2, FiltInflight, 1), "slot drop counted as in flight");
+    expect_true(count_issued(c2, 40'hB202, t) == 1,
+                "clean slot line issued beside a head whose line is in flight");
+    expect_true(count_issued(c1, 40'hB111, t) == 1,
+                "slot line equal to a head without its issue bit issued");
+    expect_true(count_dropped(1, 0, 31, t) == 0 && count_dropped(1, 1, 32, t) == 0,
+                "head without its issue bit dropped");
+    llc_hold = '{0, 0};
+    settle();
+  endtask
+
   // Late separate credits
   task automatic test_credit_return();
     int issued_before;
@@ -2562,6 +2607,7 @@ module tb_pfq_env
         "p17_head_first":       test_p17_head_first();
         "p21_inv_all_inflight": test_p21_inv_all_inflight();
         "inflight_full":        test_inflight_full();
+        "late_issue":           test_late_issue();
         "credit_return":        test_credit_return();
         "stray":                test_stray();
         "fill_routing":         test_fill_routing();
