@@ -142,7 +142,7 @@ table says so and the case is in the known-issues list.
        second core's prefetches of lines the first core used.
      - Major
      - Flops under 4,096 bits with partial tags keyed by {core, line}, two
-       inserts and two reads per cycle.
+       inserts and four reads per cycle.
      - unit/pfq/r10. The filter is 3,968 flop bits, checked at elaboration,
        and ``make synth`` maps no RAM macro in the arbiter.
 
@@ -1322,6 +1322,18 @@ The following cases were found while the revisions were built.
        offered or matched. The index array stores the successor count.
      - unit/str/mark_mid, mark_start, mark_last; unit/idx/refresh;
        top/1/e2e_chain, top/1/random
+   * - X6
+     - The head's issue bit reaches the arbiter about 860 ps after the clock,
+       behind the stream engine's decision to allocate. It chose whether a
+       port's filter, in-flight and demand checks served the head or the
+       slot, so every compare waited for it, and ``make synth`` missed by
+       178.6 ps in the arbiter.
+     - Major
+     - Each head and each slot has a query of its own, four filter reads and
+       four in-flight queries. The issue bits, kills and reallocations only
+       gate the results of the compares.
+     - unit/pfq/late_issue, random and random_small. ``make synth`` was not
+       run on this revision.
 
 11 History supply at saturation
 ===============================

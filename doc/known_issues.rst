@@ -72,7 +72,10 @@ reason.
        source, because a registered copy of each would move a cycle that the
        interface specification states, and so does the history answer.
        Earlier attempts missed by 583.3 and 293.5 ps, so the miss is listed
-       with -178.6 ps as the best figure.
+       with -178.6 ps as the best figure. The arbiter has since been changed
+       to compare the head candidate before its issue bit arrives (design
+       review, finding X6), and ``make synth`` has not been run on that
+       revision.
    * - make pnr
      - Build 1's layout has not passed with its default unit list. Of this
        revision ``dpf_csr``, ``dpf_rec``, ``dpf_idx_admit``, ``dpf_pfq_sel``
