@@ -140,8 +140,8 @@ Each core c has three request ports and one response port, listed below. The
      - Hint accepted when high.
 
 The lookup, retire and hint ports never stall. Their ``ready`` outputs are low
-while the block is in reset and for the three cycles after (section 7), and
-high in every other cycle. Every lookup handshaked in cycle t is answered in
+in reset and until cycle 3 after its release (section 7), and high in every
+other cycle. Every lookup handshaked in cycle t is answered in
 cycle t+2 with ``lookup_rsp_o.valid`` high, whether it hits or misses.
 ``valid`` is high in no other cycle. On a miss ``data`` is don't-care.
 
@@ -164,7 +164,7 @@ The home node sends invalidating snoops on the port listed below.
    * - snoop_ready_o
      - out
      - 1
-     - Accepted when high. Low in reset and for the three cycles after it
+     - Accepted when high. Low in reset and until cycle 3 after its release
        (section 7), like the core ports, and high in every other cycle.
    * - snoop_ack_o
      - out
@@ -251,10 +251,10 @@ access. The channels and fields it uses are listed below.
      - Beats in AW order. The block does not interleave write data.
    * - B
      - id, resp
-     - ``b_ready`` is high except in reset.
+     - ``b_ready`` is high from cycle 3 after a reset (section 7).
    * - R
      - id, data, resp, last
-     - ``r_ready`` is high except in reset.
+     - ``r_ready`` is high from cycle 3 after a reset (section 7).
 
 The block has at most 32 reads and 16 writes outstanding and at most one
 transaction per ID. Read IDs 0 to 7 carry index-table traffic (bucket fills and
@@ -1048,11 +1048,54 @@ snoop, LLC and AXI peers must drop every request, acknowledge and response
 outstanding at reset, as ARESETn does on AXI, while memory contents are kept.
 No transfer is outstanding across a reset.
 
-While ``rst_ni`` is low, and for three cycles after it is released (the
-synchronizer and one registered cycle), no ready output is high,
-``llc_req_o`` and the AXI ``valid`` outputs are low, and ``snoop_ack_o``,
-``lookup_rsp_o.valid`` and ``irq_o`` are low. The first cycle in which
-``lookup_ready_o`` is high accepts a transfer.
+Cycles after a reset are numbered from its release. Cycle 0 is the cycle
+that ends with the first rising edge of ``clk_i`` at which ``rst_ni`` is
+sampled high. A release that misses the recovery time of that edge can be
+sampled one edge later, which moves every cycle below by one. The
+synchronizer holds the block's logic in reset through cycle 1, and the ports
+open one registered cycle later.
+
+Every output takes its reset value as soon as ``rst_ni`` is low, without a
+clock edge. Each valid, ready and acknowledge output, ``pslverr`` and
+``irq_o`` is then low, and ``prdata`` is zero. The other fields of a
+channel are undefined while its ``valid`` is low. The outputs stay so through cycle
+2, and the first cycle in which each port takes a transfer or drives a valid
+output is listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - First cycle
+     - Behaviour from that cycle
+   * - lookup_ready_o, retire_ready_o, hint_ready_o, snoop_ready_o
+     - 3
+     - High in every cycle. A request valid in cycle 3 is a transfer and
+       takes effect as in any later cycle. A lookup misses, because the
+       buffer holds no line after reset. A hint changes the hint depth. A
+       retire is not recorded and not counted, because recording is off
+       until prefetching is initialized (below).
+   * - axi_req_o.b_ready, axi_req_o.r_ready
+     - 3
+     - High in every cycle.
+   * - lookup_rsp_o.valid, snoop_ack_o
+     - 5
+     - High two cycles after each handshake, the first for a handshake in
+       cycle 3.
+   * - apb_rsp_o.pready
+     - 4
+     - High in the second access cycle of a transfer whose setup phase is in
+       cycle 2 or later. The first such transfer completes in cycle 4.
+   * - llc_req_o[p].valid
+     - None fixed
+     - Low until prefetching is initialized (below).
+   * - axi_req_o.aw_valid, w_valid, ar_valid
+     - None fixed
+     - Low until a table walk starts (section 11.3), because nothing is
+       recorded or fetched before prefetching is initialized.
+   * - irq_o
+     - None fixed
+     - Low until an enabled interrupt status bit is set (section 9.1).
 
 After reset, recording and prefetching stay off until software has
 programmed the rings and the table and an invalidate-all has completed
@@ -1181,6 +1224,28 @@ meet on one address or resource.
    * - Invalidate-all and a trigger
      - No trigger is admitted and no stream is started while the command
        runs (section 11.1).
+   * - Invalidate-all and a lookup
+     - A lookup handshaked in cycle w (section 11.1) or earlier meets the
+       buffer as it was before the command and can hit. In cycle w+1 every
+       valid line is freed and every pending line, one allocated in that
+       cycle included, becomes pending-drop, and no line is allocated from
+       cycle w+2 until the command completes. Every lookup handshaked in
+       that span therefore misses, the first answered in cycle w+3, and
+       counts in neither USED nor LATE.
+   * - Invalidate-all and the records of a core
+     - The open line of every core is discarded in cycle w+1 with the
+       records placed in it, which stay counted in RECORDS and are never
+       written. Lines completed earlier are written as usual. A retire
+       handshaked in cycle t is placed in cycle t+2 at the earliest, later
+       when older records of its core wait, more than four cores offer
+       records or its core waits at slot 11 for the write queue, and no
+       record is placed in cycle w+1. A retire handshaked in cycle w-2 or
+       earlier is therefore discarded exactly when it was placed by cycle
+       w, and one handshaked in cycle w-1 or later, while the command runs
+       included, is never discarded. It is recorded and counted by the rules
+       of section 5.1, and the kept duplicate filter also drops repeats of
+       discarded records. The first record placed after cycle w+1 takes slot
+       0 of a line under the kept sequence number.
    * - End of a throttle window and events in one cycle
      - The events belong to the closing window (section 10).
    * - Demand miss and queued prefetch of one line
