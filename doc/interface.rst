@@ -1227,10 +1227,11 @@ meet on one address or resource.
    * - Invalidate-all and a lookup
      - A lookup handshaked in cycle w (section 11.1) or earlier meets the
        buffer as it was before the command and can hit. In cycle w+1 every
-       valid line is freed and every pending line, one allocated in that
-       cycle included, becomes pending-drop, and no line is allocated from
-       cycle w+2 until the command completes. Every lookup handshaked in
-       that span therefore misses, the first answered in cycle w+3, and
+       valid line is freed and every pending line becomes pending-drop, as
+       does the line of an LLC request valid in that cycle. From cycle w+2
+       until the command completes no LLC request is valid and no line is
+       allocated. Every lookup handshaked from cycle w+1 until the command
+       completes therefore misses, the first answered in cycle w+3, and
        counts in neither USED nor LATE.
    * - Invalidate-all and the records of a core
      - The open line of every core is discarded in cycle w+1 with the
