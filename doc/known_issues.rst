@@ -291,16 +291,49 @@ fixed.
        fills it drops, and FILLS_DROPPED is not checked for fills requested
        during a walk.
    * - Records during invalidate-all
-     - The specification does not say whether a record retired during an
-       invalidate-all enters a discarded open line, and no test retires then.
+     - No test retires in the cycles around an invalidate-all, so the outcome
+       that section 8 of the interface specification gives for the records
+       of a core meeting the command is not checked.
    * - Invalidate-all timing
-     - The specification gives no cycle by which buffer lines are freed after
-       an invalidate-all, so the test lets a lookup in the command's cycle or
-       the next hit a line from before it.
+     - top/1/invall_traffic lets a lookup handshaked in cycle w+1 after the
+       command's write hit and reports an LLC request valid in cycle w+1 as
+       an error, where section 8 of the interface specification makes that
+       lookup miss and allows that request.
    * - Top-level checks in reset
-     - The third cycle after reset release is checked in neither direction,
-       because section 7 of the interface specification can be read with or
-       without the release cycle.
+     - The top-level testbench checks the ready outputs only from cycle 4
+       after a reset release, so cycle 3, the first ready cycle of section 7
+       of the interface specification, is checked only by an assertion of
+       ``dpf_top``. The first answer, acknowledge and APB cycles of that
+       section are not checked.
+   * - APB access in the reset window
+     - A probe of ``dpf_csr`` behind the reset synchronizer (not kept) showed
+       that a transfer whose setup phase is in cycle 0 or 1 after a reset
+       release completes in cycle 3 decoded at offset 0x000, so a read of
+       TABLE_SIZE returned ID and a write of CTRL was lost, both without
+       PSLVERR. The address is taken only in the setup phase, while the
+       registers are still in reset. Section 7 of the interface
+       specification gives only transfers set up from cycle 2 on.
+   * - Index updates at an invalidate-all
+     - An update that reaches the index in the cycle of the command's pulse,
+       or waits in an update queue then, is applied after the walker has
+       cleared its row when that row is among the first the walker visits,
+       and the entry outlives the command (seen at row 0 with a probe of the
+       index unit testbench, not kept). The combiner hands over in cycle w+1
+       the update formed by a placement in cycle w. Its pointer can name a
+       slot of the open line discarded in that cycle, which later records
+       refill under the same sequence number, so the tag check does not
+       catch it.
+   * - Stream end before an invalidate-all
+     - By reading ``dpf_str_ctx`` and ``dpf_pfq_sel``: the last candidate of a
+       stream that ended at a region-end mark is not withdrawn, and the
+       command kills only active streams, so that candidate can be requested
+       while the command runs, against section 11.1 of the interface
+       specification, and its line can then hit. Not run.
+   * - Marks during invalidate-all
+     - Section 5.1 of the interface specification drops a mark pending or
+       requested while an invalidate-all is in progress, but ``dpf_hwc``
+       drops marks only in cycle w+1, so a mark requested later in the
+       command is written.
    * - First clock edge
      - A reset that starts low resets flops in Verilator only at the first
        clock edge, so the top-level testbench holds assertions off until that
