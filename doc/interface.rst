@@ -1057,8 +1057,8 @@ open one registered cycle later.
 
 Every output takes its reset value as soon as ``rst_ni`` is low, without a
 clock edge. Each valid, ready and acknowledge output, ``pslverr`` and
-``irq_o`` is then low, and ``prdata`` is zero. The other fields of a
-channel are undefined while its ``valid`` is low. The outputs stay so through cycle
+``irq_o`` is then low, and ``prdata`` is zero. The other fields of a channel
+are undefined while its ``valid`` is low. The outputs stay so through cycle
 2, and the first cycle in which each port takes a transfer or drives a valid
 output is listed below.
 
@@ -1096,6 +1096,10 @@ output is listed below.
    * - irq_o
      - None fixed
      - Low until an enabled interrupt status bit is set (section 9.1).
+   * - llc_rsp_i[p], axi_rsp_i (B and R)
+     - None fixed
+     - Carry no response or credit before the block's first request on the
+       port, because nothing is outstanding across a reset.
 
 After reset, recording and prefetching stay off until software has
 programmed the rings and the table and an invalidate-all has completed
