@@ -155,12 +155,18 @@ fixed.
      - unit/str/start_slot_race passes without the start-slot fix, so only
        unit/str/random_one to random_three catch that race.
    * - Write queue intake
-     - On one revision of top/0/region_end_saturation the write queue took a
-       closed line only once per 7 to 8 cycles while half empty, so cores
-       waited at slot 11 and dropped 284 records at the end of the trace. The
-       same RTL of the recorder and combiner passes on this revision, the
-       cause was not found, and marks are not held back while cores wait at
-       slot 11.
+     - The write queue's arrival order (224 references for 112 lines) keeps
+       the reference of every line that joined a burst from behind until it
+       reaches the head, and the head stays on a waiting line while the two
+       formed requests wait for the W channel. On top/0/region_end_saturation
+       (seed 1303, a build with a probe on the queue) these references grew
+       from 26 to 224 over the 3,500 saturated cycles with 55 to 60 lines
+       queued, and the order filled just as the retires ended. With the
+       plusarg ``+window=4000`` it filled at cycle 16,300 with 33 to 40 lines
+       queued, the queue then took a line once per 4 to 5 cycles, cores
+       waited at slot 11, 2,815 records were dropped and 3.692 records per
+       cycle were measured. Marks are not held back while cores wait at slot
+       11.
    * - REFUSED bounds
      - REFUSED counts refused triggers together with the index hits and
        starts that the stream engine refuses, so the top-level check bounds
