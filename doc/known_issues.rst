@@ -157,8 +157,10 @@ fixed.
    * - Write queue intake
      - The write queue's arrival order (224 references for 112 lines) keeps
        the reference of every line that joined a burst from behind until it
-       reaches the head, and the head stays on a waiting line while the two
-       formed requests wait for the W channel. On top/0/region_end_saturation
+       reaches the head, and the head stays on a waiting line in every cycle
+       in which its burst may form but the formed-request FIFO is full or no
+       burst slot is free (300 to 400 of every 500 cycles at saturation). On
+       top/0/region_end_saturation
        (seed 1303, a build with a probe on the queue) these references grew
        from 26 to 224 over the 3,500 saturated cycles with 55 to 60 lines
        queued, and the order filled just as the retires ended. With the
