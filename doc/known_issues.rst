@@ -160,10 +160,10 @@ fixed.
        reaches the head, and the head stays on a waiting line in every cycle
        in which its burst may form but the formed-request FIFO is full or no
        burst slot is free (300 to 400 of every 500 cycles at saturation). On
-       top/0/region_end_saturation
-       (seed 1303, a build with a probe on the queue) these references grew
-       from 26 to 224 over the 3,500 saturated cycles with 55 to 60 lines
-       queued, and the order filled just as the retires ended. With the
+       top/0/region_end_saturation (seed 1303, a build with a probe on the
+       queue) these references grew from 26 to 224 over the 3,500 saturated
+       cycles with 55 to 60 lines queued, and the order filled just as the
+       retires ended. With the
        plusarg ``+window=4000`` it filled at cycle 16,300 with 33 to 40 lines
        queued, the queue then took a line once per 4 to 5 cycles, cores
        waited at slot 11, 2,815 records were dropped and 3.692 records per
