@@ -141,9 +141,9 @@ Each core c has three request ports and one response port, listed below. The
 
 The lookup, retire and hint ports never stall. Their ``ready`` outputs are low
 in reset and until cycle 3 after its release (section 7), and high in every
-other cycle. Every lookup handshaked in cycle t is answered in
-cycle t+2 with ``lookup_rsp_o.valid`` high, whether it hits or misses.
-``valid`` is high in no other cycle. On a miss ``data`` is don't-care.
+other cycle. Every lookup handshaked in cycle t is answered in cycle t+2 with
+``lookup_rsp_o.valid`` high, whether it hits or misses. ``valid`` is high in
+no other cycle. On a miss ``data`` is don't-care.
 
 3.3 Snoop port
 --------------
@@ -1240,7 +1240,7 @@ meet on one address or resource.
    * - Invalidate-all and the records of a core
      - The open line of every core is discarded in cycle w+1 with the
        records placed in it, which stay counted in RECORDS and are never
-       written. Lines completed earlier are written as usual. A retire
+       written. Lines completed by cycle w are written as usual. A retire
        handshaked in cycle t is placed in cycle t+2 at the earliest, later
        when older records of its core wait, more than four cores offer
        records or its core waits at slot 11 for the write queue, and no
