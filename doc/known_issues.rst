@@ -326,11 +326,11 @@ fixed.
        or waits in an update queue then, is applied after the walker has
        cleared its row when that row is among the first the walker visits,
        and the entry outlives the command (seen at row 0 with a probe of the
-       index unit testbench, not kept). The combiner hands over in cycle w+1
-       the update formed by a placement in cycle w. Its pointer can name a
-       slot of the open line discarded in that cycle, which later records
-       refill under the same sequence number, so the tag check does not
-       catch it.
+       index unit testbench, not kept). The combiner hands the update formed
+       by a placement in the cycle of the command's write to the index in
+       the cycle of the pulse. Its pointer can name a slot of the open line
+       that the command discards, which later records refill under the same
+       sequence number, so the tag check does not catch it.
    * - Stream end before an invalidate-all
      - By reading ``dpf_str_ctx`` and ``dpf_pfq_sel``: the last candidate of a
        stream that ended at a region-end mark is not withdrawn, and the
@@ -340,8 +340,8 @@ fixed.
    * - Marks during invalidate-all
      - Section 5.1 of the interface specification drops a mark pending or
        requested while an invalidate-all is in progress, but ``dpf_hwc``
-       drops marks only in cycle w+1, so a mark requested later in the
-       command is written.
+       drops marks only in the cycle after the command's write, so a mark
+       requested later in the command is written.
    * - First clock edge
      - A reset that starts low resets flops in Verilator only at the first
        clock edge, so the top-level testbench holds assertions off until that
