@@ -158,12 +158,20 @@ fixed.
      - unit/str/start_slot_race passes without the start-slot fix, so only
        unit/str/random_one to random_three catch that race.
    * - Write queue intake
-     - On one revision of top/0/region_end_saturation the write queue took a
-       closed line only once per 7 to 8 cycles while half empty, so cores
-       waited at slot 11 and dropped 284 records at the end of the trace. The
-       same RTL of the recorder and combiner passes on this revision, the
-       cause was not found, and marks are not held back while cores wait at
-       slot 11.
+     - The write queue's arrival order (224 references for 112 lines) keeps
+       the reference of every line that joined a burst from behind until it
+       reaches the head, and the head stays on a waiting line in every cycle
+       in which its burst may form but the formed-request FIFO is full or no
+       burst slot is free (300 to 400 of every 500 cycles at saturation). On
+       top/0/region_end_saturation (seed 1303, a build with a probe on the
+       queue) these references grew from 26 to 224 over the 3,500 saturated
+       cycles with 55 to 60 lines queued, and the order filled just as the
+       retires ended. With the
+       plusarg ``+window=4000`` it filled at cycle 16,300 with 33 to 40 lines
+       queued, the queue then took a line once per 4 to 5 cycles, cores
+       waited at slot 11, 2,815 records were dropped and 3.692 records per
+       cycle were measured. Marks are not held back while cores wait at slot
+       11.
    * - REFUSED bounds
      - REFUSED counts refused triggers together with the index hits and
        starts that the stream engine refuses, so the top-level check bounds
@@ -294,16 +302,49 @@ fixed.
        fills it drops, and FILLS_DROPPED is not checked for fills requested
        during a walk.
    * - Records during invalidate-all
-     - The specification does not say whether a record retired during an
-       invalidate-all enters a discarded open line, and no test retires then.
+     - No test retires in the cycles around an invalidate-all, so the outcome
+       that section 8 of the interface specification gives for the records
+       of a core meeting the command is not checked.
    * - Invalidate-all timing
-     - The specification gives no cycle by which buffer lines are freed after
-       an invalidate-all, so the test lets a lookup in the command's cycle or
-       the next hit a line from before it.
+     - top/1/invall_traffic lets a lookup handshaked in cycle w+1 after the
+       command's write hit and reports an LLC request valid in cycle w+1 as
+       an error, where section 8 of the interface specification makes that
+       lookup miss and allows that request.
    * - Top-level checks in reset
-     - The third cycle after reset release is checked in neither direction,
-       because section 7 of the interface specification can be read with or
-       without the release cycle.
+     - The top-level testbench checks the ready outputs only from cycle 4
+       after a reset release, so cycle 3, the first ready cycle of section 7
+       of the interface specification, is checked only by an assertion of
+       ``dpf_top``. The first answer, acknowledge and APB cycles of that
+       section are not checked.
+   * - APB access in the reset window
+     - A probe of ``dpf_csr`` behind the reset synchronizer (not kept) showed
+       that a transfer whose setup phase is in cycle 0 or 1 after a reset
+       release completes in cycle 3 decoded at offset 0x000, so a read of
+       TABLE_SIZE returned ID and a write of CTRL was lost, both without
+       PSLVERR. The address is taken only in the setup phase, while the
+       registers are still in reset. Section 7 of the interface
+       specification gives only transfers set up from cycle 2 on.
+   * - Index updates at an invalidate-all
+     - An update that reaches the index in the cycle of the command's pulse,
+       or waits in an update queue then, is applied after the walker has
+       cleared its row when that row is among the first the walker visits,
+       and the entry outlives the command (seen at row 0 with a probe of the
+       index unit testbench, not kept). The combiner hands the update formed
+       by a placement in the cycle of the command's write to the index in
+       the cycle of the pulse. Its pointer can name a slot of the open line
+       that the command discards, which later records refill under the same
+       sequence number, so the tag check does not catch it.
+   * - Stream end before an invalidate-all
+     - By reading ``dpf_str_ctx`` and ``dpf_pfq_sel``: the last candidate of a
+       stream that ended at a region-end mark is not withdrawn, and the
+       command kills only active streams, so that candidate can be requested
+       while the command runs, against section 11.1 of the interface
+       specification, and its line can then hit. Not run.
+   * - Marks during invalidate-all
+     - Section 5.1 of the interface specification drops a mark pending or
+       requested while an invalidate-all is in progress, but ``dpf_hwc``
+       drops marks only in the cycle after the command's write, so a mark
+       requested later in the command is written.
    * - First clock edge
      - A reset that starts low resets flops in Verilator only at the first
        clock edge, so the top-level testbench holds assertions off until that
