@@ -28,6 +28,8 @@ longint unsigned region_reads;
 longint unsigned region_errors;
 longint unsigned region_last_done;
 bit              region_burst_error         [axi_id_t];
+longint unsigned region_ar_at               [axi_id_t];
+longint unsigned region_latency_max;
 
 // History lines written per core, counted on OKAY write responses
 bit              hist_count_on;
@@ -79,6 +81,7 @@ always @(posedge clk) begin
       in_region = axi_req.ar.addr >= region_lo && axi_req.ar.addr <= region_hi;
       region_read[axi_req.ar.id] = in_region;
       region_burst_error[axi_req.ar.id] = 1'b0;
+      region_ar_at[axi_req.ar.id] = cycle;
       if (in_region) begin
         region_outstanding++;
         region_reads++;
@@ -93,6 +96,8 @@ always @(posedge clk) begin
         region_read[axi_rsp.r.id] = 1'b0;
         region_outstanding--;
         region_last_done = cycle;
+        if (cycle - region_ar_at[axi_rsp.r.id] > region_latency_max)
+          region_latency_max = cycle - region_ar_at[axi_rsp.r.id];
       end
     end
 
@@ -122,6 +127,7 @@ task automatic region_watch(input phys_addr_t lo, input phys_addr_t hi);
   region_outstanding = 0;
   region_reads       = 0;
   region_errors      = 0;
+  region_latency_max = 0;
   region_read.delete();
 endtask
 
@@ -1109,26 +1115,78 @@ task automatic occupy_contexts(input int follower, input int recorder, input asi
         "%0d filler streams started on core %0d, expected 3", last_count - first_count, follower));
 endtask
 
+// Counters of the follower read around each step of the reallocation tests
+typedef enum int {
+  StepStarted,
+  StepKilled,
+  StepTriggers,
+  StepRefused,
+  StepFiltInflight,
+  StepFiltHeld,
+  StepFiltRecent,
+  StepFiltDemand,
+  StepCounters
+} step_count_e;
+
+localparam logic [15:0] StepOffsets[StepCounters] = '{
+    CntStarted,
+    CntKilled,
+    CntTriggers,
+    CntRefused,
+    CntFiltInflight,
+    CntFiltHeld,
+    CntFiltRecent,
+    CntFiltDemand
+};
+
+typedef logic [31:0] step_counts_t[StepCounters];
+
+task automatic read_step_counts(input int core, output step_counts_t counts);
+  for (int i = 0; i < StepCounters; i++) reg_read(core_reg(core, StepOffsets[i]), counts[i]);
+endtask
+
+// Read latency bound L of the history supply, from the AR handshake to the last R beat, and the
+// cycles after a stream's allocation by which its first line is answered or the stream killed
+localparam int unsigned ReadLatencyBound = 80;
+localparam int unsigned FirstLineBound = ReadLatencyBound + 16;
+
+// The old stream's first read answers after FirstReadLatency cycles, failed or stale, and its
+// second read of the ring after SecondReadLatency, so that the second answer arrives after the
+// context has gone to a stream of another VMID. With no R gaps both end within the bound.
+localparam int unsigned FirstReadLatency = 20;
+localparam int unsigned SecondReadLatency = 70;
+localparam int unsigned NewChainLength = 40;
+
 // The first history read of a stream fails (or is stale), while its second read of the same
-// ring is held in flight, or held at AR when hold_ar is set. The context then goes to a stream
-// of another VMID, and the held read returns OKAY with the old ring's addresses.
+// ring is in flight, or waits at AR when hold_ar is set. The stream is killed, its context goes
+// to a stream of another VMID, and the second read then returns OKAY with the old ring's lines.
 task automatic test_v2_realloc(input bit stale, input bit hold_ar);
   localparam int unsigned Follower = 3;
   line_addr_t             old_chain                                                    [$];
   line_addr_t             new_chain_lines                                              [$];
   line_addr_t             fillers                                                      [3] [$];
-  logic            [31:0] first_count                                                  [2];
-  logic            [31:0] last_count                                                   [2];
+  step_counts_t           before_old;
+  step_counts_t           before_new;
+  step_counts_t           after_new;
   logic            [31:0] value;
+  logic            [31:0] stray_before;
+  logic            [31:0] killed;
   seq_t                   head_seq;
   phys_addr_t             head_line;
   int unsigned            waited = 0;
-  longint unsigned        realloc_at;
+  int unsigned            saved                                                        [2];
+  longint unsigned        first_ar_at;
+  longint unsigned        trigger_at;
+  longint unsigned        alloc_at;
+  longint unsigned        started;
+  longint unsigned        killed_new;
+  longint unsigned        triggers;
+  longint unsigned        refused;
+  longint unsigned        dropped;
   asid_t                  asid = 16'h41;
   vmid_t                  old_vmid = 16'h41;
   vmid_t                  new_vmid = 16'h42;
   string                  name = stale ? "v2 stale" : hold_ar ? "v2 held" : "v2 error";
-  bit                     waiting;
   u_score.expect_samples = 1'b1;
   init_block(2'd1, 10, 0, 8, 0);
   reg_write(RegIrqEnable, 32'h1);
@@ -1136,7 +1194,7 @@ task automatic test_v2_realloc(input bit stale, input bit hold_ar);
   // Old chain on core 0's ring, new chain of another VMID on core 1's
   pad_open_line(0, asid, old_vmid);
   new_chain(old_chain, 5 * SlotsPerLine);
-  new_chain(new_chain_lines, 40);
+  new_chain(new_chain_lines, NewChainLength);
   foreach (old_chain[i]) push_op(0, OpAccessFast, old_chain[i], asid, old_vmid, 1'b0, 2);
   foreach (new_chain_lines[i])
     push_op(1, OpAccessFast, new_chain_lines[i], asid, new_vmid, 1'b0, 2);
@@ -1144,8 +1202,11 @@ task automatic test_v2_realloc(input bit stale, input bit hold_ar);
   wait_core_idle(1, 5000);
   wait_cycles(400);
   occupy_contexts(Follower, 2, asid, old_vmid, fillers);
+  reg_read(RegStrayOrError, stray_before);
+  reg_read(RegErrStatus, value);
+  if (value[0]) tb_error($sformatf("%s: ERR_STATUS %h before the case", name, value));
 
-  // The head's line answers first, after 30 cycles, and the next read of the ring after 600
+  // Scripted answers of the old ring, AR always ready and R without gaps
   head_seq  = last_rec[old_chain[3]].seq;
   head_line = ring_addr(0, head_seq);
   if (stale) begin
@@ -1155,70 +1216,119 @@ task automatic test_v2_realloc(input bit stale, input bit hold_ar);
     axi_mem[beat_addr_t'((head_line>>5)+1)] = beat;
     ring_check_off[0]                       = 1'b1;
   end
+  saved            = '{axi_ar_ready_pct, axi_r_gap_pct};
+  axi_ar_ready_pct = 100;
+  axi_r_gap_pct    = 0;
   region_watch(sh_ring_base[0], ring_end(0));
   u_axi_mem.read_script.delete();
   u_axi_mem.script_lo = sh_ring_base[0];
   u_axi_mem.script_hi = ring_end(0);
-  u_axi_mem.read_script.push_back('{latency: 30, resp: stale ? AxiRespOkay : AxiRespSlvErr});
-  u_axi_mem.read_script.push_back('{latency: 600, resp: AxiRespOkay});
+  u_axi_mem.read_script.push_back('{latency: FirstReadLatency,
+                                  resp: stale ? AxiRespOkay : AxiRespSlvErr});
+  u_axi_mem.read_script.push_back('{latency: SecondReadLatency, resp: AxiRespOkay});
 
   // Only the two stored successors of the old head may issue from now on
   hist_forbid.delete();
   foreach (old_chain[i]) if (i != 4 && i != 5) hist_forbid[make_key(Follower, old_chain[i])] = 1'b1;
   hist_forbid_from = cycle;
-  reg_read(core_reg(Follower, CntStarted), first_count[0]);
-  reg_read(core_reg(Follower, CntKilled), first_count[1]);
+  read_step_counts(Follower, before_old);
   push_op(Follower, OpLookup, old_chain[3], asid, old_vmid, 1'b0, 0);
 
-  // AR is held from the first read's handshake on, so that a second read waits at AR
-  if (hold_ar) begin
-    while (region_reads == 0 && waited < 2000) begin
-      @(posedge clk);
-      waited++;
-    end
-    axi_ar_ready_pct = 0;
+  // AR is held from the first read's handshake on, so that the second read waits at AR
+  while (region_reads == 0 && waited < 2000) begin
+    @(posedge clk);
+    waited++;
   end
+  first_ar_at = cycle;
+  if (hold_ar) axi_ar_ready_pct = 0;
+  if (region_reads == 0) tb_error($sformatf("%s: the old stream read no history line", name));
 
-  // Wait for the first read to complete, then for the kill to take effect
+  // Up to the reallocation only the old stream starts and ends. Its counters are read while
+  // its first read is out, so that the new head follows the kill at once.
+  before_new = before_old;
+  reg_read(core_reg(Follower, CntStarted), before_new[StepStarted]);
+  reg_read(core_reg(Follower, CntTriggers), before_new[StepTriggers]);
+  reg_read(core_reg(Follower, CntRefused), before_new[StepRefused]);
+  if (before_new[StepStarted] - before_old[StepStarted] != 1 ||
+      before_new[StepTriggers] - before_old[StepTriggers] != 1 ||
+      before_new[StepRefused] != before_old[StepRefused])
+    tb_error($sformatf(
+             "%s: STARTED, TRIGGERS and REFUSED of core %0d rose by %0d, %0d and %0d for the old head, expected 1, 1 and 0",
+             name,
+             Follower,
+             before_new[StepStarted] - before_old[StepStarted],
+             before_new[StepTriggers] - before_old[StepTriggers],
+             before_new[StepRefused] - before_old[StepRefused]
+             ));
+
+  // The old stream is killed by its first answer, or by the first-line bound at the latest
   while (region_reads - region_outstanding == 0 && waited < 2000) begin
     @(posedge clk);
     waited++;
   end
-  wait_cycles(10);
-  waiting = region_ar_waiting();
+  reg_read(core_reg(Follower, CntKilled), killed);
+  while (killed == before_old[StepKilled] && cycle < first_ar_at + FirstLineBound + 2) begin
+    reg_read(core_reg(Follower, CntKilled), killed);
+  end
+  before_new[StepKilled] = killed;
   tb_info($sformatf(
-          "%s: first history read done at cycle %0d, %0d of %0d reads of the old ring still in flight, %0d waiting at AR",
+          "%s: first history read done at cycle %0d, old stream killed by cycle %0d, %0d of %0d reads of the old ring in flight, %0d waiting at AR",
           name,
           region_last_done,
+          cycle,
           region_outstanding,
           region_reads,
-          waiting
+          region_ar_waiting()
           ));
   if (region_reads - region_outstanding == 0)
     tb_error($sformatf("%s: first history read never returned", name));
-  if (region_outstanding == 0 && !waiting)
+  if (hold_ar ? !region_ar_waiting() : region_outstanding == 0)
     tb_error($sformatf(
-             "%s: case not reached, no second history read of the old ring was in flight or waiting when the first returned",
+             "%s: case not reached, no later read of the old ring %s when the old stream was killed",
+             name,
+             hold_ar ? "waited at AR" : "was in flight"
+             ));
+  if (killed - before_old[StepKilled] != 1)
+    tb_error($sformatf(
+             "%s: KILLED[%0d] rose by %0d within %0d cycles of the first history read, expected 1 (the old stream)",
+             name,
+             Follower,
+             killed - before_old[StepKilled],
+             FirstLineBound
+             ));
+
+  // The new chain's head takes the freed context, the only free one beside the fillers. The
+  // head goes at once, and each later lookup waits for the data before it.
+  foreach (new_chain_lines[i])
+    push_op(Follower, OpLookup, new_chain_lines[i], asid, new_vmid, i != 0, i == 0 ? 0 : 40);
+  waited = 0;
+  while (!(lookup_req[Follower].valid === 1'b1 && lookup_ready[Follower] === 1'b1 &&
+           lookup_req[Follower].addr == new_chain_lines[0]) && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  trigger_at = cycle;
+  waited     = 0;
+  while (!requested_since(
+      Follower, new_chain_lines[1], trigger_at
+  ) && waited < 7) begin
+    @(posedge clk);
+    waited++;
+  end
+  alloc_at = cycle - 1;
+  if (!requested_since(Follower, new_chain_lines[1], trigger_at))
+    tb_error($sformatf(
+             "%s: case not reached, the new stream's first successor was not requested within 6 cycles of its trigger",
              name
              ));
 
-  // Reallocation to the new VMID's stream, confirmed by its walk
-  realloc_at = cycle;
-  foreach (new_chain_lines[i])
-    push_op(Follower, OpLookup, new_chain_lines[i], asid, new_vmid, 1'b1, 40);
-
-  // The held read is released a few cycles after the new stream's trigger, so that it returns
-  // into the reallocated context while the new stream's own first read stays within the bound
+  // The held read goes out once the new stream holds the context
   if (hold_ar) begin
-    waited = 0;
-    while (!(lookup_req[Follower].valid === 1'b1 && lookup_ready[Follower] === 1'b1 &&
-             lookup_req[Follower].addr == new_chain_lines[0]) && waited < 2000) begin
-      @(posedge clk);
-      waited++;
-    end
-    wait_cycles(4);
     if (!region_ar_waiting())
-      tb_error($sformatf("%s: case not reached, no read of the old ring waits at AR after the reallocation", name));
+      tb_error(
+          $sformatf(
+          "%s: case not reached, no read of the old ring waits at AR after the reallocation", name
+          ));
     axi_ar_ready_pct = 100;
   end
   wait_core_idle(Follower, 40_000);
@@ -1229,43 +1339,101 @@ task automatic test_v2_realloc(input bit stale, input bit hold_ar);
   end
   wait_cycles(300);
   hist_forbid_from = NotDone;
-
-  reg_read(core_reg(Follower, CntStarted), last_count[0]);
-  reg_read(core_reg(Follower, CntKilled), last_count[1]);
+  read_step_counts(Follower, after_new);
+  started    = after_new[StepStarted] - before_new[StepStarted];
+  killed_new = after_new[StepKilled] - before_new[StepKilled];
+  triggers   = after_new[StepTriggers] - before_new[StepTriggers];
+  refused    = after_new[StepRefused] - before_new[StepRefused];
+  dropped    = 0;
+  for (int i = StepFiltInflight; i <= StepFiltDemand; i++) dropped += after_new[i] - before_old[i];
   tb_info($sformatf(
-          "%s: streams started %0d, killed %0d, old-ring prefetches %0d, new chain lines requested %0d of %0d",
+          "%s: after the reallocation at cycle %0d, started %0d, killed %0d, triggers %0d, refused %0d, dropped %0d, old-ring prefetches %0d, last old-ring answer at cycle %0d, longest old-ring read %0d cycles",
           name,
-          last_count[0] - first_count[0],
-          last_count[1] - first_count[1],
+          alloc_at,
+          started,
+          killed_new,
+          triggers,
+          refused,
+          dropped,
           hist_forbid_seen,
-          requested_lines(
-              Follower, new_chain_lines, 3, realloc_at
-          ),
-          new_chain_lines.size() - 3
+          region_last_done,
+          region_latency_max
           ));
-  // The old stream dies by its failed or stale read, and each filler by the lookup limit of a
-  // catching-up stream: 1 + 40 lookups in the window follow every filler's allocation
-  if (last_count[0] - first_count[0] < 2)
+
+  // The stimulus stays within the read latency bound, and an old answer follows the reallocation
+  if (region_latency_max > ReadLatencyBound)
     tb_error($sformatf(
-             "%s: %0d streams started, expected the old and the new",
+             "%s: a read of the old ring took %0d cycles from AR to its last beat, beyond %0d",
              name,
-             last_count[0] - first_count[0]
+             region_latency_max,
+             ReadLatencyBound
              ));
-  if (last_count[1] - first_count[1] != 1 + FillerStreams)
+  if (region_last_done <= alloc_at)
     tb_error($sformatf(
-             "%s: KILLED[%0d] rose by %0d, expected %0d (the old stream and the fillers)",
+             "%s: case not reached, every read of the old ring ended by the reallocation in cycle %0d",
              name,
-             Follower,
-             last_count[1] - first_count[1],
-             1 + FillerStreams
+             alloc_at
              ));
-  if (requested_lines(Follower, new_chain_lines, 3, realloc_at) == 0)
-    tb_error($sformatf("%s: the new stream issued nothing past its stored successors", name));
-  reg_read(RegErrStatus, value);
-  if (stale && value[0]) tb_error($sformatf("%s: ERR_STATUS %h after a stale answer", name, value));
-  if (!stale && (!value[0] || value[6:4] != 3'd0 || value[11:8] != 4'd0))
-    tb_error($sformatf("%s: ERR_STATUS %h, expected a history read SLVERR of core 0", name, value));
-  if (!stale && irq !== 1'b1) tb_error($sformatf("%s: irq_o low after the read error", name));
+
+  // The new stream follows its own ring past its first line
+  if (requested_lines(Follower, new_chain_lines, SlotsPerLine, trigger_at) == 0)
+    tb_error($sformatf("%s: the new stream issued nothing from its second history line on", name));
+
+  // With no candidate dropped, every later lookup of the walk matches the new stream, so its
+  // head is the only trigger and start, and the fillers die by the lookup limit of a
+  // catching-up stream (1 + 40 lookups follow every filler's allocation). A dropped candidate
+  // leaves its address unmatched and lets the walk start further streams, and then only bounds
+  // hold: the new stream is never killed, and every start needs a trigger of the walk.
+  if (dropped == 0) begin
+    if (started != 1 || triggers != 1 || refused != 0 || killed_new != FillerStreams)
+      tb_error($sformatf(
+               "%s: STARTED, TRIGGERS, REFUSED and KILLED of core %0d rose by %0d, %0d, %0d and %0d over the walk, expected 1, 1, 0 and %0d",
+               name,
+               Follower,
+               started,
+               triggers,
+               refused,
+               killed_new,
+               FillerStreams
+               ));
+  end else begin
+    tb_info($sformatf(
+            "%s: %0d candidates dropped since the old head, counts checked as bounds", name, dropped
+            ));
+    if (started < 1 || started > triggers || triggers > NewChainLength ||
+        killed_new > FillerStreams + started - 1)
+      tb_error($sformatf(
+               "%s: STARTED %0d, TRIGGERS %0d and KILLED %0d of core %0d over the walk break the bounds",
+               name,
+               started,
+               triggers,
+               killed_new,
+               Follower
+               ));
+  end
+
+  // Errors: a stale answer is none, a failed read is logged once against the ring's core
+  reg_read(RegStrayOrError, value);
+  if (value - stray_before != (stale ? 0 : 1))
+    tb_error(
+        $sformatf(
+        "%s: STRAY_OR_ERROR rose by %0d, expected %0d", name, value - stray_before, stale ? 0 : 1));
+  if (stale) begin
+    reg_read(RegErrStatus, value);
+    if (value[0]) tb_error($sformatf("%s: ERR_STATUS %h after a stale answer", name, value));
+    reg_read(RegIrqStatus, value);
+    if (value[0]) tb_error($sformatf("%s: IRQ_STATUS %h after a stale answer", name, value));
+  end else begin
+    spec_err_expect(name, 0, 0, 0, 1'b0);
+    reg_read(RegErrAddrLo, value);
+    if (value[31:6] != head_line[31:6])
+      tb_error($sformatf(
+               "%s: ERR_ADDR_LO %h, expected an address in line %h", name, value, head_line));
+    reg_expect(RegErrAddrHi, 32'(head_line[45:32]), "ERR_ADDR_HI");
+    if (irq !== 1'b1) tb_error($sformatf("%s: irq_o low after the read error", name));
+  end
+  axi_ar_ready_pct = saved[0];
+  axi_r_gap_pct    = saved[1];
   u_axi_mem.read_script.delete();
 endtask
 
