@@ -1282,11 +1282,15 @@ task automatic test_v2_realloc(input bit stale, input bit hold_ar);
           ));
   if (region_reads - region_outstanding == 0)
     tb_error($sformatf("%s: first history read never returned", name));
-  if (hold_ar ? !region_ar_waiting() : region_outstanding == 0)
+  if (hold_ar && !region_ar_waiting())
     tb_error($sformatf(
-             "%s: case not reached, no later read of the old ring %s when the old stream was killed",
-             name,
-             hold_ar ? "waited at AR" : "was in flight"
+             "%s: case not reached, no later read of the old ring waited at AR when the old stream was killed",
+             name
+             ));
+  if (!hold_ar && region_outstanding == 0)
+    tb_error($sformatf(
+             "%s: case not reached, no later read of the old ring was in flight when the old stream was killed",
+             name
              ));
   if (killed - before_old[StepKilled] != 1)
     tb_error($sformatf(
