@@ -690,8 +690,16 @@ followed by faults found while the revisions were built (T1 to T4).
        outstanding at the manager, and reads of a held or drained ring are
        answered stale without an AXI read.
      - unit/str/v2_token, unit/hwc/busy_hold, unit/csr/ring_hold, the
-       combiner proof's token and busy properties, top/1/v2_realloc,
-       v2_realloc_stale, v2_realloc_held and v2_drain_move.
+       combiner proof's token and busy properties, and top/1/v2_drain_move.
+       In top/1/v2_realloc, v2_realloc_stale and v2_realloc_held the first
+       read fails or is stale while the next read of the old ring is in
+       flight or held at AR, and that read is answered after the context
+       has gone to a stream of another VMID, every read within the read
+       latency bound. They check that no line of the old ring is
+       prefetched, that the old stream is killed once and a failed read
+       logged once, and, while no candidate is dropped, that the new stream
+       is the walk's only trigger and start and that the fillers die by the
+       lookup limit.
    * - V3
      - A front is refilled from a shared line RAM through one read port. A
        late advance that empties the front leaves the next miss unmatched, and

@@ -47,17 +47,6 @@ reason.
        with the fast core idle (plusarg ``+fast_idle``) gives 921 to 1,081,
        so the twelve cores starve of history reads without the fast core, as
        in top/0/saturation_short, and the fast core's refusals are counted.
-   * - top/1/v2_realloc, v2_realloc_held and v2_realloc_stale
-     - KILLED of the follower rises by 1 where the test expects 4 (seeds 902,
-       905 and 903, the last in the coverage build of CI only). The test
-       counts on its three filler streams dying by the lookup limit, but the
-       walk starts nine more streams (reallocation
-       tests, section 2), and these replace the fillers by the oldest-credit
-       rule. Before chosen addresses stopped matching at their request, three
-       of the new streams died by the duplicate rule instead, because a hit
-       matched an address that four streams kept after their candidates for
-       it were dropped as in flight. The expected count does not follow from
-       the interface specification.
    * - make synth
      - The whole default build misses 2.5 ns at the slow corner by 178.6 ps
        at 4,279 of 381,114 endpoints, without placement or wires, every one
@@ -166,19 +155,17 @@ fixed.
        starts that the stream engine refuses, so the top-level check bounds
        each core by INDEX_HITS <= REFUSED + STARTED <= TRIGGERS rather than
        exactly.
-   * - Reallocation tests
-     - top/1/v2_realloc and v2_realloc_held start 10 streams where 2 would
-       follow their chain. The new stream's next line slot stays busy until
-       the old occupant's held read returns 600 cycles later, beyond the read
-       latency bound of section 5.2.1 of the interface specification, so the
-       stream runs dry after its first line. The walk's next miss starts a
-       second stream on the same chain. Its candidates are dropped as lines
-       already in flight, which gives back its run-ahead count, so it runs
-       ahead and its lines evict the walk's next lines, and every later miss
-       starts another stream. A copy whose kept addresses do not match a
-       lookup that finds its line pending starts 10 streams as well. The
-       KILLED count of the tests assumes that no later trigger takes a
-       filler's context first.
+   * - Reallocation test counts
+     - top/1/v2_realloc, v2_realloc_stale and v2_realloc_held check the
+       follower's STARTED, TRIGGERS and KILLED over the walk exactly only
+       while none of its candidates is dropped. A drop, which the folded
+       in-flight match and the partial tags of the recent-prefetch filter
+       allow for a line that aliases another, turns them into bounds,
+       under which a new stream killed by a wrong old answer and replaced
+       by a later trigger would pass. The ports do not show whether an old
+       read still waits in the stream engine's request register at the
+       kill, so that case is checked only through the old lines that the
+       new stream would prefetch.
    * - Buffer banks of a lone core
      - By reading ``dpf_pfq_sel``: the arbiter gives port 0 to a candidate
        whenever port 0 has room, and a valid line counts as room because it
