@@ -31,7 +31,6 @@ module dpf_rec
   localparam int unsigned HintDepthWidth = 8;
   localparam int unsigned RecentLines = 4;
   localparam int unsigned FifoDepth = Cfg.RecFifoDepth;
-  localparam int unsigned FifoPtrWidth = (FifoDepth > 1) ? $clog2(FifoDepth) : 1;
   localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
 
   localparam logic [HintDepthWidth-1:0] HintDepthMax = '1;
@@ -67,11 +66,8 @@ module dpf_rec
   logic                            dropped;
   logic                            popped;
   rec_entry_t                      push_entry;
-  rec_entry_t [     FifoDepth-1:0] fifo_q;
-  logic       [  FifoPtrWidth-1:0] rd_ptr_q;
-  logic       [  FifoPtrWidth-1:0] wr_ptr_q;
-  logic       [  FifoPtrWidth-1:0] tail_ptr;
-  logic       [FifoCountWidth-1:0] fifo_count_q;
+  rec_entry_t                      mark_bits;
+  logic       [FifoCountWidth-1:0] fifo_count;
   rec_cnt_t                        cnt_q;
 
   // ==========================================================================
@@ -192,53 +188,45 @@ module dpf_rec
   // combiner takes the mark directly.
   assign mark_fire = region_end_q && region_mark_ok_q && (region_recorded_q || hinted_push);
   assign mark_on_push = mark_fire && pushed;
-  assign mark_on_tail = mark_fire && !pushed && (fifo_count_q != '0);
+  assign mark_on_tail = mark_fire && !pushed && (fifo_count != '0);
   assign mark_o       = mark_fire && !pushed
-                     && ((fifo_count_q == '0) || ((fifo_count_q == FifoCountWidth'(1)) && popped));
+                     && ((fifo_count == '0) || ((fifo_count == FifoCountWidth'(1)) && popped));
 
   // ==========================================================================
   // Record FIFO
   // ==========================================================================
 
-  assign push_ready = (fifo_count_q != FifoCountWidth'(FifoDepth));
   assign popped = rec_valid_o && rec_ready_i;
-  assign tail_ptr = (wr_ptr_q == '0) ? FifoPtrWidth'(FifoDepth - 1) : wr_ptr_q - 1'b1;
 
   always_comb begin
     push_entry      = stage_entry_q;
     push_entry.mark = mark_on_push;
+    mark_bits       = '0;
+    mark_bits.mark  = 1'b1;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_ptr_q     <= '0;
-      wr_ptr_q     <= '0;
-      fifo_count_q <= '0;
-    end else begin
-      if (pushed) begin
-        wr_ptr_q <= (32'(wr_ptr_q) == FifoDepth - 1) ? '0 : wr_ptr_q + 1'b1;
-      end
-      if (popped) begin
-        rd_ptr_q <= (32'(rd_ptr_q) == FifoDepth - 1) ? '0 : rd_ptr_q + 1'b1;
-      end
-      fifo_count_q <= fifo_count_q + FifoCountWidth'(pushed) - FifoCountWidth'(popped);
-    end
-  end
+  // A tail mark written while that entry leaves is lost in the FIFO, and
+  // mark_o carries it instead
+  dpf_fifo #(
+    .T      (rec_entry_t),
+    .Depth  (FifoDepth),
+    .TailSet(1'b1)
+  ) u_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (push_valid),
+    .in_ready_o (push_ready),
+    .in_data_i  (push_entry),
+    .out_valid_o(rec_valid_o),
+    .out_ready_i(rec_ready_i),
+    .out_data_o (rec_o),
+    .count_o    (fifo_count),
+    .tail_set_i (mark_on_tail),
+    .tail_bits_i(mark_bits)
+  );
 
-  // A tail mark written while that entry leaves is lost here, and mark_o
-  // carries it instead
-  always_ff @(posedge clk_i) begin
-    if (pushed) begin
-      fifo_q[wr_ptr_q] <= push_entry;
-    end
-    if (mark_on_tail) begin
-      fifo_q[tail_ptr].mark <= 1'b1;
-    end
-  end
-
-  assign rec_valid_o = (fifo_count_q != '0);
-  assign rec_o       = fifo_q[rd_ptr_q];
-  assign idle_o      = !stage_valid_q && (fifo_count_q == '0);
+  assign idle_o = !stage_valid_q && (fifo_count == '0);
 
   // ==========================================================================
   // Counter pulses
@@ -273,7 +261,7 @@ module dpf_rec
     mark_fire |-> $onehot({mark_on_push, mark_on_tail && !mark_o, mark_o}))
     else $error("dpf_rec: region-end mark not carried exactly once");
   a_mark_direct_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mark_o |-> !rec_valid_o || (popped && (fifo_count_q == FifoCountWidth'(1))))
+    mark_o |-> !rec_valid_o || (popped && (fifo_count == FifoCountWidth'(1))))
     else $error("dpf_rec: direct mark with records left behind it");
   a_fifo_head_held: assert property (@(posedge clk_i) disable iff (!rst_ni)
     rec_valid_o && !rec_ready_i |=> rec_valid_o && ($past(rec_o.addr) == rec_o.addr))
