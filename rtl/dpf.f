@@ -5,6 +5,7 @@ rtl/dpf_ram_1rw.sv
 rtl/dpf_ram_1r1w.sv
 rtl/dpf_fifo.sv
 rtl/dpf_rr_arb.sv
+rtl/dpf_first_set.sv
 rtl/dpf_rec.sv
 rtl/dpf_hwc_wstream.sv
 rtl/dpf_hwc_wq.sv

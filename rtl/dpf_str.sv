@@ -52,6 +52,7 @@ module dpf_str
   localparam int unsigned StartLane = TrigLanes;
   localparam int unsigned SkipWidth = 2;
   localparam int unsigned StreamSelWidth = $clog2(NumStreams);
+  localparam int unsigned LookupWidth = $clog2(StreamLookups);
 
   // ==========================================================================
   // Context state
@@ -198,19 +199,21 @@ module dpf_str
   logic [NumCores-1:0]                 pick_any;
   logic [NumCores-1:0][LocalWidth-1:0] pick_local;
   gen_t [NumCores-1:0]                 pick_gen;
+  logic [NumCores-1:0]                 pick_found;
+  logic [NumCores-1:0][       Spc-1:0] pick_first;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_pick
     assign pick_any[c] = pick_valid[c][0];
 
-    // Each bit is one OR over the contexts, so it maps as a tree
-    for (genvar b = 0; b < LocalWidth; b++) begin : g_local_bit
-      logic [Spc-1:0] with_bit;
-
-      for (genvar i = 0; i < Spc; i++) begin : g_ctx
-        assign with_bit[i] = pick[c][0][i] && (((i >> b) & 1) != 0);
-      end
-      assign pick_local[c][b] = |with_bit;
-    end
+    dpf_first_set #(
+      .Width (Spc),
+      .OneHot(1'b1)
+    ) u_local (
+      .bits_i (pick[c][0]),
+      .found_o(pick_found[c]),
+      .first_o(pick_first[c]),
+      .index_o(pick_local[c])
+    );
 
     for (genvar b = 0; b < $bits(gen_t); b++) begin : g_gen_bit
       logic [Spc-1:0] with_bit;
@@ -221,6 +224,11 @@ module dpf_str
       assign pick_gen[c][b] = |with_bit;
     end
   end
+
+  // Unused tree outputs
+  logic unused_pick;
+
+  assign unused_pick = ^{pick_found, pick_first};
 
   logic [Lanes-1:0][  NumCores-1:0] lane_core_sel;
   logic [Lanes-1:0]                 lane_first;
@@ -396,11 +404,12 @@ module dpf_str
                          (rsp_q.status == HistOk) ? {1'b0, rsp_q.filled} : '0;
 
   // Stop at the fill limit or the first empty slot or mark from the start
-  // slot. The first one is found by a prefix tree, not a scan of the slots.
+  // slot
   logic [SlotsPerLine-1:0] slot_marked;
   logic [SlotsPerLine-1:0] stop_at;
-  logic [SlotsPerLine-1:0] stop_before;
+  logic                    stop_found;
   logic [SlotsPerLine-1:0] stop_first;
+  logic [   SlotWidth-1:0] stop_slot;
 
   for (genvar k = 0; k < SlotsPerLine; k++) begin : g_stop
     assign slot_marked[k] = (rsp_q.line.slot[k] == MarkSlot);
@@ -408,26 +417,17 @@ module dpf_str
                             (k >= 32'(rsp_start)) && (k < 32'(rsp_limit));
   end
 
-  always_comb begin
-    stop_before = stop_at << 1;
-    for (int d = 1; d < SlotsPerLine; d = d * 2) begin
-      stop_before = stop_before | (stop_before << d);
-    end
-  end
+  dpf_first_set #(
+    .Width(SlotsPerLine)
+  ) u_stop (
+    .bits_i (stop_at),
+    .found_o(stop_found),
+    .first_o(stop_first),
+    .index_o(stop_slot)
+  );
 
-  assign stop_first = stop_at & ~stop_before;
-  assign rsp_mark   = |(stop_first & slot_marked);
-
-  always_comb begin
-    rsp_stop = (stop_at == '0) ? rsp_limit : '0;
-    for (int b = 0; b < SlotWidth; b++) begin
-      logic [SlotsPerLine-1:0] with_bit;
-      for (int k = 0; k < SlotsPerLine; k++) begin
-        with_bit[k] = k[b];
-      end
-      rsp_stop[b] = rsp_stop[b] | (|(stop_first & with_bit));
-    end
-  end
+  assign rsp_mark = |(stop_first & slot_marked);
+  assign rsp_stop = {1'b0, stop_slot} | (stop_found ? '0 : rsp_limit);
 
   // A mark in a partial line ends the walk only in the oldest line waited
   // for, because a later partial line is dropped and read again
@@ -543,46 +543,34 @@ module dpf_str
   end
 
   // The lowest lookup index found is the most recent lookup, and its last
-  // slot is taken. Both are isolated by prefix trees, not scans.
+  // slot is taken
   logic [StreamLookups-1:0]                   catch_any;
-  logic [StreamLookups-1:0]                   catch_below;
-  logic [StreamLookups-1:0]                   catch_first;
-  logic [StreamLookups-1:0][SlotsPerLine-1:0] catch_above;
   logic [StreamLookups-1:0][SlotsPerLine-1:0] catch_top;
   logic [StreamLookups-1:0][   SlotWidth-1:0] catch_slot;
+  logic [StreamLookups-1:0]                   catch_first;
+  logic [  LookupWidth-1:0]                   catch_lookup;
   logic [    SlotWidth-1:0]                   catch_last;
 
   for (genvar j = 0; j < StreamLookups; j++) begin : g_catch_top
-    assign catch_any[j] = |catch_found[j];
-
-    always_comb begin
-      catch_above[j] = catch_found[j] >> 1;
-      for (int d = 1; d < SlotsPerLine; d = d * 2) begin
-        catch_above[j] = catch_above[j] | (catch_above[j] >> d);
-      end
-    end
-
-    assign catch_top[j] = catch_found[j] & ~catch_above[j];
-
-    always_comb begin
-      for (int b = 0; b < SlotWidth; b++) begin
-        logic [SlotsPerLine-1:0] with_bit;
-        for (int k = 0; k < SlotsPerLine; k++) begin
-          with_bit[k] = k[b];
-        end
-        catch_slot[j][b] = |(catch_top[j] & with_bit);
-      end
-    end
+    dpf_first_set #(
+      .Width  (SlotsPerLine),
+      .FromTop(1'b1)
+    ) u_last_slot (
+      .bits_i (catch_found[j]),
+      .found_o(catch_any[j]),
+      .first_o(catch_top[j]),
+      .index_o(catch_slot[j])
+    );
   end
 
-  always_comb begin
-    catch_below = catch_any << 1;
-    for (int d = 1; d < StreamLookups; d = d * 2) begin
-      catch_below = catch_below | (catch_below << d);
-    end
-  end
-
-  assign catch_first = catch_any & ~catch_below;
+  dpf_first_set #(
+    .Width(StreamLookups)
+  ) u_recent (
+    .bits_i (catch_any),
+    .found_o(rsp_catch_hit),
+    .first_o(catch_first),
+    .index_o(catch_lookup)
+  );
 
   always_comb begin
     for (int b = 0; b < SlotWidth; b++) begin
@@ -594,8 +582,12 @@ module dpf_str
     end
   end
 
-  assign rsp_catch_hit  = |catch_any;
   assign rsp_catch_skip = PushWidth'({1'b0, catch_last} - {1'b0, rsp_start} + 1'b1);
+
+  // Unused tree outputs
+  logic unused_catch;
+
+  assign unused_catch = ^{catch_top, catch_lookup};
 
   // ==========================================================================
   // History requests
