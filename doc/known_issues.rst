@@ -248,6 +248,14 @@ fixed.
        ``make synth`` buffers each unit alone without wires or setup repair,
        so paths between units are timed only there and 82 slew violations
        remain.
+   * - First set bit in synthesis
+     - ``make synth`` maps every instance as a module of its own, so ABC
+       maps each ``dpf_first_set`` without the arrival times at its inputs
+       and can trade its tree depth for area. A mapping of ``dpf_str`` alone
+       at build 1, run by hand with its sub-units cut at their pins, made the
+       paths from the history answer into the contexts longer than before the
+       module was used, and as short as before with the module flattened into
+       ``dpf_str`` ahead of mapping. ``make synth`` was not run.
    * - Stream engine area
      - Each stream keeps three history lines (36 addresses) in flops for an
        AXI read latency of 80 cycles, and a per-core RAM array was not tried.
