@@ -87,6 +87,12 @@ if {[llength $boxed]} {
   hierarchy -top $unit
 }
 
+# The first-set helper is flattened into its parent, because ABC maps a kept
+# module without the arrival times at its pins and deepens its tree
+setattr -mod -set keep_hierarchy 1 *
+setattr -mod -unset keep_hierarchy dpf_first_set*
+flatten
+
 # Carry chains map to Kogge-Stone prefix trees, as in the OpenROAD flow, where
 # the default map would ripple
 synth -top $unit -noabc -extra-map $::env(DPF_LCU_MAP)

@@ -40,7 +40,7 @@ PNR_CFG_dpf_idx_updq     = UpdQueueDepth 8
 PNR_CFG_dpf_pfq_inflight = InflightMax 64
 PNR_CFG_dpf_pfq_filter   = FilterSets 32
 PNR_CFG_dpf_hwc_rd       = HistAnswerDepth 2
-PNR_CFG_dpf_hwc_wq       = WriteQueueLines 40
+PNR_CFG_dpf_hwc_wq       = WriteQueueLines 24
 PNR_CFG_dpf_pbuf         = PbufLines 8
 
 # ----------------------------------------------------------------------------
