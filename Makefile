@@ -29,25 +29,18 @@ VSIM_FLAGS  := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-s
 # unless set, none for OPT). A top-level run spends most of its time in
 # them, while the test processes make up most of the C++. Builds 2 and 3 stay
 # at OPT, because their tests take less time than their builds, and -O1 was
-# not measured there.
+# not measured there. A unit testbench built in parts for its mutants
+# compiles its evaluation files at HOT_<unit> where that is set. The index
+# cache's and the combiner's tests run longest of the unit tests, and built in
+# parts with REUSE_FLAGS the combiner's tests ran about twice as long at -O0
+# as they did from one file.
 OPT         ?= -O0
 HOT_OPT     ?= -O1
 HOT_top2    ?= none
 HOT_top3    ?= none
+HOT_idx     ?= -O1
+HOT_hwc     ?= -O1
 RUN_FLAGS   := +verilator+rand+reset+2 +verilator+quiet
-
-# The C++ of the mutant builds goes through ccache where it is installed, with
-# the cache in the build folder, so that a mutant compiles again only the files
-# that its fault changes. Every file includes the model's class header
-# precompiled, so a fault that changes that header (Verilator numbers its
-# temporaries afresh) compiles every file again. For that reason a top-level
-# mutant finds nothing of its test build in the cache, and that build does not
-# go through it.
-CCACHE      := $(shell command -v ccache)
-ifneq ($(CCACHE),)
-export CCACHE_DIR     := $(abspath $(BUILD)/ccache)
-export CCACHE_MAXSIZE := 2G
-endif
 
 UNIT_DIRS   := $(sort $(dir $(wildcard dv/unit/*/tests.txt)))
 UNITS       := $(patsubst dv/unit/%/,%,$(UNIT_DIRS))
@@ -86,6 +79,22 @@ $(addprefix elab-,$(ELAB_BUILDS)): elab-%:
 	@TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/build$*.log -c syn/elab.tcl -- $* $(RTL_SRC) syn/dpf_build.sv \
 	  || { echo "elab: build $* failed, see $(BUILD)/elab/build$*.log"; exit 1; }
 	@echo "elab: build $* clean"
+
+# A mutant starts from a copy of the test build that its row names (unit
+# testbench or top-level build) and compiles again only the generated files
+# that its fault changes and those that include them. Those test builds and the mutants' are verilated
+# with -fno-dfg. With the DFG passes on, Verilator numbers their temporaries
+# across the whole model, so one changed line renames members of the class
+# headers, which every file includes, and everything compiles again. Without
+# them the fault of row 4 changed 6 of 159 generated files of build 1 and no
+# header.
+REUSE_FLAGS          := -fno-dfg
+MUTANT_ROWS          := $(shell awk -F'\t' '$$1 ~ /^[0-9]+$$/ && $$7 ~ /^(unit|top)\// { \
+                          split($$7, t, "/"); print $$1 ":" t[1] ":" t[2] }' dv/mutants/mutants.tsv)
+MUTANT_UNIT_BENCHES  := $(sort $(foreach r,$(MUTANT_ROWS),$(if $(filter unit,$(word 2,$(subst :, ,$(r)))), \
+                          $(word 3,$(subst :, ,$(r))))))
+MUTANT_TOP_BUILDS    := $(sort $(foreach r,$(MUTANT_ROWS),$(if $(filter top,$(word 2,$(subst :, ,$(r)))), \
+                          $(word 3,$(subst :, ,$(r))))))
 
 # ----------------------------------------------------------------------------
 # Tests: unit testbenches and the top-level testbench
@@ -162,13 +171,20 @@ unit-tests: $(addprefix unit-,$(UNITS_ORDERED))
 $(foreach u,$(UNITS),$(eval unit-$(u): $(call runtime_stamp,$(call opt_unit,$(u)),$(unit_cov))))
 
 # A unit testbench compiles as one C++ file, because the precompiled headers
-# of a parallel build cost more than they save at this size.
-UNIT_MAKEFLAGS := -MAKEFLAGS VM_PARALLEL_BUILDS=0
+# of a parallel build cost more than they save at this size. A testbench that
+# a mutant row names is the exception. Its build is split into one file per
+# module part and verilated with REUSE_FLAGS, so that each mutant compiles
+# again only the parts that its fault changes.
+unit_hot  = $(if $(filter $(1),$(MUTANT_UNIT_BENCHES)),$(filter-out none,$(HOT_$(1))))
+unit_vcmd = $(VERILATOR) $(TEST_FLAGS) $(if $(unit_cov),$(COV_FLAGS)) \
+            $(if $(filter $(1),$(MUTANT_UNIT_BENCHES)),$(REUSE_FLAGS) -MAKEFLAGS VM_PARALLEL_BUILDS=1, \
+            -MAKEFLAGS VM_PARALLEL_BUILDS=0) \
+            $(if $(call unit_hot,$(1)),-MAKEFLAGS OPT_FAST=$(call opt_unit,$(1)) \
+            -MAKEFLAGS OPT_SLOW=$(call opt_unit,$(1)) -MAKEFLAGS HOT_OPT=$(call unit_hot,$(1)), \
+            -CFLAGS $(call opt_unit,$(1))) $(call runtime_flags,$(call opt_unit,$(1)),$(unit_cov))
 
 $(addprefix unit-,$(UNITS)): unit-%:
-	+@dv/run_unit.sh $* $(BUILD)/unit/$* \
-	  "$(VERILATOR) $(TEST_FLAGS) $(if $(unit_cov),$(COV_FLAGS)) -CFLAGS $(call opt_unit,$*) \
-	  $(call runtime_flags,$(call opt_unit,$*),$(unit_cov)) $(UNIT_MAKEFLAGS)" "$(RUN_FLAGS)"
+	+@dv/run_unit.sh $* $(BUILD)/unit/$* "$(call unit_vcmd,$*)" "$(RUN_FLAGS)"
 
 top-tests: $(addprefix top-b,$(TOP_BUILDS)) $(TOP_TESTS)
 	@[ -f $(TOP_LIST) ] || { echo "top-tests: $(TOP_LIST) missing"; exit 1; }
@@ -178,10 +194,12 @@ top-tests: $(addprefix top-b,$(TOP_BUILDS)) $(TOP_TESTS)
 
 $(foreach b,$(TOP_BUILDS),$(eval top-b$(b): $(call runtime_stamp,$(call opt_top,$(b)),$(call top_cov,$(b)))))
 
+top_vcmd     = $(VERILATOR) $(TEST_FLAGS) $(if $(call top_cov,$(1)),$(COV_FLAGS)) \
+               $(if $(filter $(1),$(MUTANT_TOP_BUILDS)),$(REUSE_FLAGS)) $(call top_cflags,$(1)) \
+               $(call runtime_flags,$(call opt_top,$(1)),$(call top_cov,$(1)))
+
 $(addprefix top-b,$(TOP_BUILDS)): top-b%:
-	+@dv/run_top.sh $(BUILD)/top \
-	  "$(VERILATOR) $(TEST_FLAGS) $(if $(call top_cov,$*),$(COV_FLAGS)) $(call top_cflags,$*) \
-	  $(call runtime_flags,$(call opt_top,$*),$(call top_cov,$*))" "$(RUN_FLAGS)" $(TOP_LIST) $* none
+	+@dv/run_top.sh $(BUILD)/top "$(call top_vcmd,$*)" "$(RUN_FLAGS)" $(TOP_LIST) $* none
 
 $(foreach t,$(TOP_TESTS),$(eval $(t): $(firstword $(subst /, ,$(t)))))
 
@@ -196,8 +214,7 @@ $(TOP_TESTS): top-b%:
 # With it, only rows with a catching test in the named units run.
 MUTANT_UNITS ?=
 # The rows are ordered first mutant of every testbench, then second, and so
-# on, so that the mutants of one testbench seldom build at the same time, and
-# each one finds the C++ of the one before it in ccache.
+# on, so that make -j spreads the copies of one test build over the run.
 MUTANT_IDS   := $(shell awk -F'\t' -v keep=" $(strip $(MUTANT_UNITS)) " '$$1 ~ /^[0-9]+$$/ && $$7 != "gone" { \
                   split($$7, t, "/"); u = (t[1] == "top") ? "top" : t[2]; bench = t[1] "/" t[2]; \
                   if (keep == "  " || ($$7 != "-" && index(keep, " " u " "))) print rank[bench]++, $$1 }' \
@@ -208,11 +225,19 @@ MUTANT_IDS   := $(shell awk -F'\t' -v keep=" $(strip $(MUTANT_UNITS)) " '$$1 ~ /
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	@echo "mutants: $(words $(MUTANT_IDS)) rows killed or waived"
 
-# A mutant builds one C++ file per module part, so that ccache compiles again
-# only the parts that its fault changes.
-$(addprefix mutant-,$(MUTANT_IDS)): mutant-%: $(call runtime_stamp,$(OPT))
-	+@BUILD=$(BUILD) dv/mutants/run.sh $* "$(VERILATOR) $(TEST_FLAGS) -CFLAGS $(OPT) $(call runtime_flags,$(OPT)) \
-	  -MAKEFLAGS VM_PARALLEL_BUILDS=1 $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))" "$(RUN_FLAGS)"
+# A row waits for the test build that it reuses, and is built with its command
+# (coverage instrumentation included where that build has it). The target of
+# a unit testbench runs its tests as well, so make mutants alone runs them too.
+define mutant_row
+mutant-$(1): $(if $(filter top,$(2)),top-b$(3),unit-$(3))
+mutant-$(1): MUTANT_CMD = $$(call $(2)_vcmd,$(3))
+mutant-$(1): MUTANT_BASE = $(abspath $(BUILD)/$(2)/$(if $(filter top,$(2)),b)$(3)/obj)
+endef
+$(foreach r,$(filter $(addsuffix :%,$(MUTANT_IDS)),$(MUTANT_ROWS)), \
+  $(eval $(call mutant_row,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r))))))
+
+$(addprefix mutant-,$(MUTANT_IDS)): mutant-%:
+	+@BUILD=$(BUILD) MUTANT_BASE=$(MUTANT_BASE) dv/mutants/run.sh $* "$(MUTANT_CMD)" "$(RUN_FLAGS)"
 
 # ----------------------------------------------------------------------------
 # Coverage: unit testbenches and top-level build 1, merged against 90%

@@ -12,6 +12,11 @@
 # rest at OPT_FAST. A file that defines a coroutine holds test processes and
 # is not an evaluation file. The evaluation files get a precompiled header of
 # their own, because GCC rejects one built at another optimization level.
+#
+# With VERILATE_BASE naming the folder of a finished build of the same
+# command, MDIR starts as a copy of it, and only the generated files whose
+# text differs replace their copies, so make compiles again only those and
+# the files that include them. A mutant reuses its test build this way.
 
 # CPU time of the finished child processes of this shell, in hundredths of a second
 child_cpu() {
@@ -28,7 +33,7 @@ seconds() {
 
 verilate() {
   local cmd=$1 top=$2 mdir=$3 words word next= build=0 gen=() mk=() start middle status
-  local hot= makefile file
+  local hot= makefile file reused changed
   shift 3
   read -ra words <<< "$cmd"
   for word in "${words[@]}"; do
@@ -50,8 +55,34 @@ verilate() {
     verilate_time="verilate $(seconds $(($(child_cpu) - start))) s CPU"
     return $status
   fi
-  "${gen[@]}" "$@" -Mdir "$mdir" -o "$top"
-  status=$?
+  if [ -n "${VERILATE_BASE:-}" ]; then
+    [ -x "$VERILATE_BASE/$top" ] || { echo "verilate: no finished build in $VERILATE_BASE"; return 1; }
+    rm -rf "$mdir" "$mdir.new"
+    "${gen[@]}" "$@" -Mdir "$mdir.new" -o "$top"
+    status=$?
+    if [ $status -eq 0 ]; then
+      cp -a "$VERILATE_BASE" "$mdir" || status=1
+      reused=0
+      changed=0
+      for file in "$mdir.new"/*; do
+        if cmp -s "$file" "$mdir/${file##*/}"; then
+          reused=$((reused + 1))
+        else
+          cp "$file" "$mdir/" || status=1
+          changed=$((changed + 1))
+        fi
+      done
+      # Generated sources that the base has and this build does not
+      for file in "$mdir"/V"$top"*.cpp "$mdir"/V"$top"*.h; do
+        [ -e "$mdir.new/${file##*/}" ] || rm -f "$file"
+      done
+      echo "verilate: $changed generated files differ from $VERILATE_BASE, $reused reused"
+    fi
+    rm -rf "$mdir.new"
+  else
+    "${gen[@]}" "$@" -Mdir "$mdir" -o "$top"
+    status=$?
+  fi
   middle=$(child_cpu)
   makefile=V$top.mk
   if [ $status -eq 0 ] && [ -n "$hot" ]; then

@@ -7,7 +7,8 @@
 # whole list. It defaults to the row's catching test.
 # Exit 0 when every test run kills the mutant, or it survives a waived row.
 # STOP_AT_KILL=1 stops a list at its first kill. The copies are placed under
-# BUILD (default build).
+# BUILD (default build). With MUTANT_BASE naming the folder of the unmutated
+# test build, made with the same command, the mutant starts from a copy of it.
 set -u
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -44,15 +45,20 @@ case $tests in
     extra=()
     [ -f "dv/unit/$unit/files.f" ] && extra=(-f "dv/unit/$unit/files.f")
     top=tb_$unit
-    verilate "$vcmd" $top obj -f rtl/dpf.f "${extra[@]}" --top-module $top > build.log 2>&1
+    VERILATE_BASE=${MUTANT_BASE:-} verilate "$vcmd" $top obj -f rtl/dpf.f "${extra[@]}" --top-module $top \
+      > build.log 2>&1
     ;;
   top/*)
     build=$(echo "$tests" | cut -d/ -f2)
     list=build.list
     awk -v b="$build" '$1 == b {$1 = ""; print}' "$root/dv/top/tests.txt" > $list
     top=tb_top
-    verilate "$vcmd" $top obj -f rtl/dpf.f -f dv/top/files.f --top-module $top -GBuild="$build" \
-      > build.log 2>&1
+    cover=()
+    case "$vcmd" in
+      *--coverage*) cover=(-f dv/coverage/files.f) ;;
+    esac
+    VERILATE_BASE=${MUTANT_BASE:-} verilate "$vcmd" $top obj -f rtl/dpf.f -f dv/top/files.f "${cover[@]}" \
+      --top-module $top -GBuild="$build" > build.log 2>&1
     ;;
   *) echo "NO TEST $id: $tests"; exit 1 ;;
 esac
