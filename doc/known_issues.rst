@@ -97,13 +97,21 @@ reason.
        test on ef82128 at 9.9 GB of the 10 GB limit, and its reset check
        passed only on earlier RTL.
    * - CI run time
-     - A clean-clone ``.ci/run`` of this revision (empty HOME, 5 jobs, beside
-       a synthesis and a gate-level run on an eight-core machine) took 24
-       minutes wall and 122 CPU minutes, so about 61 minutes or more on two
-       cores, over the hour it must fit. The top-level builds and tests take
-       64.2 CPU minutes of it with the evaluation files of builds 0 and 1 at
-       -O1 (79.0 at -O0). No test length was cut, and the mutant builds do
-       not reuse the unit builds.
+     - A clean-clone ``.ci/run`` of the revision before the mutants reused
+       the test builds (empty HOME, 5 jobs, beside a synthesis and a
+       gate-level run on an eight-core machine) took 24 minutes wall and 122
+       CPU minutes, so about 61 minutes or more on two cores, over the hour
+       it must fit. The targets changed since were measured one make at a
+       time on the shared machine, with ``COVER=1`` as in CI. The 29 unit
+       rows of ``make mutants`` (the units of CI) took 16.6 CPU minutes
+       before and 8.6 after, and row 4 took 2.2 against 8.6 in the log of
+       that run. ``unit-idx`` took 9.8 before and 4.0 after, ``unit-hwc``
+       5.0 and 3.2, and the other six testbenches with mutant rows 6.6 and
+       7.2 together. ``top-b1``, now verilated with ``-fno-dfg``, took 12.0
+       to build and 5.4 for its tests, against 10.3 and 5.3 in the log. From
+       these figures ``.ci/run`` takes about 103 to 106 CPU minutes, so about
+       52 minutes or more on two cores, over the 30 aimed at. It has not been
+       run again. No test length was cut.
 
 2 Sign-off not complete
 =======================
