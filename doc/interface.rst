@@ -895,21 +895,52 @@ round over the cores.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An ordinary candidate taken in cycle o (its handshake) moves into its core's
-input register. From cycle o+1 it can be selected for a port, round robin over
-cores. Beyond what reserved first successors, candidates in the slots and
-requests of the same cycle already hold, the port must then have two credits,
-the owner's bank of that port two lines that are not pending, and the
-in-flight table five free entries (six for the second candidate of a cycle),
-so that one line, one credit and four entries stay for first successors. Until
-then the candidate waits, and it is never dropped for want of them. A selected
-candidate moves into the port's slot, where its drop checks are made in cycle
-r-1, and its LLC request is valid in cycle r, so r = o+3 when nothing waits. A
-candidate waits in its slot, and is checked again in the next cycle, while a
-first successor is checked on the same port or a first successor of the same
-core on either port. A first successor has no slot and is checked in the cycle
-before its request. A core's candidates wait in its input register in the
-order taken and hold at most one port slot at a time, so they are requested or
-dropped in that order.
+input register. From cycle o+1 it can be selected for a port that is open to
+it. A port is open when, beyond what reserved first successors, candidates in
+the slots and requests of the same cycle already hold, it has two credits, the
+owner's bank of that port has two lines that are not pending, and the
+in-flight table has five free entries (six for the second candidate of a
+cycle), so that one line, one credit and four entries stay for first
+successors. Until then the candidate waits, and it is never dropped for want
+of them. A selected candidate moves into the port's slot, where its drop
+checks are made in cycle r-1, and its LLC request is valid in cycle r, so
+r = o+3 when nothing waits. A candidate waits in its slot, and is checked
+again in the next cycle, while a first successor is checked on the same port
+or a first successor of the same core on either port. A first successor has no
+slot and is checked in the cycle before its request. A core's candidates wait
+in its input register in the order taken and hold at most one port slot at a
+time, so they are requested or dropped in that order. A core can be selected
+for either port while its previous candidate waits in a slot. When that
+candidate is held in its slot for another cycle, the selection does not take
+place, the core waits, and the port it was selected for takes no candidate in
+that cycle.
+
+The port is chosen in each cycle s as follows, and port p fills bank p of the
+owner's buffer.
+
+1. A candidate open to one port only prefers that port.
+2. A candidate open to both ports prefers the port whose bank holds an
+   invalid line when exactly one of the two banks does.
+3. Otherwise it prefers the port other than the one its core was last
+   selected for, or port 0 if the core has not been selected since reset.
+4. Each port keeps a round-robin order over cores that starts after the core
+   it last selected, and selects the first core in that order whose candidate
+   prefers it.
+5. A port that no candidate prefers selects the first core in its order whose
+   candidate is open to it, other than the core that the other port selects
+   by rule 4.
+6. When the in-flight table is open to one candidate only, port 0's selection
+   stands and port 1's waits.
+
+The bank test reads the buffer as it stands at the start of cycle s. A line
+freed by a lookup or snoop handshaked in cycle t, or by a fill discarded from
+a response in cycle t, counts as invalid from cycle t+2. A line requested in
+cycle t counts as taken from cycle t+1. Selected candidates and reserved
+first successors do not change the test before their requests. A lone core
+whose candidates find both ports open is therefore selected in every cycle, on
+alternate ports while both banks or neither hold an invalid line. A core
+whose candidate keeps preferring a port that stays open is selected within
+NumCores-1 selections of that port.
 
 A candidate is dropped in its check cycle, and returned to its stream as
 dropped in cycle r, when any of the following holds:
@@ -1115,8 +1146,17 @@ meet on one address or resource.
        FILT_INFLIGHT of its core.
    * - Two ordinary candidates for one line checked in one cycle
      - Port 0's is requested. Port 1's is dropped and counted in
-       FILT_INFLIGHT of its core. Which core holds port 0 is free (round
-       robin).
+       FILT_INFLIGHT of its core. Which core holds port 0 follows the port
+       choice of section 5.2.2.
+   * - Two ordinary candidates that prefer one port in one cycle
+     - The port selects the first of them in its round-robin order. The other
+       is selected for the other port when no candidate prefers that port,
+       and waits otherwise (section 5.2.2).
+   * - Ordinary candidates of one core and the last invalid line of a bank
+     - Selected candidates do not change the bank test before their
+       requests, so candidates selected in consecutive cycles can both choose
+       a bank with one invalid line. The later request then evicts a valid
+       line of that bank unless a line was freed in between.
    * - First successor and ordinary candidate in one cycle
      - The first successor is requested. An ordinary candidate for the same
        line is dropped and counted in FILT_INFLIGHT of its own core. An

@@ -161,6 +161,9 @@ module dpf_pbuf
     lookup_o.vmid    = lookup_vmid_q;
     lookup_o.hit     = lookup_hit_q;
     lookup_o.pending = lookup_pending;
+    for (int unsigned b = 0; b < NumLlcPorts; b++) begin
+      lookup_o.bank_free[b] = |is_invalid[b*BankLines+:BankLines];
+    end
   end
 
   // ==========================================================================

@@ -53,7 +53,8 @@ module dpf_pfq_sel
   pf_cand_t  [        NumCores-1:0] skid_q;
   core_vec_t                        skid_seen_q;
   core_vec_t                        ready_q;
-  core_vec_t                        rr_mask_q;
+  core_vec_t [     NumLlcPorts-1:0] rr_mask_q;
+  core_vec_t                        next_port_q;
   logic      [     NumLlcPorts-1:0] slot_valid_q;
   pf_cand_t  [     NumLlcPorts-1:0] slot_q;
   core_id_t  [     NumLlcPorts-1:0] slot_core_q;
@@ -103,63 +104,94 @@ module dpf_pfq_sel
   // Port selection
   // ==========================================================================
 
-  // The picks read only registers. A core already waiting in the other
-  // port's slot is passed over, so the two slots always hold two cores.
+  // A core is usable on a port with room there. Every term reads registers
+  // or the room flags.
   core_vec_t [NumLlcPorts-1:0] slot_core_vec;
-  core_vec_t [NumLlcPorts-1:0] win_req;
-  core_vec_t [NumLlcPorts-1:0] win;
-  logic      [NumLlcPorts-1:0] win_valid;
+  core_vec_t [NumLlcPorts-1:0] usable;
+  core_vec_t [NumLlcPorts-1:0] bank_free;
 
   always_comb begin
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
       slot_core_vec[p] = '0;
       for (int unsigned c = 0; c < NumCores; c++) begin
         slot_core_vec[p][c] = slot_valid_q[p] && (slot_core_q[p] == core_id_t'(c));
+        usable[p][c] = main_valid_q[c] && bank_room_i[c][p] && port_room_i[p] && inflight_room_i[0];
+        bank_free[p][c] = lookup_i[c].bank_free[p];
       end
     end
+  end
 
-    for (int unsigned c = 0; c < NumCores; c++) begin
-      win_req[0][c] = main_valid_q[c] && bank_room_i[c][0] && !slot_core_vec[1][c];
-    end
-    win_req[0]   = port_room_i[0] && inflight_room_i[0] ? win_req[0] : '0;
-    win[0]       = rr_pick(win_req[0], rr_mask_q);
-    win_valid[0] = win_req[0] != '0;
+  // Preferred port: the only bank with an invalid line, else the port after
+  // the core's last selection
+  core_vec_t prefer_one;
 
+  always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
-      win_req[1][c] = main_valid_q[c] && bank_room_i[c][1] && !slot_core_vec[0][c] && !win[0][c];
+      if (usable[0][c] && usable[1][c]) begin
+        prefer_one[c] = (bank_free[1][c] && !bank_free[0][c]) ||
+                        (bank_free[1][c] == bank_free[0][c] && next_port_q[c]);
+      end else begin
+        prefer_one[c] = usable[1][c];
+      end
     end
-    win_req[1]   = port_room_i[1] && (win_valid[0] ? inflight_room_i[1] : inflight_room_i[0]) ?
-                   win_req[1] : '0;
-    win[1] = rr_pick(win_req[1], rr_mask_q);
-    win_valid[1] = win_req[1] != '0;
+  end
+
+  // Each port first picks among the cores that prefer it. A port that none
+  // prefers takes a core that prefers the other port, other than that port's
+  // first pick, so a port idles only when its one usable core is taken.
+  core_vec_t [NumLlcPorts-1:0] first_req;
+  core_vec_t [NumLlcPorts-1:0] first_win;
+  core_vec_t [NumLlcPorts-1:0] second_req;
+  core_vec_t [NumLlcPorts-1:0] second_win;
+  core_vec_t [NumLlcPorts-1:0] win;
+  logic      [NumLlcPorts-1:0] win_valid;
+
+  always_comb begin
+    first_req[0]  = usable[0] & ~prefer_one;
+    first_req[1]  = usable[1] & prefer_one;
+    second_req[0] = usable[0] & prefer_one;
+    second_req[1] = usable[1] & ~prefer_one;
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      first_win[p] = rr_pick(first_req[p], rr_mask_q[p]);
+    end
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      second_win[p] = rr_pick(second_req[p] & ~first_win[1-p], rr_mask_q[p]);
+      win[p]        = (first_req[p] != '0) ? first_win[p] : second_win[p];
+    end
+
+    // With one in-flight entry to spare, port 0 keeps its pick
+    win_valid[0] = win[0] != '0;
+    win_valid[1] = (win[1] != '0) && (!win_valid[0] || inflight_room_i[1]);
   end
 
   // A winner moves into its slot when the slot is empty or its candidate
-  // leaves in this cycle, and a winner reallocated in this cycle stays behind
+  // leaves in this cycle, and a winner reallocated in this cycle stays
+  // behind. A winner whose previous candidate is held in the other slot
+  // stays behind too, so a core never holds both slots. Winners are one-hot,
+  // so their fields are gathered by OR.
   pf_cand_t  [NumLlcPorts-1:0] win_cand;
   core_id_t  [NumLlcPorts-1:0] win_core;
   logic      [NumLlcPorts-1:0] win_kill;
+  logic      [NumLlcPorts-1:0] win_other_slot;
   logic      [NumLlcPorts-1:0] take;
   core_vec_t                   taken;
-  core_vec_t                   rr_last;
 
   always_comb begin
     taken = '0;
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-      win_cand[p] = '0;
-      win_core[p] = '0;
-      win_kill[p] = 1'b0;
+      win_cand[p]       = '0;
+      win_core[p]       = '0;
+      win_kill[p]       = 1'b0;
+      win_other_slot[p] = |(win[p] & slot_core_vec[1-p]);
       for (int unsigned c = 0; c < NumCores; c++) begin
-        if (win[p][c]) begin
-          win_cand[p] = main_q[c];
-          win_core[p] = core_id_t'(c);
-          win_kill[p] = main_kill[c];
-        end
+        win_cand[p] = win_cand[p] | (win[p][c] ? main_q[c] : '0);
+        win_core[p] = win_core[p] | (win[p][c] ? core_id_t'(c) : '0);
+        win_kill[p] = win_kill[p] | (win[p][c] && main_kill[c]);
       end
-      take[p] = win_valid[p] && !win_kill[p] && !(slot_valid_q[p] && slot_hold_i[p]);
-      taken   = taken | (take[p] ? win[p] : '0);
+      take[p] = win_valid[p] && !win_kill[p] && !(slot_valid_q[p] && slot_hold_i[p]) &&
+                !(win_other_slot[p] && slot_hold_i[1-p]);
+      taken = taken | (take[p] ? win[p] : '0);
     end
-    rr_last = take[1] ? win[1] : win[0];
   end
 
   // ==========================================================================
@@ -258,12 +290,25 @@ module dpf_pfq_sel
     end
   end
 
-  // Priority moves past the last winner taken
+  // Each port's priority moves past the core it takes, and a taken core
+  // next prefers the other port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_mask_q <= '1;
-    end else if (take != '0) begin
-      rr_mask_q <= (rr_last[NumCores-1]) ? '1 : ~((rr_last << 1) - 1'b1);
+      rr_mask_q   <= '1;
+      next_port_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+        if (take[p]) begin
+          rr_mask_q[p] <= (win[p][NumCores-1]) ? '1 : ~((win[p] << 1) - 1'b1);
+        end
+      end
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (take[0] && win[0][c]) begin
+          next_port_q[c] <= 1'b1;
+        end else if (take[1] && win[1][c]) begin
+          next_port_q[c] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -315,6 +360,15 @@ module dpf_pfq_sel
   a_two_winners :
   assert property (@(posedge clk_i) disable iff (!rst_ni) win_valid[1] |-> win[0] != win[1])
   else $error("dpf_pfq_sel: one core picked for both ports");
+
+  // A port idles only when its usable cores are the other port's pick
+  for (genvar p = 0; p < NumLlcPorts; p++) begin : g_port_checks
+    a_port_used :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (usable[p] & ~win[1-p]) != '0 |-> win[p] != '0)
+    else $error("dpf_pfq_sel: port %0d left idle with a usable core", p);
+  end
+
   a_slot_cores :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     slot_valid_q[0] && slot_valid_q[1] |-> slot_core_q[0] != slot_core_q[1])

@@ -672,14 +672,16 @@ package dpf_pkg;
   // Prefetch path
   // ==========================================================================
 
-  // Lookup in trigger cycle 1
+  // Lookup in trigger cycle 1. The bank flags are driven in every cycle,
+  // whatever the valid bit, and mark the banks that hold an invalid line.
   typedef struct packed {
-    logic       valid;
-    line_addr_t addr;
-    asid_t      asid;
-    vmid_t      vmid;
-    logic       hit;
-    logic       pending;
+    logic                   valid;
+    line_addr_t             addr;
+    asid_t                  asid;
+    vmid_t                  vmid;
+    logic                   hit;
+    logic                   pending;
+    logic [NumLlcPorts-1:0] bank_free;
   } pbuf_lookup_t;
 
   typedef struct packed {

@@ -22,3 +22,7 @@ lint_off -rule UNUSEDPARAM -file "*dpf_ram_pkg.sv" -match "*FlopMaxBits*"
 // The diagonal of the stream cores' credit age order is never read, and with
 // one context per core the whole matrix is its diagonal
 lint_off -rule UNUSEDSIGNAL -file "*dpf_str_core.sv" -match "*older_q*"
+
+// The buffer's bank flags ride with the lookup for the arbiter alone, and the
+// stream cores read only the lookup fields
+lint_off -rule UNUSEDSIGNAL -file "*dpf_str_core.sv" -match "*'lookup_i'[1:0]*"

@@ -264,6 +264,18 @@ module tb_pbuf;
       end
     end
 
+    // Banks holding an invalid line, in every cycle
+    for (int unsigned b = 0; b < NumLlcPorts; b++) begin
+      bit any_invalid = 1'b0;
+      for (int unsigned i = b * BankLines; i < (b + 1) * BankLines; i++) begin
+        if (m_state[i] == StInvalid) any_invalid = 1'b1;
+      end
+      if (lookup_o.bank_free[b] !== any_invalid) begin
+        fail($sformatf("lookup_o.bank_free[%0d] %0b expected %0b", b, lookup_o.bank_free[b],
+                       any_invalid));
+      end
+    end
+
     // Probes
     for (int unsigned k = 0; k < PbufProbes; k++) begin
       bit expect_hit = find_line(probe_addr_i[k]) >= 0;

@@ -224,6 +224,13 @@ module tb_pfq_env
     return best;
   endfunction
 
+  function automatic bit pb_has_invalid(int core, int bank);
+    for (int i = bank * BankLines; i < (bank + 1) * BankLines; i++) begin
+      if (pb_state[core][i] == LineInvalid) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void pb_count();
     for (int c = 0; c < NumCores; c++) begin
       for (int b = 0; b < 2; b++) begin
@@ -334,7 +341,8 @@ module tb_pfq_env
   pf_cand_t   m_slot        [       2];
   int         m_slot_core   [       2];
   int         m_slot_take   [       2];
-  int         m_rr_next;
+  int         m_rr_next     [       2];
+  int         m_next_port   [NumCores];
   bit         m_miss_valid  [NumCores];
   line_addr_t m_miss_addr   [NumCores];
   bit         m_iss_valid   [       2];
@@ -513,7 +521,8 @@ module tb_pfq_env
         m_flt_valid[s][w] = 0;
       end
     end
-    m_rr_next = 0;
+    for (int c = 0; c < NumCores; c++) m_next_port[c] = 0;
+    m_rr_next = '{0, 0};
     m_stray   = 0;
   endfunction
 
@@ -541,11 +550,11 @@ module tb_pfq_env
     end
   endfunction
 
-  // Round robin after last winner
-  function automatic int m_rr_pick(bit req[NumCores]);
+  // Round robin of one port, after its last winner
+  function automatic int m_rr_pick(int port, bit req[NumCores]);
     for (int k = 0; k < NumCores; k++) begin
       int c;
-      c = (m_rr_next + k) % NumCores;
+      c = (m_rr_next[port] + k) % NumCores;
       if (req[c]) begin
         return c;
       end
@@ -573,6 +582,9 @@ module tb_pfq_env
     bit         one_ok;
     bit         two_ok;
     bit         req            [NumCores];
+    bit         usable         [       2] [NumCores];
+    int         prefer         [NumCores];
+    int         first          [       2];
     int         win            [       2];
     bit         take           [       2];
     bit         iss_valid      [       2];
@@ -675,18 +687,44 @@ module tb_pfq_env
     end
     one_ok = free_now >= held + m_slots() + InflightSpare + 1;
     two_ok = free_now >= held + m_slots() + InflightSpare + 2;
-    win[0] = -1;
-    win[1] = -1;
-    for (int p = 0; p < 2; p++) begin
-      bit open;
-      open = port_open[p] && (p == 0 ? one_ok : (win[0] >= 0 ? two_ok : one_ok));
-      for (int c = 0; c < NumCores; c++) begin
-        req[c] = open && m_main_valid[c] && c != win[0] && m_slot_here(c, 1 - p) == 0 &&
+
+    // Port choice: the port of the only bank with an invalid line, else the
+    // port other than the core's last one. Each port takes the cores that
+    // prefer it first, in its own round-robin order.
+    for (int c = 0; c < NumCores; c++) begin
+      bit free[2];
+      for (int p = 0; p < 2; p++) begin
+        free[p] = pb_has_invalid(c, p);
+        usable[p][c] = port_open[p] && one_ok && m_main_valid[c] &&
             pb_free[c][p] >= LineSpare + 1 + m_rsv_bank[c][p] + m_issuing(c, p) + m_slot_here(c, p);
       end
-      win[p] = m_rr_pick(req);
+      if (usable[0][c] && usable[1][c]) begin
+        if (free[0] != free[1]) prefer[c] = free[1] ? 1 : 0;
+        else prefer[c] = m_next_port[c];
+      end else begin
+        prefer[c] = usable[1][c] ? 1 : 0;
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      for (int c = 0; c < NumCores; c++) req[c] = usable[p][c] && prefer[c] == p;
+      first[p] = m_rr_pick(p, req);
+    end
+    for (int p = 0; p < 2; p++) begin
+      win[p] = first[p];
+      if (win[p] < 0) begin
+        for (int c = 0; c < NumCores; c++) begin
+          req[c] = usable[p][c] && prefer[c] != p && c != first[1-p];
+        end
+        win[p] = m_rr_pick(p, req);
+      end
+    end
+    if (win[0] >= 0 && !two_ok) win[1] = -1;
+
+    // A core never holds both slots
+    for (int p = 0; p < 2; p++) begin
       take[p] = win[p] >= 0 && !m_realloc(m_main[win[p]].stream) &&
-          !(m_slot_valid[p] && slot_hold[p]);
+          !(m_slot_valid[p] && slot_hold[p]) &&
+          !(m_slot_valid[1-p] && m_slot_core[1-p] == win[p] && slot_hold[1-p]);
     end
     if (debug) begin
       $display("[%0d] credits %0d %0d held %0d %0d free %0d gnt %0b%0b win %0d %0d take %0b%0b",
@@ -869,10 +907,11 @@ module tb_pfq_env
       m_ready[c] = !m_skid_valid[c];
     end
 
-    if (take[1]) begin
-      m_rr_next = (win[1] + 1) % NumCores;
-    end else if (take[0]) begin
-      m_rr_next = (win[0] + 1) % NumCores;
+    for (int p = 0; p < 2; p++) begin
+      if (take[p]) begin
+        m_rr_next[p]        = (win[p] + 1) % NumCores;
+        m_next_port[win[p]] = 1 - p;
+      end
     end
 
     for (int c = 0; c < NumCores; c++) begin
@@ -1189,10 +1228,12 @@ module tb_pfq_env
             asid: '0,
             vmid: '0,
             hit: look_reg[c].hit && valid_line,
-            pending: 1'b0
+            pending: 1'b0,
+            bank_free: '0
         };
         look_reg_valid[c] = 0;
       end
+      for (int b = 0; b < 2; b++) lookup[c].bank_free[b] = pb_has_invalid(c, b);
       lookup_req[c] = '0;
       if (look_queue[c].size() == 0 && c < rnd_cores && $urandom_range(99) < rnd_look_pct) begin
         look_queue[c].push_back('{addr: pool_addr(), hit: $urandom_range(99) < rnd_hit_pct});
@@ -2470,6 +2511,121 @@ module tb_pfq_env
     expect_true(n_fill > 1000, "fills seen on every run");
   endtask
 
+  // Port choice written from the rule alone: the bank with the only invalid
+  // line, else the port after the core's last selection, port 0 first
+  int bank_next[NumCores];
+
+  function automatic int rule_port(int core, bit free0, bit free1);
+    int port;
+    port            = (free0 != free1) ? (free1 ? 1 : 0) : bank_next[core];
+    bank_next[core] = 1 - port;
+    return port;
+  endfunction
+
+  // Empty buffers, then the listed banks filled with valid lines
+  function automatic void bank_setup(int core, bit fill0, bit fill1, line_addr_t base);
+    pb_reset();
+    for (int i = 0; i < BankLines; i++) begin
+      if (fill0) pb_preload(core, 0, base + line_addr_t'(i));
+      if (fill1) pb_preload(core, 1, base + line_addr_t'(BankLines + i));
+    end
+    pb_count();
+  endfunction
+
+  // One core alone offers a burst, and its requests must follow the rule in
+  // order, one per cycle. Nothing frees a line during the burst, so a bank
+  // that still has an invalid line at the end had one throughout.
+  task automatic bank_burst(int core, int count, line_addr_t base, string what);
+    bit free[2];
+    int start;
+    int first_cyc;
+    int last_cyc;
+    int seen;
+    for (int b = 0; b < 2; b++) free[b] = pb_has_invalid(core, b);
+    run(2);
+    start = cyc;
+    for (int i = 0; i < count; i++) offer(core, base + line_addr_t'(i), 4 + i % 4);
+    settle();
+    for (int b = 0; b < 2; b++) begin
+      expect_true(pb_has_invalid(core, b) == free[b],
+                  $sformatf("%s: bank %0d kept its invalid-line state", what, b));
+    end
+    seen      = 0;
+    first_cyc = -1;
+    last_cyc  = -1;
+    foreach (issue_log[i]) begin
+      if (issue_log[i].cyc >= start && issue_log[i].core == core && !issue_log[i].head) begin
+        int port;
+        port = rule_port(core, free[0], free[1]);
+        expect_true(issue_log[i].addr == base + line_addr_t'(seen),
+                    $sformatf("%s: request %0d in offer order", what, seen));
+        expect_true(issue_log[i].port == port, $sformatf(
+                    "%s: request %0d on port %0d, rule gives %0d", what, seen,
+                    issue_log[i].port, port));
+        if (first_cyc < 0) first_cyc = issue_log[i].cyc;
+        last_cyc = issue_log[i].cyc;
+        seen++;
+      end
+    end
+    expect_true(seen == count, $sformatf("%s: %0d of %0d requested", what, seen, count));
+    expect_true(last_cyc - first_cyc == count - 1, $sformatf(
+                "%s: one request per cycle (%0d cycles)", what, last_cyc - first_cyc + 1));
+  endtask
+
+  task automatic test_bank_choice();
+    int         core;
+    int         a;
+    int         b;
+    int         start;
+    int         port_of[NumCores];
+    int         cyc_of [NumCores];
+    line_addr_t base;
+    core = 1 % NumCores;
+    a    = (core + 1) % NumCores;
+    b    = (core + 2) % NumCores;
+    for (int c = 0; c < NumCores; c++) bank_next[c] = 0;
+
+    // Both banks with invalid lines, then neither
+    bank_setup(core, 0, 0, 40'h6_0000);
+    bank_burst(core, BankLines, 40'h6_1000, "both banks free");
+    bank_setup(core, 1, 1, 40'h6_2000);
+    bank_burst(core, BankLines / 2 + 1, 40'h6_3000, "both banks full");
+
+    // One bank with invalid lines
+    bank_setup(core, 1, 0, 40'h6_4000);
+    bank_burst(core, BankLines / 2, 40'h6_5000, "bank 1 free");
+    bank_setup(core, 0, 1, 40'h6_6000);
+    bank_burst(core, BankLines / 2, 40'h6_7000, "bank 0 free");
+
+    // Two cores that prefer port 0 in one cycle. Port 0 last took the lone
+    // core, so its order starts at the next core, a. No core prefers port 1,
+    // so it takes b.
+    pb_reset();
+    for (int i = 0; i < BankLines; i++) begin
+      pb_preload(a, 1, 40'h6_8000 + line_addr_t'(i));
+      pb_preload(b, 1, 40'h6_8100 + line_addr_t'(i));
+    end
+    pb_count();
+    run(2);
+    start = cyc;
+    offer(a, 40'h6_9000, 8);
+    offer(b, 40'h6_9001, 9);
+    settle();
+    foreach (port_of[c]) port_of[c] = -1;
+    foreach (issue_log[i]) begin
+      if (issue_log[i].cyc >= start) begin
+        port_of[issue_log[i].core] = issue_log[i].port;
+        cyc_of[issue_log[i].core]  = issue_log[i].cyc;
+      end
+    end
+    expect_true(port_of[a] == 0, $sformatf("first core of the order on port 0 (%0d)", port_of[a]));
+    expect_true(port_of[b] == 1, $sformatf("second core on port 1 (%0d)", port_of[b]));
+    expect_true(port_of[a] >= 0 && port_of[b] >= 0 && cyc_of[a] == cyc_of[b],
+                "both requested in one cycle");
+    pb_reset();
+    pb_count();
+  endtask
+
   // Mixed random traffic
   task automatic test_random();
     int n;
@@ -2551,6 +2707,7 @@ module tb_pfq_env
         "rsv_grant":            test_rsv_grant();
         "head_latency":         test_head_latency();
         "rr_fair":              test_rr_fair();
+        "bank_choice":          test_bank_choice();
         "port_core":            test_port_core();
         "drops":                test_drops();
         "r10":                  test_r10();
@@ -2567,6 +2724,7 @@ module tb_pfq_env
         "fill_routing":         test_fill_routing();
         "random":               test_random();
         "random_small":         test_random();
+        "bank_choice_small":    test_bank_choice();
         "reset":                test_reset();
         default:                fail($sformatf("unknown test %s", test));
       endcase
