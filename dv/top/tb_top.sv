@@ -1564,6 +1564,95 @@ module tb_top
     if (u_score.hits_per_core[0] == 0) tb_error("no prefetch of the chain was used");
   endtask
 
+  // Lines of core 1 in flight or held, per bank, while a walk is watched
+  bit          bank_watch = 1'b0;
+  int unsigned bank_peak      [NumLlcPorts];
+  int unsigned bank_peak_total;
+
+  always @(posedge clk) begin
+    if (bank_watch) begin
+      int unsigned total;
+      int unsigned lines;
+      total = 0;
+      for (int p = 0; p < NumLlcPorts; p++) begin
+        lines = bank_flights[1][p] + bank_held[1][p];
+        if (lines > bank_peak[p]) bank_peak[p] = lines;
+        total += lines;
+      end
+      if (total > bank_peak_total) bank_peak_total = total;
+    end
+  end
+
+  function automatic longint unsigned evicted_total();
+    longint unsigned n = 0;
+    for (int i = 0; i < NoteKinds; i++) n += pf_end[EndEvicted][i];
+    return n;
+  endfunction
+
+  // A lone core walks a chain with a lookahead above half its buffer. By the
+  // port choice its lines alternate over both banks while both hold an
+  // invalid line, so the walk's lines fit and none is evicted before use.
+  task automatic test_lone_core_banks();
+    line_addr_t             chain          [$];
+    int unsigned            length = 40;
+    int unsigned            lookahead;
+    longint unsigned        hits_before;
+    longint unsigned        late_before;
+    longint unsigned        evicted_before;
+    longint unsigned        hits;
+    longint unsigned        late;
+    longint unsigned        evicted;
+    logic            [31:0] value;
+    lookahead = Cfg.PbufLines * 3 / 4;
+    if (lookahead > 16) begin
+      tb_error($sformatf("a buffer of %0d lines needs a lookahead above 16", Cfg.PbufLines));
+      return;
+    end
+    init_block(2'd2, 10, 0, lookahead, 4);
+    for (int i = 0; i < length; i++) chain.push_back(fresh_line());
+    gen_walk(0, chain, 4, 16'h7, 16'h3, 1'b1);
+    wait_idle(20_000);
+    wait_cycles(300);
+
+    hits_before     = u_score.hits_per_core[1];
+    late_before     = tb_late[1];
+    evicted_before  = evicted_total();
+    bank_peak       = '{default: 0};
+    bank_peak_total = 0;
+    bank_watch      = 1'b1;
+    gen_walk(1, chain, 30, 16'h7, 16'h3, 1'b0);
+    wait_idle(40_000);
+    wait_cycles(200);
+    bank_watch = 1'b0;
+
+    hits    = u_score.hits_per_core[1] - hits_before;
+    late    = tb_late[1] - late_before;
+    evicted = evicted_total() - evicted_before;
+    tb_info($sformatf(
+            "lone core: %0d hits, %0d pending, %0d evicted, peak %0d lines (banks %0d and %0d)",
+            hits, late, evicted, bank_peak_total, bank_peak[0], bank_peak[1]));
+
+    // The case needs more lines at once than one bank holds
+    if (bank_peak_total <= BankLines)
+      tb_error($sformatf("the walk held at most %0d lines, not above one bank of %0d",
+                         bank_peak_total, BankLines));
+    if (bank_peak[0] == 0 || bank_peak[1] == 0) tb_error("the walk used one bank only");
+    if (hits + late != length - 1)
+      tb_error($sformatf(
+               "core 1 hit %0d and found %0d pending of the %0d chain lines after the head",
+               hits,
+               late,
+               length - 1
+               ));
+    if (evicted != 0) tb_error($sformatf("%0d lines evicted before use", evicted));
+    core_counter(1, CntEvicted, value);
+    if (value != 0) tb_error($sformatf("EVICTED[1] %0d", value));
+    core_counter(1, CntUsed, value);
+    if (value != 32'(u_score.hits_per_core[1]))
+      tb_error($sformatf("USED[1] %0d, testbench counted %0d hits", value, u_score.hits_per_core[1]
+               ));
+  endtask
+
   // History starvation within the read bound. Core 1 starts a stream on a chain that core 0
   // recorded and hits its first successor before the first history line returns. From the hit
   // the stream may offer an address but has none until that line returns, so HIST_STARVED counts
@@ -2046,6 +2135,7 @@ module tb_top
       "r2_upgrade":            fork test_r2_upgrade(); join
       "r5_latency":            fork test_r5_latency(); join
       "r6_chain40":            fork test_r6_chain40(); join
+      "lone_core_banks":       fork test_lone_core_banks(); join
       "hist_starved":          fork test_hist_starved(); join
       "r8_flush":              fork test_r8_flush(); join
       "r9_stale_tag":          fork test_r9_stale_tag(); join
