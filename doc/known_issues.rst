@@ -27,24 +27,25 @@ reason.
        how many sampled updates the hash puts on one array, so a 16-entry
        queue per bank keeps a small drop rate.
    * - top/0/saturation (make accept) and top/0/saturation_short
-     - The recurring trace issues 0.315 prefetches per cycle against 2
-       (top/0/saturation_short, seed 703, 1,000-cycle window, 315 of 2,000
-       port slots), with REFUSED +6,583, STARTED +441, KILLED +417 and
-       HIST_STARVED +26,801 over the counter interval (``make test``). First
+     - The recurring trace issues 0.296 prefetches per cycle against 2
+       (top/0/saturation_short, seed 703, 1,000-cycle window, 296 of 2,000
+       port slots), with REFUSED +6,492, STARTED +457, KILLED +432 and
+       HIST_STARVED +27,041 over the counter interval (``make test``). First
        history lines reach their streams about 67 cycles after allocation,
        because history reads keep the R channel full and take about 50
        cycles from AR to their last beat, and 40% of them return to streams
        already killed or reallocated (design review, section 11). ``make
        accept`` gave 0.311 over 4,000 cycles (seed 701) on an earlier
        revision and was not run again. Earlier revisions reached 0.099,
-       0.105 and 0.333 (0.341 on an earlier run of the last of them). The
+       0.105, 0.333 (0.341 on an earlier run) and 0.315, the last before the
+       port choice of section 5.2.2 of the interface specification. The
        target has been missed on every attempt and is listed with 0.341 as
        the best figure.
    * - top/0/w2_fast_core
      - Beside twelve cores at the saturation rate, one core walking a chain
-       at one lookup per cycle leaves the others' HIST_STARVED rising by 929
-       to 1,060 per core over the 1,000-cycle window (seed 707). The same run
-       with the fast core idle (plusarg ``+fast_idle``) gives 921 to 1,081,
+       at one lookup per cycle leaves the others' HIST_STARVED rising by 945
+       to 1,073 per core over the 1,000-cycle window (seed 707). The same run
+       with the fast core idle (plusarg ``+fast_idle``) gives 916 to 1,106,
        so the twelve cores starve of history reads without the fast core, as
        in top/0/saturation_short, and the fast core's refusals are counted.
    * - top/1/v2_realloc, v2_realloc_held and v2_realloc_stale
@@ -58,6 +59,16 @@ reason.
        matched an address that four streams kept after their candidates for
        it were dropped as in flight. The expected count does not follow from
        the interface specification.
+   * - top/1/invall_traffic
+     - An LLC request is valid in cycle w+1 after the MAINT_CMD write of an
+       invalidate-all completes in cycle w, where section 11.1 of the
+       interface specification has prefetching off (seed 706, ``make
+       test``). By reading ``dpf_csr_maint`` and ``dpf_str``, the command
+       start is registered, so its kills reach the arbiter in cycle w+1 and
+       a request prepared in cycle w is still sent. The same test failed so
+       at seeds 703, 704 and 705 of the revision before the port choice of
+       section 5.2.2, and passed at 706. On this revision seeds 707 and 708
+       fail and 701 to 705 and 709 pass.
    * - make synth
      - The whole default build misses 2.5 ns at the slow corner by 178.6 ps
        at 4,279 of 381,114 endpoints, without placement or wires, every one
@@ -179,15 +190,6 @@ fixed.
        lookup that finds its line pending starts 10 streams as well. The
        KILLED count of the tests assumes that no later trigger takes a
        filler's context first.
-   * - Buffer banks of a lone core
-     - By reading ``dpf_pfq_sel``: the arbiter gives port 0 to a candidate
-       whenever port 0 has room, and a valid line counts as room because it
-       can be evicted. The prefetches
-       of a core that runs alone therefore all fill bank 0 and evict its
-       oldest valid lines, which the walk needs next, while bank 1 stays
-       empty. A stream holding more lines than half the buffer loses lines
-       before use, which a late advance on a pending line caused before
-       chosen addresses stopped matching at their request.
    * - Unit testbench seeds
      - With ``$urandom`` the plain and coverage builds of the stream unit
        testbench draw different stimulus from one seed, from the first lookup
