@@ -134,8 +134,12 @@ table says so and the case is in the known-issues list.
      - 48-bit sequence in counters and pointers, window check on 48 bits, tag
        on the low 32. A history write error makes the ring stale until the
        core is re-enabled.
-     - unit/hwc/r9a_reset_failed_write, unit/hwc/r9b_seq_wrap,
-       top/1/r9_stale_tag.
+     - (a) unit/hwc/r9a_reset_failed_write and top/1/r9_stale_tag. (b)
+       unit/hwc/r9b_seq_wrap, in which a pointer 2^32 lines back is
+       answered stale, also after a full ring, and unit/str/stale, in which
+       a stale answer kills the stream. No test runs (b) end to end, because
+       the top level cannot move a sequence counter by 2^32 through
+       its ports.
    * - R10
      - A recent-prefetch filter of 256 entries with 32-bit tags exceeds 4,096
        bits and becomes a macro with too few ports. A line-only match drops a
@@ -1259,7 +1263,14 @@ W1 states.
      - Each layout run is held to a memory limit (``PNR_MEM_GB``, 10 GB by
        default) and reports its peak. Two run at once only while no CI or
        other large build runs.
-     - make pnr (README, section Layout)
+     - ``make pnr``. The README's Layout section holds the record. Its
+       table of the units routed on this revision gives each run's peak
+       memory and what ran beside it (CI for ``dpf_pfq_sel`` and
+       ``dpf_pfq_issue``), and its table of the runs that did not finish
+       gives the peak of each and says that no CI run was beside them. The
+       table of the units routed on an earlier revision gives the peak
+       memory only, so whether CI ran beside those four runs is not
+       recorded.
 
 The following cases were found while the revisions were built.
 
