@@ -73,10 +73,11 @@ table says so and the case is in the known-issues list.
        arrays, eight accesses per cycle. Saturation held at 1/4 sampling, and
        1/2 fits.
      - unit/idx/saturation_quarter passes with no drop in 100,109 sampled
-       updates. unit/idx/saturation_half fails with 1 drop in 200,102 (seed
-       28, ``make test``) and is a known issue. At the top level UPD_DROPPED,
-       like every drop counter, stays unchanged over the window of
-       top/0/saturation_short at 1/4 sampling (known issues).
+       updates and unit/idx/saturation_half with none in 200,102 (seeds 27
+       and 28, ``make test``). At the top level UPD_DROPPED, like every
+       drop counter, stays unchanged over the window of
+       top/0/saturation_short at 1/4 sampling (seed 703). That test fails on
+       its issue rate and HIST_STARVED and is a known issue.
    * - R5
      - Three index-hit triggers in one cycle, two triggers in one bank, or a
        core triggering in consecutive cycles with its bank all pending. The
@@ -255,8 +256,9 @@ tested.
        array slots on average, but 8-entry update queues overflow in bursts
        and drop about 0.4% of sampled updates.
      - Major
-     - Update queues of 16 entries. Drops remain (1 in 200,102 at seed 28,
-       ``make test``), listed as a known issue.
+     - Update queues of 16 entries. unit/idx/saturation_half drops none of
+       200,102 at seed 28 (``make test``). Nothing bounds the updates that
+       the hash puts on one array, so this is listed as a weakness.
      - unit/idx/saturation_half.
    * - D4
      - Four records per cycle at a mean B latency of 120 cycles. With 16 cores

@@ -21,11 +21,6 @@ reason.
 
    * - Test or target
      - Issue
-   * - unit/idx/saturation_half
-     - One update and two hitting triggers per cycle at 1/2 sampling drop 1
-       of 200,102 sampled updates (seed 28, ``make test``). Nothing bounds
-       how many sampled updates the hash puts on one array, so a 16-entry
-       queue per bank keeps a small drop rate.
    * - top/0/saturation (make accept) and top/0/saturation_short
      - The recurring trace issues 0.315 prefetches per cycle against 2
        (top/0/saturation_short, seed 703, 1,000-cycle window, 315 of 2,000
@@ -213,6 +208,11 @@ fixed.
      - A late advance zeroes the run-ahead count while events of detached
        lines still arrive, so a stream can exceed its depth by up to its
        lookahead, bounded by its held count at twice the lookahead.
+   * - Update queues at 1/2 sampling
+     - Nothing bounds how many sampled updates the hash puts on one array,
+       so the 16-entry queue of a bank can still drop updates at 1/2
+       sampling on other traffic. unit/idx/saturation_half (seed 28) drops
+       none of 200,102 on this revision (``make test``).
    * - Region-end marks at saturation
      - At a sustained four records per cycle the selector has almost no free
        turn, so nearly every mark is dropped and counted, and marks help only
