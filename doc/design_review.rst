@@ -58,8 +58,9 @@ table says so and the case is in the known-issues list.
        memory contents kept. Prefetching stays off after reset until an
        invalidate-all completes.
      - top/1/reset_mid with the AXI protocol and snoop-acknowledge checkers,
-       top/1/reset_ports (an access on every core, snoop and APB port and a
-       stray response on both LLC ports in the first ready cycle), the
+       top/1/reset_ports and top/3/reset_ports (an access on every core,
+       snoop and APB port and a stray response on both LLC ports in the
+       first ready cycle, at 4 and 16 cores), the
        scoreboard's check of every port in reset in every top-level test,
        and the reset tests of every unit (unit/mif/reset, unit/pfq/reset,
        unit/idx/reset_mid, unit/csr/reset_midway,
