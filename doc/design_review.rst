@@ -58,13 +58,22 @@ table says so and the case is in the known-issues list.
        memory contents kept. Prefetching stays off after reset until an
        invalidate-all completes.
      - top/1/reset_mid with the AXI protocol and snoop-acknowledge checkers,
-       top/1/reset_ports and top/3/reset_ports (an access on every core,
-       snoop and APB port and a stray response on both LLC ports in the
-       first ready cycle, at 4 and 16 cores), the
-       scoreboard's check of every port in reset in every top-level test,
-       and the reset tests of every unit (unit/mif/reset, unit/pfq/reset,
-       unit/idx/reset_mid, unit/csr/reset_midway,
-       unit/pbuf/reset_mid_traffic).
+       then a lookup in cycle 3 after the release, the first cycle that
+       section 7 of the interface specification opens the ports in.
+       top/1/reset_ports and top/3/reset_ports (at 4 and 16 cores) hold a
+       lookup on every core, a retire or hint on every core and a snoop
+       valid from the release, and check that every ready is low in cycles
+       0 to 2 and high in cycle 3 and that each request is taken in cycle 3.
+       Their APB read has its setup phase in cycle 2 and must complete in
+       cycle 4, and a stray response on both LLC ports in cycle 3 is
+       counted. top/1/reset_hold_outputs holds requests valid on core 0's,
+       the snoop and the APB port while ``rst_ni`` is low. In every
+       top-level test the scoreboard checks that every valid, ready and
+       acknowledge output, ``pready`` and ``irq_o`` are low in reset and in
+       cycles 0 to 2 (``pready`` also in cycle 3), and that every ready is
+       high from cycle 3. The units are reset in traffic
+       by unit/mif/reset, unit/pfq/reset, unit/idx/reset_mid,
+       unit/csr/reset_midway and unit/pbuf/reset_mid_traffic.
    * - R4
      - At 1/4 sampling, one update (two array accesses) and two hitting
        triggers (read and LRU write each) need six accesses of four per cycle.

@@ -297,10 +297,6 @@ fixed.
      - The specification gives no cycle by which buffer lines are freed after
        an invalidate-all, so the test lets a lookup in the command's cycle or
        the next hit a line from before it.
-   * - Top-level checks in reset
-     - The third cycle after reset release is checked in neither direction,
-       because section 7 of the interface specification can be read with or
-       without the release cycle.
    * - First clock edge
      - A reset that starts low resets flops in Verilator only at the first
        clock edge, so the top-level testbench holds assertions off until that

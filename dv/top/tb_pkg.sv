@@ -299,6 +299,12 @@ package tb_pkg;
     end
   endfunction
 
+  // Cycles after a reset release, numbered from cycle 0, which ends with the first edge that
+  // samples rst_ni high (interface specification, section 7)
+  localparam int unsigned FirstAcceptCycle = 3;
+  localparam int unsigned FirstApbSetupCycle = 2;
+  localparam int unsigned FirstApbCycle = 4;
+
   // Accesses of a core within this many positions count as its next demand misses
   localparam int unsigned DemandHorizon = 32;
 

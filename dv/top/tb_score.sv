@@ -33,8 +33,8 @@ module tb_score
   localparam int unsigned BankLines = PbufLines / 2;
   localparam int unsigned BoundCycles = 6;
   localparam int unsigned MatchWindow = 12;
-  // Ready outputs are low in reset and the three cycles after release
-  localparam int unsigned QuietCycles = 3;
+  // Cycles after the release in which every output is still at its reset value
+  localparam int unsigned QuietCycles = FirstAcceptCycle;
   localparam int unsigned InflightMax = MaxInflight;
 
   typedef struct {
@@ -393,8 +393,8 @@ module tb_score
       // ----------------------------------------------------------------------
       // Never-stall ports after the reset window
       // ----------------------------------------------------------------------
-      if (since_reset > QuietCycles + 1) begin
-        // One cycle of tolerance: the release cycle may or may not count as one of the three
+      // since_reset is n + 1 at the edge that ends cycle n after the release
+      if (since_reset > FirstAcceptCycle) begin
         if (lookup_ready_i !== '1 || retire_ready_i !== '1 || hint_ready_i !== '1 ||
             snoop_ready_i !== 1'b1)
           tb_error($sformatf(
@@ -1425,13 +1425,15 @@ module tb_score
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) release_edges <= 0;
-    else if (release_edges < QuietCycles) release_edges <= release_edges + 1;
+    else if (release_edges < FirstApbCycle) release_edges <= release_edges + 1;
   end
 
-  // High while rst_ni is low, in the cycle it rises and in the two cycles after. The third
-  // cycle after the release is not checked (see the never-stall check above).
+  // High while rst_ni is low and in cycles 0 to 2 after the release, and for pready also in
+  // cycle 3
   logic quiet;
-  assign quiet = !rst_ni || release_edges < QuietCycles;
+  logic apb_quiet;
+  assign quiet     = !rst_ni || release_edges < QuietCycles;
+  assign apb_quiet = !rst_ni || release_edges < FirstApbCycle;
 
   function automatic bit any_lookup_answer(lookup_rsp_t [NumCores-1:0] rsp);
     for (int c = 0; c < NumCores; c++) if (rsp[c].valid) return 1'b1;
@@ -1480,7 +1482,7 @@ module tb_score
   else tb_error("AXI valid or ready in reset or the cycles after its release");
 
   a_apb_quiet :
-  assert property (@(posedge clk_i) quiet |-> !apb_rsp_i.pready)
+  assert property (@(posedge clk_i) apb_quiet |-> !apb_rsp_i.pready)
   else tb_error("APB pready in reset or the cycles after its release");
 
   a_irq_quiet :

@@ -123,7 +123,17 @@ module tb_top
     .snoop_ack_i  (snoop_ack)
   );
 
-  // Stray responses on both ports in the first ready cycle after a reset
+  // Number of the current cycle after a reset release, counted here and not taken from the
+  // block. It is updated after each edge, so an edge sees the number of the cycle it ends.
+  localparam int unsigned ReleaseCycleLimit = 15;
+  int unsigned                   release_cycle;
+
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) release_cycle <= 0;
+    else if (release_cycle < ReleaseCycleLimit) release_cycle <= release_cycle + 1;
+  end
+
+  // Stray responses on both ports in the first accepting cycle after a reset
   bit                            stray_at_first_ready;
 
   always_comb begin
@@ -134,7 +144,7 @@ module tb_top
       llc_rsp[stray_port].poison = 1'b0;
       llc_rsp[stray_port].data   = stray_rsp.data;
     end
-    if (stray_at_first_ready && lookup_ready[0] === 1'b1) begin
+    if (stray_at_first_ready && rst_ni === 1'b1 && release_cycle == FirstAcceptCycle) begin
       for (int p = 0; p < NumLlcPorts; p++) begin
         llc_rsp[p].valid  = 1'b1;
         llc_rsp[p].id     = stray_rsp.id;
@@ -1268,19 +1278,25 @@ module tb_top
 
   // Reset now, with a lookup and a retire waiting for the first ready cycle
   task automatic reset_with_access();
-    longint unsigned release_cycle;
+    longint unsigned released_at;
     line_addr_t      line = mix_line(7, $urandom, 0);
     rst_ni <= 1'b0;
     clear_cores();
     snoop_q.delete();
     wait_cycles(3);
     push_op(0, OpAccess, line, 16'h10, 16'h2, 1'b0, 0);
+    first_armed        = 1'b1;
+    first_seen         = 1'b0;
+    first_pready_early = 1'b0;
     rst_ni <= 1'b1;
-    release_cycle = cycle;
+    released_at = cycle;
     wait_ready_after_reset();
-    tb_info($sformatf("first ready %0d cycles after reset release", cycle - release_cycle));
+    tb_info($sformatf("first ready %0d cycles after reset release", cycle - released_at));
     wait_cycles(4);
     if (u_score.lookups_per_core[0] == 0 || stat_lookups == 0) tb_error("no lookup after reset");
+    if (!first_seen) tb_error("no accepting cycle after reset release");
+    else if (!first_lookup[0]) tb_error("core 0 lookup not accepted in the first accepting cycle");
+    if (first_ready_low) tb_error("a core or snoop ready low in the first accepting cycle");
     wait_idle(2000);
   endtask
 

@@ -219,6 +219,8 @@ task automatic audit_reset_round(input int unsigned hold);
     tb_error("no ready cycle after reset release");
     return;
   end
+  if (first_pready_early) tb_error("APB pready high before the first accepting cycle");
+  if (first_ready_low) tb_error("a core or snoop ready low in the first accepting cycle");
   if (!first_snoop) tb_error("snoop not accepted in the first ready cycle");
   for (int c = 0; c < NumCores; c++) begin
     if (!first_lookup[c] || !first_retire[c])

@@ -15,17 +15,41 @@ bit              forbid_line                           [line_addr_t];
 longint unsigned forbid_from = 64'hFFFF_FFFF_FFFF_FFFF;
 longint unsigned forbid_seen;
 
-// Port activity in the first ready cycle after a reset
+// Port activity in the first accepting cycle after a reset
 bit              first_armed;
 bit              first_seen;
 bit              first_pready_early;
 bit              first_lookup                          [   MaxCores];
 bit              first_retire                          [   MaxCores];
 bit              first_hint                            [   MaxCores];
+bit              first_ready_low;
 bit              first_snoop;
 bit              first_apb;
 bit              first_axi_ready;
 bit              first_llc_valid;
+
+// APB transfer around the first accepting cycle, by cycle number after the release
+int              first_apb_setup;
+int              first_apb_done;
+
+// Nothing is accepted before the first accepting cycle
+function automatic void first_check_early(int unsigned number);
+  for (int c = 0; c < NumCores; c++) begin
+    if (lookup_ready[c] !== 1'b0 || retire_ready[c] !== 1'b0 || hint_ready[c] !== 1'b0)
+      tb_error($sformatf(
+               "core %0d ready in cycle %0d after reset release (lookup %b retire %b hint %b)",
+               c,
+               number,
+               lookup_ready[c],
+               retire_ready[c],
+               hint_ready[c]
+               ));
+  end
+  if (snoop_ready !== 1'b0)
+    tb_error($sformatf("snoop ready in cycle %0d after reset release", number));
+  if (axi_req.b_ready !== 1'b0 || axi_req.r_ready !== 1'b0)
+    tb_error($sformatf("AXI b_ready or r_ready in cycle %0d after reset release", number));
+endfunction
 
 always @(posedge clk) begin
   if (rst_ni) begin
@@ -45,16 +69,28 @@ always @(posedge clk) begin
     if (axi_req.ar_valid === 1'b1 && axi_rsp.ar_ready === 1'b1)
       maint_ar_seen[axi_req.ar.addr] = cycle;
 
-    if (first_armed && apb_rsp.pready === 1'b1 && lookup_ready[0] !== 1'b1)
-      first_pready_early = 1'b1;
-    if (first_armed && lookup_ready[0] === 1'b1) begin
-      first_armed = 1'b0;
-      first_seen  = 1'b1;
+    // This edge ends cycle release_cycle after the release
+    if (first_armed || first_apb_done < 0) begin
+      if (apb_rsp.pready === 1'b1 && release_cycle < FirstApbCycle) first_pready_early = 1'b1;
+      if (apb_req.psel === 1'b1 && apb_req.penable !== 1'b1 && first_apb_setup < 0)
+        first_apb_setup = int'(release_cycle);
+      if (apb_req.psel === 1'b1 && apb_req.penable === 1'b1 && apb_rsp.pready === 1'b1 &&
+          first_apb_done < 0)
+        first_apb_done = int'(release_cycle);
+    end
+    if (first_armed && release_cycle < FirstAcceptCycle) first_check_early(release_cycle);
+    if (first_armed && release_cycle == FirstAcceptCycle) begin
+      first_armed     = 1'b0;
+      first_seen      = 1'b1;
+      first_ready_low = 1'b0;
       for (int c = 0; c < NumCores; c++) begin
         first_lookup[c] = lookup_req[c].valid && lookup_ready[c];
         first_retire[c] = retire_req[c].valid && retire_ready[c];
         first_hint[c]   = hint_req[c].valid && hint_ready[c];
+        if (lookup_ready[c] !== 1'b1 || retire_ready[c] !== 1'b1 || hint_ready[c] !== 1'b1)
+          first_ready_low = 1'b1;
       end
+      if (snoop_ready !== 1'b1) first_ready_low = 1'b1;
       first_snoop     = snoop_req.valid && snoop_ready;
       first_apb       = apb_req.psel;
       first_axi_ready = axi_req.b_ready === 1'b1 && axi_req.r_ready === 1'b1;
@@ -62,7 +98,7 @@ always @(posedge clk) begin
       for (int p = 0; p < NumLlcPorts; p++) begin
         if (llc_rsp[p].valid !== 1'b1) first_llc_valid = 1'b0;
       end
-      if (stray_at_first_ready) begin
+    if (stray_at_first_ready) begin
         llc_strays += NumLlcPorts;
         stray_at_first_ready <= 1'b0;
       end
@@ -821,25 +857,36 @@ task automatic reset_all_ports(input bit swap);
   first_armed        = 1'b1;
   first_seen         = 1'b0;
   first_pready_early = 1'b0;
+  first_apb_setup    = -1;
+  first_apb_done     = -1;
   rst_ni <= 1'b1;
 
-  // An APB read issued at release completes only once the block is out of reset
+  // An APB read with its setup phase in the first cycle that allows one completes in the
+  // first cycle that pready may be high, and no earlier
   fork
     begin
+      wait (release_cycle == FirstApbSetupCycle - 1);
       apb_access(RegId, 1'b0, '0, id_value, slverr);
       apb_done = 1'b1;
     end
   join_none
   wait_cycles(20);
-  if (!apb_done) tb_error("APB read issued at reset release never completed");
+  if (!apb_done) tb_error("APB read after reset release never completed");
   else if (slverr || id_value != IdValue)
-    tb_error($sformatf("APB read at reset release: pslverr %0d data %h", slverr, id_value));
+    tb_error($sformatf("APB read after reset release: pslverr %0d data %h", slverr, id_value));
+  if (first_apb_setup != int'(FirstApbSetupCycle))
+    tb_error($sformatf("case not reached: APB setup phase in cycle %0d after release, expected %0d",
+                       first_apb_setup, FirstApbSetupCycle));
+  else if (first_apb_done != int'(FirstApbCycle))
+    tb_error($sformatf("APB read with its setup in cycle %0d completed in cycle %0d, expected %0d",
+                       first_apb_setup, first_apb_done, FirstApbCycle));
 
   if (!first_seen) begin
     tb_error("no ready cycle after reset release");
     return;
   end
-  if (first_pready_early) tb_error("APB pready high before the ports left reset");
+  if (first_pready_early) tb_error("APB pready high before the first accepting cycle");
+  if (first_ready_low) tb_error("a core or snoop ready low in the first accepting cycle");
   if (!first_snoop) tb_error("snoop not accepted in the first ready cycle");
   if (!first_apb) tb_error("APB access not active in the first ready cycle");
   if (!first_axi_ready) tb_error("AXI b_ready or r_ready low in the first ready cycle");
