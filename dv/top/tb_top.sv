@@ -126,7 +126,7 @@ module tb_top
   // Number of the current cycle after a reset release, counted here and not taken from the
   // block. It is updated after each edge, so an edge sees the number of the cycle it ends.
   localparam int unsigned ReleaseCycleLimit = 15;
-  int unsigned                   release_cycle;
+  int unsigned release_cycle;
 
   always @(posedge clk) begin
     if (rst_ni !== 1'b1) release_cycle <= 0;
@@ -134,7 +134,7 @@ module tb_top
   end
 
   // Stray responses on both ports in the first accepting cycle after a reset
-  bit                            stray_at_first_ready;
+  bit stray_at_first_ready;
 
   always_comb begin
     llc_rsp = llc_rsp_model;

@@ -98,7 +98,7 @@ always @(posedge clk) begin
       for (int p = 0; p < NumLlcPorts; p++) begin
         if (llc_rsp[p].valid !== 1'b1) first_llc_valid = 1'b0;
       end
-    if (stray_at_first_ready) begin
+      if (stray_at_first_ready) begin
         llc_strays += NumLlcPorts;
         stray_at_first_ready <= 1'b0;
       end
@@ -875,11 +875,18 @@ task automatic reset_all_ports(input bit swap);
   else if (slverr || id_value != IdValue)
     tb_error($sformatf("APB read after reset release: pslverr %0d data %h", slverr, id_value));
   if (first_apb_setup != int'(FirstApbSetupCycle))
-    tb_error($sformatf("case not reached: APB setup phase in cycle %0d after release, expected %0d",
-                       first_apb_setup, FirstApbSetupCycle));
+    tb_error($sformatf(
+             "case not reached: APB setup phase in cycle %0d after release, expected %0d",
+             first_apb_setup,
+             FirstApbSetupCycle
+             ));
   else if (first_apb_done != int'(FirstApbCycle))
-    tb_error($sformatf("APB read with its setup in cycle %0d completed in cycle %0d, expected %0d",
-                       first_apb_setup, first_apb_done, FirstApbCycle));
+    tb_error($sformatf(
+             "APB read with its setup in cycle %0d completed in cycle %0d, expected %0d",
+             first_apb_setup,
+             first_apb_done,
+             FirstApbCycle
+             ));
 
   if (!first_seen) begin
     tb_error("no ready cycle after reset release");
