@@ -58,12 +58,22 @@ table says so and the case is in the known-issues list.
        memory contents kept. Prefetching stays off after reset until an
        invalidate-all completes.
      - top/1/reset_mid with the AXI protocol and snoop-acknowledge checkers,
-       top/1/reset_ports (an access on every core, snoop and APB port and a
-       stray response on both LLC ports in the first ready cycle), the
-       scoreboard's check of every port in reset in every top-level test,
-       and the reset tests of every unit (unit/mif/reset, unit/pfq/reset,
-       unit/idx/reset_mid, unit/csr/reset_midway,
-       unit/pbuf/reset_mid_traffic).
+       then a lookup in cycle 3 after the release, the first cycle that
+       section 7 of the interface specification opens the ports in.
+       top/1/reset_ports and top/3/reset_ports (at 4 and 16 cores) hold a
+       lookup on every core, a retire or hint on every core and a snoop
+       valid from the release, and check that every ready is low in cycles
+       0 to 2 and high in cycle 3 and that each request is taken in cycle 3.
+       Their APB read has its setup phase in cycle 2 and must complete in
+       cycle 4, and a stray response on both LLC ports in cycle 3 is
+       counted. top/1/reset_hold_outputs holds requests valid on core 0's,
+       the snoop and the APB port while ``rst_ni`` is low. In every
+       top-level test the scoreboard checks that every valid, ready and
+       acknowledge output, ``pready`` and ``irq_o`` are low in reset and in
+       cycles 0 to 2 (``pready`` also in cycle 3), and that every ready is
+       high from cycle 3. The units are reset in traffic
+       by unit/mif/reset, unit/pfq/reset, unit/idx/reset_mid,
+       unit/csr/reset_midway and unit/pbuf/reset_mid_traffic.
    * - R4
      - At 1/4 sampling, one update (two array accesses) and two hitting
        triggers (read and LRU write each) need six accesses of four per cycle.
@@ -73,10 +83,11 @@ table says so and the case is in the known-issues list.
        arrays, eight accesses per cycle. Saturation held at 1/4 sampling, and
        1/2 fits.
      - unit/idx/saturation_quarter passes with no drop in 100,109 sampled
-       updates. unit/idx/saturation_half fails with 1 drop in 200,102 (seed
-       28, ``make test``) and is a known issue. At the top level UPD_DROPPED,
-       like every drop counter, stays unchanged over the window of
-       top/0/saturation_short at 1/4 sampling (known issues).
+       updates and unit/idx/saturation_half with none in 200,102 (seeds 27
+       and 28, ``make test``). At the top level UPD_DROPPED, like every
+       drop counter, stays unchanged over the window of
+       top/0/saturation_short at 1/4 sampling (seed 703). That test fails on
+       its issue rate and HIST_STARVED and is a known issue.
    * - R5
      - Three index-hit triggers in one cycle, two triggers in one bank, or a
        core triggering in consecutive cycles with its bank all pending. The
@@ -134,8 +145,12 @@ table says so and the case is in the known-issues list.
      - 48-bit sequence in counters and pointers, window check on 48 bits, tag
        on the low 32. A history write error makes the ring stale until the
        core is re-enabled.
-     - unit/hwc/r9a_reset_failed_write, unit/hwc/r9b_seq_wrap,
-       top/1/r9_stale_tag.
+     - (a) unit/hwc/r9a_reset_failed_write and top/1/r9_stale_tag. (b)
+       unit/hwc/r9b_seq_wrap, in which a pointer 2^32 lines back is
+       answered stale, also after a full ring, and unit/str/stale, in which
+       a stale answer kills the stream. No test runs (b) end to end, because
+       the top level cannot move a sequence counter by 2^32 through
+       its ports.
    * - R10
      - A recent-prefetch filter of 256 entries with 32-bit tags exceeds 4,096
        bits and becomes a macro with too few ports. A line-only match drops a
@@ -251,8 +266,9 @@ tested.
        array slots on average, but 8-entry update queues overflow in bursts
        and drop about 0.4% of sampled updates.
      - Major
-     - Update queues of 16 entries. Drops remain (1 in 200,102 at seed 28,
-       ``make test``), listed as a known issue.
+     - Update queues of 16 entries. unit/idx/saturation_half drops none of
+       200,102 at seed 28 (``make test``). Nothing bounds the updates that
+       the hash puts on one array, so this is listed as a weakness.
      - unit/idx/saturation_half.
    * - D4
      - Four records per cycle at a mean B latency of 120 cycles. With 16 cores
@@ -1267,7 +1283,14 @@ W1 states.
      - Each layout run is held to a memory limit (``PNR_MEM_GB``, 10 GB by
        default) and reports its peak. Two run at once only while no CI or
        other large build runs.
-     - make pnr (README, section Layout)
+     - ``make pnr``. The README's Layout section holds the record. Its
+       table of the units routed on this revision gives each run's peak
+       memory and what ran beside it (CI for ``dpf_pfq_sel`` and
+       ``dpf_pfq_issue``), and its table of the runs that did not finish
+       gives the peak of each and says that no CI run was beside them. The
+       table of the units routed on an earlier revision gives the peak
+       memory only, so whether CI ran beside those four runs is not
+       recorded.
 
 The following cases were found while the revisions were built.
 
