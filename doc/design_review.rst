@@ -1269,7 +1269,9 @@ W1 states.
        other large build runs.
      - make pnr (README, section Layout)
 
-The following cases were found while the revisions were built.
+The following cases were found while the revisions were built (X1 to X6)
+and by a review of the port choice, the arbiter's queries, the reset
+contract and the invalidate-all rules (X7 on).
 
 .. list-table::
    :header-rows: 1
@@ -1342,6 +1344,90 @@ The following cases were found while the revisions were built.
        gate the results of the compares.
      - unit/pfq/late_issue, random and random_small. ``make synth`` was not
        run on this revision.
+   * - X7
+     - In cycle s core A's candidate in port 0's slot is held, because a
+       first successor is checked on port 0. Port 1 selects A's next
+       candidate, which is cancelled, so port 1 sends nothing although
+       other cores prefer it. Port 0 selects core B, whose candidate needs
+       the slot that A still holds, and its outcome is open. Whether the
+       round-robin orders and A's last port move is not stated. If they
+       stay, port 1 selects A again in s+1 and stays idle while first
+       successors keep holding A (one per cycle when A's waiting stream is
+       replaced every cycle).
+     - Major
+     - A core whose slot candidate is held by a reserved first successor,
+       and a port whose slot is held, take no part in the selection, so no
+       selection is cancelled. The orders and last ports move only on a
+       selection that enters a slot.
+     - not yet tested
+   * - X8
+     - A lone core, 5 free in-flight entries, both ports open, last
+       selected on port 0. Its candidate prefers port 1, port 0 has no
+       candidate, and rule 6 still holds port 1 back. The core waits in
+       every cycle until a sixth entry is freed, against the statement
+       that a lone core with both ports open is selected in every cycle.
+     - Minor
+     - Rule 6 applies only when both ports select. A single selection takes
+       the entry on either port.
+     - not yet tested
+   * - X9
+     - Two first successors of line L in one cycle, lane 0 of core A and
+       lane 1 of core B. A's buffer holds L, its filter holds {A, L} or
+       its allocation is refused, so lane 0 sends nothing. The section 8
+       row still drops lane 1, and with the equality compare gated by the
+       issue bit alone it is dropped although L is neither in flight nor
+       filtered for B. B's trigger then has no request by cycle 6.
+     - Major
+     - Lane 1 is dropped as equal only when lane 0's first successor is
+       requested (issue bit and none of its own drop checks). The section 8
+       row says so.
+     - not yet tested
+   * - X10
+     - Cores A and B prefer port 0, B because port 1 is closed to it (its
+       bank 1 has one line that is not pending). Port 0 selects A. The new
+       section 8 row selects B for port 1, but rule 5 takes only a
+       candidate open to port 1, so B waits and a third core can take it.
+     - Minor
+     - The row says that the other is selected by rule 5 when it is open
+       to the other port.
+     - not yet tested
+   * - X11
+     - An APB master released with the block puts a MAINT_CMD write's setup
+       phase in cycle 1. The block's logic is in reset through cycle 1 and
+       sees only the access phase from cycle 2, and the reset table covers
+       only setups in cycle 2 or later, so whether ``pready`` rises in cycle
+       3 or 4 and whether the write takes effect is open. Likewise a lookup
+       handshaked in cycle t with reset asserted in t+1 gets no answer in
+       t+2, although the contract names only the snoop, LLC and AXI peers
+       as dropping outstanding transfers.
+     - Major
+     - The contract names the cores and the APB master as peers reset with
+       the block, and states the outcome of an access phase whose setup
+       fell in cycle 1 or earlier.
+     - not yet tested
+   * - X12
+     - Core c holds records P and Q in slots 4 and 5 of its open line S.
+       The MAINT_CMD write completes in w, S is discarded in w+1, and
+       record R takes slot 0 under the kept sequence number S in w+2.
+       Section 5.1 forms the update of P with pointer {c, S, 4} and
+       successors Q and R, and nothing drops it once the on-chip clear has
+       passed its set. When the new line S is written with tag S, the
+       pointer names another record, and a stream started from P after the
+       command reads slots 7 on of the new line. The tag cannot tell, so
+       the third invariant is broken.
+     - Major
+     - In cycle w+1 each core's last two records are cleared with its open
+       line, so the first two records after it form no update.
+     - not yet tested
+   * - X13
+     - Open line S holds slots 0 to 10, and a retire handshaked in cycle w-2
+       is placed in slot 11 in cycle w, which completes S. The line is
+       written as usual, but the records row says such a retire is
+       discarded exactly when it was placed by cycle w.
+     - Minor
+     - The row says discarded exactly when it was placed by cycle w into a
+       line still open after cycle w.
+     - not yet tested
 
 11 History supply at saturation
 ===============================
