@@ -1271,7 +1271,7 @@ W1 states.
 
 The following cases were found while the revisions were built (X1 to X6)
 and by a review of the port choice, the arbiter's queries, the reset
-contract and the invalidate-all rules (X7 on).
+contract and the invalidate-all rules (X7 to X14).
 
 .. list-table::
    :header-rows: 1
@@ -1427,6 +1427,19 @@ contract and the invalidate-all rules (X7 on).
      - Minor
      - The row says discarded exactly when it was placed by cycle w into a
        line still open after cycle w.
+     - not yet tested
+   * - X14
+     - Core A's trigger has a port 0 reservation for its first successor in
+       cycle 5, and its allocation is refused in cycle 4. Core B's
+       candidate is checked in port 0's slot in cycle 4. The text does not
+       say whether a refused or withdrawn first successor counts as checked
+       and holds the slot, so B's request is valid in cycle 5 or 6. A
+       lookup of B's line handshaked in cycle 5 then finds it pending
+       (LATE) or drops it by the demand rule.
+     - Minor
+     - A slot is held by every first successor whose reservation stands in
+       its check cycle, issued or not, which keeps the late issue bit off
+       the hold. The rule and the section 8 row say so.
      - not yet tested
 
 11 History supply at saturation
