@@ -1402,8 +1402,9 @@ contract and the invalidate-all rules (X7 to X14).
        filtered for B. B's trigger then has no request by cycle 6.
      - Major
      - Lane 1 is dropped as equal only when lane 0's first successor is
-       requested (issue bit and none of its own drop checks). The section 8
-       row says so.
+       requested (issue bit and none of its own drop checks). The RTL of
+       ``dpf_pfq_issue`` already drops it only then (read), and the section 8
+       row now says so.
      - not yet tested
    * - X10
      - Cores A and B prefer port 0, B because port 1 is closed to it (its

@@ -1189,8 +1189,9 @@ meet on one address or resource.
      - Each answer carries its read's token. An answer whose token the
        context no longer waits for is ignored.
    * - Two first successors for one line in one cycle
-     - Lane 0's is requested. Lane 1's is dropped and counted in
-       FILT_INFLIGHT of its core.
+     - Where lane 0's is requested, lane 1's is dropped and counted in
+       FILT_INFLIGHT of its core. Where lane 0's is not issued or is
+       dropped by its own checks, lane 1's meets only its own checks.
    * - Two ordinary candidates for one line checked in one cycle
      - Port 0's is requested. Port 1's is dropped and counted in
        FILT_INFLIGHT of its core. Which core holds port 0 follows the port
