@@ -83,8 +83,8 @@ table says so and the case is in the known-issues list.
        arrays, eight accesses per cycle. Saturation held at 1/4 sampling, and
        1/2 fits.
      - unit/idx/saturation_quarter passes with no drop in 100,109 sampled
-       updates and unit/idx/saturation_half with none in 200,102 (seeds 27
-       and 28, ``make test``). At the top level UPD_DROPPED, like every
+       updates (seed 27, ``make test``), and unit/idx/saturation_half drops 3
+       of 200,102 in the coverage build (seed 28, known issue). At the top level UPD_DROPPED, like every
        drop counter, stays unchanged over the window of
        top/0/saturation_short at 1/4 sampling (seed 703). That test fails on
        its issue rate and HIST_STARVED and is a known issue.
@@ -266,9 +266,10 @@ tested.
        array slots on average, but 8-entry update queues overflow in bursts
        and drop about 0.4% of sampled updates.
      - Major
-     - Update queues of 16 entries. unit/idx/saturation_half drops none of
-       200,102 at seed 28 (``make test``). Nothing bounds the updates that
-       the hash puts on one array, so this is listed as a weakness.
+     - Update queues of 16 entries. unit/idx/saturation_half drops 3 of
+       200,102 at seed 28 in the coverage build and none in the plain build.
+       Nothing bounds the updates that the hash puts on one array, so the
+       test is a known issue.
      - unit/idx/saturation_half.
    * - D4
      - Four records per cycle at a mean B latency of 120 cycles. With 16 cores

@@ -43,6 +43,13 @@ reason.
        with the fast core idle (plusarg ``+fast_idle``) gives 916 to 1,106,
        so the twelve cores starve of history reads without the fast core, as
        in top/0/saturation_short, and the fast core's refusals are counted.
+   * - unit/idx/saturation_half
+     - One update and two hitting triggers per cycle at 1/2 sampling drop 3
+       of 200,102 sampled updates in the coverage build that CI runs (seed
+       28, ``make test COVER=1``), and none in the plain build, whose
+       stimulus differs from the same seed (weaknesses, unit testbench
+       seeds). Nothing bounds how many sampled updates the hash puts on one
+       array, so a 16-entry queue per bank keeps a small drop rate.
    * - top/1/invall_traffic
      - An LLC request is valid in cycle w+1 after the MAINT_CMD write of an
        invalidate-all completes in cycle w, where section 11.1 of the
@@ -216,11 +223,6 @@ fixed.
      - A late advance zeroes the run-ahead count while events of detached
        lines still arrive, so a stream can exceed its depth by up to its
        lookahead, bounded by its held count at twice the lookahead.
-   * - Update queues at 1/2 sampling
-     - Nothing bounds how many sampled updates the hash puts on one array,
-       so the 16-entry queue of a bank can still drop updates at 1/2
-       sampling on other traffic. unit/idx/saturation_half (seed 28) drops
-       none of 200,102 on this revision (``make test``).
    * - Region-end marks at saturation
      - At a sustained four records per cycle the selector has almost no free
        turn, so nearly every mark is dropped and counted, and marks help only
