@@ -49,7 +49,7 @@ module dpf_hwc_wq
   localparam int unsigned BurstSlots = 14;
   localparam int unsigned BurstWidth = $clog2(BurstSlots);
   localparam int unsigned GroupLines = 4;
-  localparam int unsigned OrderDepth = 2 * QueueLines;
+  localparam int unsigned OrderDepth = QueueLines;
   localparam int unsigned FormedDepth = 2;
   localparam int unsigned BurstReserve = 2;
   localparam int unsigned EndsFirstFree = 5;
@@ -107,6 +107,12 @@ module dpf_hwc_wq
   burst_t                                              release_burst;
 
   // Arrival order
+  logic       [      NumCores-1:0]                     tail_waiting_q;
+  entry_t     [      NumCores-1:0]                     tail_entry_q;
+  logic       [      NumCores-1:0]                     tail_formed;
+  core_sel_t                                           write_sel;
+  logic                                                write_joins;
+  logic                                                write_push;
   logic                                                order_push;
   logic                                                requeue;
   entry_t                                              order_entry;
@@ -205,7 +211,7 @@ module dpf_hwc_wq
     end
   end
 
-  assign write_ready_o = write_entry_valid && order_ready;
+  assign write_ready_o = write_entry_valid;
 
   always_comb begin
     write_mask              = '0;
@@ -320,10 +326,49 @@ module dpf_hwc_wq
   // Arrival order
   // ==========================================================================
 
-  // An entry that joined a burst from behind keeps its place here and is
-  // skipped when it reaches the head.
-  assign order_push   = write_valid_i || requeue;
-  assign order_entry  = write_valid_i ? write_entry : order_head;
+  // The order holds one reference per group with waiting lines, that of its
+  // first waiting line. A line whose group already waits joins it without a
+  // reference, so the order never holds more references than waiting lines
+  // and never refuses a line that has a free entry.
+  //
+  // Lines of a core close in sequence order, so a line joins when it does not
+  // start its group and the last line of its core still waits. A burst that
+  // takes that line in the same cycle leaves the new line first in its group.
+  assign write_sel    = core_sel_t'(write_core_i);
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      tail_formed[c] = 1'b0;
+      for (int unsigned j = 0; j < GroupLines; j++) begin
+        if (form && (3'(j) < form_lines) && (form_entry[j] == tail_entry_q[c])) begin
+          tail_formed[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign write_joins = (write_seq_i[1:0] != '0) && tail_waiting_q[write_sel]
+                    && !tail_formed[write_sel];
+  assign write_push = write_valid_i && !write_joins;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_waiting_q <= '0;
+      tail_entry_q   <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        if (write_valid_i && (write_sel == core_sel_t'(c))) begin
+          tail_waiting_q[c] <= 1'b1;
+          tail_entry_q[c]   <= write_entry;
+        end else if (tail_formed[c]) begin
+          tail_waiting_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign order_push  = write_push || requeue;
+  assign order_entry = write_push ? write_entry : order_head;
 
   dpf_fifo #(
     .T    (entry_t),
@@ -468,11 +513,9 @@ module dpf_hwc_wq
                    || ((32'(burst_free_count) > BurstReserve)
                        && ((ends_waiting_q == '0) || !order_ready
                            || (32'(burst_free_count) > EndsFirstFree)));
-  assign form       = order_valid && waiting_q[order_head] && formed_ready && burst_free_any
-                   && form_allow;
-  assign requeue    = order_valid && waiting_q[order_head] && !form && !form_allow
-                   && !write_valid_i && order_ready;
-  assign order_pop = order_valid && (!waiting_q[order_head] || form || requeue);
+  assign form = order_valid && formed_ready && burst_free_any && form_allow;
+  assign requeue = order_valid && !form && !form_allow && !write_push && order_ready;
+  assign order_pop = order_valid && (form || requeue);
   assign wr_accept = wr_req_valid_o && wr_req_ready_i;
 
   // Waiting lines that end their group. While one is queued and few write
@@ -620,15 +663,28 @@ module dpf_hwc_wq
     end
   end
 
-  a_order_covers_waiting :
+  a_order_per_group :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(order_count) >= 32'($countones(waiting_q)))
-  else $error("dpf_hwc_wq: waiting line missing from the arrival order");
-  a_head_in_run :
+    32'(order_count) <= 32'($countones(waiting_q)))
+  else $error("dpf_hwc_wq: more references than waiting lines");
+  a_waiting_listed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (waiting_q != '0) |-> order_valid)
+  else $error("dpf_hwc_wq: waiting lines with an empty arrival order");
+  a_head_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    order_valid && waiting_q[order_head] |-> pos_present[head_seq[1:0]]
-      && head_seq[1:0] >= start_pos)
-  else $error("dpf_hwc_wq: head line outside its group run");
+    order_valid |-> waiting_q[order_head] && pos_present[head_seq[1:0]]
+      && (head_seq[1:0] == start_pos))
+  else $error("dpf_hwc_wq: head is not the first waiting line of its group");
+  a_tail_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_valid_i && tail_waiting_q[write_sel] |->
+      waiting_q[tail_entry_q[write_sel]] && (entry_core_q[tail_entry_q[write_sel]] == write_core_i)
+      && (entry_seq_q[tail_entry_q[write_sel]] + 1'b1 == write_seq_i))
+  else $error("dpf_hwc_wq: line does not follow the last line of its core");
+  a_takes_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (free_entries & ~write_mask) != '0 |=> write_ready_o)
+  else $error("dpf_hwc_wq: line refused while an entry is free");
   a_first_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(first_ready_q) <= 32'(formed_count))
   else $error("dpf_hwc_wq: first line counted without a formed request");

@@ -681,6 +681,17 @@ module tb_hwc_env
   bit          w_expect_valid;
   u64          b_lookup_same_cycle;
 
+  // Queue intake. The queue must take a line whenever it holds fewer lines
+  // than its depth. A line released by a B response is counted as held until
+  // the cycle after the response, because its entry is chosen a cycle ahead.
+  bit          intake_on;
+  u64          intake_taken;
+  u64          intake_freed;
+  u64          intake_freed_late;
+  u64          intake_refused;
+  u64          intake_full;
+  u64          intake_peak;
+
   always @(posedge clk) begin
     int unsigned placed;
     int unsigned marks;
@@ -809,6 +820,28 @@ module tb_hwc_env
         end
         if (!u_dut.write_ready) queue_full_cycles++;
 
+        // Queue intake rule
+        begin
+          u64 held;
+          held = intake_taken - intake_freed_late;
+          if (intake_on) begin
+            if ((held < u64'(Cfg.WriteQueueLines)) && !u_dut.u_wq.write_ready_o) begin
+              intake_refused++;
+              if (intake_refused <= 5) begin
+                fail($sformatf("write queue refused a line while holding %0d of %0d", held,
+                               Cfg.WriteQueueLines));
+              end
+            end
+            if (held >= u64'(Cfg.WriteQueueLines)) intake_full++;
+            if (held > intake_peak) intake_peak = held;
+          end
+          if (u_dut.u_wq.write_valid_i && u_dut.u_wq.write_ready_o) intake_taken++;
+          if (intake_taken - intake_freed > u64'(Cfg.WriteQueueLines)) begin
+            fail($sformatf("write queue holds %0d lines", intake_taken - intake_freed));
+          end
+          intake_freed_late = intake_freed;
+        end
+
         // History requests
         if (hist_req.valid && hist_req_ready) begin
           hreq_t r;
@@ -845,6 +878,7 @@ module tb_hwc_env
           hit = -1;
           foreach (b_wait[i]) if ((hit < 0) && (b_wait[i].req.tag == wrsp.tag)) hit = i;
           if (hit >= 0) begin
+            intake_freed += u64'((int'(b_wait[hit].req.len) + 1) / 2);
             commit_burst(b_wait[hit]);
 
             // Lookup in release cycle
@@ -1164,7 +1198,8 @@ module tb_hwc_env
     OpExpectSlot,    // slot a of the last read holds a mark when b is 1, else not
     OpExpectCounts,  // update candidates with 0, 1 and 2 successors equal a, b, c
     OpExpectPending, // a mark of core a is pending when b is 1
-    OpRate           // record rate a percent on cores b to c
+    OpRate,          // record rate a percent on cores b to c
+    OpIntake         // a cycles at four records per cycle, AW held b of every b + c, B mean d
   } op_e;
 
   typedef struct {
@@ -1406,6 +1441,45 @@ module tb_hwc_env
     wait_until_reads_done(5000);
   endtask
 
+  // Four records per cycle with the AW channel held off for hold cycles in
+  // every hold + open. While it is held, the burst former stops at a full
+  // request FIFO, and the later lines of each waiting group join its burst
+  // from behind once it forms. The lines presented exceed what the channel
+  // carries, so the queue fills. No history read pins a line, so the queue
+  // must take a line whenever it holds fewer than its depth.
+  task automatic run_intake(input u64 cycles, input int unsigned hold, input int unsigned open,
+                            input int unsigned b_mean);
+    u64 start;
+    w_ready_pct    = 100;
+    b_lat_min      = b_mean / 2;
+    b_lat_max      = b_mean + b_mean / 2;
+    intake_taken   = 0;
+    intake_freed   = 0;
+    intake_refused = 0;
+    intake_full    = 0;
+    intake_peak    = 0;
+    intake_on      = 1'b1;
+    start          = now;
+    for (u64 i = 0; i < cycles; i++) begin
+      aw_ready_pct = ((i % u64'(hold + open)) < u64'(hold)) ? 0 : 100;
+      for (int c = 0; c < NumCores; c++) begin
+        rec_rate[c] = ((u64'(c / UpdLanes)) == (i % u64'(NumCores / UpdLanes))) ? 100 : 0;
+      end
+      step(1);
+    end
+    for (int c = 0; c < NumCores; c++) rec_rate[c] = 0;
+    aw_ready_pct = 100;
+    wait_sources_empty(5000);
+    wait_written(20000);
+    intake_on = 1'b0;
+    $display("intake: %0d lines taken in %0d cycles, %0d held at most, %0d cycles full, %0d refused with room",
+             intake_taken, now - start, intake_peak, intake_full, intake_refused);
+    if (intake_peak != u64'(Cfg.WriteQueueLines)) begin
+      fail($sformatf("write queue held %0d lines at most, never its depth", intake_peak));
+    end
+    if (intake_refused != 0) fail($sformatf("%0d cycles refused with room", intake_refused));
+  endtask
+
   // History lines are read at one request per cycle from memory, whose
   // answer takes a fixed latency. The rate of memory reads over the steady
   // part must carry one line per 3 cycles.
@@ -1620,6 +1694,7 @@ module tb_hwc_env
         OpRate: begin
           for (int c = int'(x.b); c <= int'(x.c); c++) rec_rate[c] = int'(x.a);
         end
+        OpIntake:       run_intake(x.a, int'(x.b), int'(x.c), int'(x.d));
         OpExpectPending: begin
           if (e_pend[x.a] != x.b[0]) fail($sformatf("%s: pending %b", x.what, e_pend[x.a]));
         end
@@ -2125,6 +2200,10 @@ module tb_hwc_env
         add(OpSaturate, 30000, 60);
         add(OpDrainAll);
       end
+      "intake_joined": begin
+        add(OpIntake, 20000, 40, 10, 60);
+        add(OpDrainAll);
+      end
       "saturation_b120": begin
         add(OpSaturate, 30000, 120);
         add(OpDrainAll);
@@ -2163,6 +2242,7 @@ module tb_hwc_env
     $display("tb_hwc: %s build, test %s, seed %0d", EnvName, test_name, seed);
     errors       = 0;
     now          = 0;
+    intake_on    = 1'b0;
     cfg          = '0;
     maint        = '0;
     hist_req     = '0;
