@@ -2108,6 +2108,7 @@ module tb_top
       "region_end_short":      fork test_region_scan(20); join
       "region_end_long":       fork test_region_scan(60); join
       "region_end_saturation": fork test_region_saturation(2000); join
+      "region_end_saturation_long": fork test_region_saturation(4000); join
       "scan_la1":              fork run_curve_point(1); join
       "scan_la2":              fork run_curve_point(2); join
       "scan_la4":              fork run_curve_point(4); join
