@@ -40,6 +40,18 @@ reason.
        0.105 and 0.333 (0.341 on an earlier run of the last of them). The
        target has been missed on every attempt and is listed with 0.341 as
        the best figure.
+   * - top/0/region_end_saturation_long
+     - With ``+window=4000`` (seed 1303) 3.874 records per cycle were
+       measured and 2,043 records dropped (``make test``), against 3.692 and
+       2,815 before the write queue intake change (section 3). A probe of
+       the queue (not kept) showed it filling to 112 lines from cycle
+       16,000, with 92 lines waiting, two formed requests waiting for AW, 9
+       write IDs free and the head unable to form in 400 to 476 of every 500
+       cycles. The queue refused lines only while it was full. Records alone
+       need 0.67 W beats per cycle and the written marks add more, against
+       the 0.70 that the testbench's memory accepts, so the write channel
+       and not the queue's intake limits this run. Most history bursts carry
+       one line (1,886 AXI writes for 21,984 records).
    * - top/0/w2_fast_core
      - Beside twelve cores at the saturation rate, one core walking a chain
        at one lookup per cycle leaves the others' HIST_STARVED rising by 929
@@ -158,20 +170,23 @@ fixed.
      - unit/str/start_slot_race passes without the start-slot fix, so only
        unit/str/random_one to random_three catch that race.
    * - Write queue intake
-     - The write queue's arrival order (224 references for 112 lines) keeps
-       the reference of every line that joined a burst from behind until it
-       reaches the head, and the head stays on a waiting line in every cycle
-       in which its burst may form but the formed-request FIFO is full or no
-       burst slot is free (300 to 400 of every 500 cycles at saturation). On
-       top/0/region_end_saturation (seed 1303, a build with a probe on the
-       queue) these references grew from 26 to 224 over the 3,500 saturated
-       cycles with 55 to 60 lines queued, and the order filled just as the
-       retires ended. With the
-       plusarg ``+window=4000`` it filled at cycle 16,300 with 33 to 40 lines
-       queued, the queue then took a line once per 4 to 5 cycles, cores
-       waited at slot 11, 2,815 records were dropped and 3.692 records per
-       cycle were measured. Marks are not held back while cores wait at slot
-       11.
+     - The write queue's arrival order now holds one reference per group of
+       waiting lines. A line that continues its core's waiting group joins
+       it without a reference, so the queue takes a line whenever an entry
+       is free. Before, a line that joined a burst from behind kept its
+       reference until it reached the head, and these references filled
+       the order (224 for 112 lines) while the queue was half empty.
+       unit/hwc/intake_joined and intake_joined_c16 hold AW off for 40 of
+       every 50 cycles at four records per cycle and check in every cycle
+       that the queue takes a line while it holds fewer lines than its
+       depth. Before the change they found 15,404 and 16,546 cycles in which
+       a line was refused with room, and after it none (``make unit-hwc``).
+       With the change, top/0/region_end_saturation passes at 4.000 records
+       per cycle, saturation_overload passes, saturation_short and
+       w2_fast_core fail as listed in section 1, and region_end_saturation_long
+       still drops records (section 1). Lint and elaboration of builds 0 to 3
+       are clean. The build 1 tests of the combiner and ring wrap were not run
+       on this change. Marks are not held back while cores wait at slot 11.
    * - REFUSED bounds
      - REFUSED counts refused triggers together with the index hits and
        starts that the stream engine refuses, so the top-level check bounds
