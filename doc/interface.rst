@@ -1085,7 +1085,9 @@ output is listed below.
    * - apb_rsp_o.pready
      - 4
      - High in the second access cycle of a transfer whose setup phase is in
-       cycle 2 or later. The first such transfer completes in cycle 4.
+       cycle 2 or later. The first such transfer completes in cycle 4. A
+       transfer whose setup phase is in cycle 0 or 1 is held with pready low
+       and completes in cycle 4 as well, decoded at its own paddr.
    * - llc_req_o[p].valid
      - None fixed
      - Low until prefetching is initialized (below).

@@ -314,16 +314,9 @@ fixed.
      - The top-level testbench checks the ready outputs only from cycle 4
        after a reset release, so cycle 3, the first ready cycle of section 7
        of the interface specification, is checked only by an assertion of
-       ``dpf_top``. The first answer, acknowledge and APB cycles of that
-       section are not checked.
-   * - APB access in the reset window
-     - A probe of ``dpf_csr`` behind the reset synchronizer (not kept) showed
-       that a transfer whose setup phase is in cycle 0 or 1 after a reset
-       release completes in cycle 3 decoded at offset 0x000, so a read of
-       TABLE_SIZE returned ID and a write of CTRL was lost, both without
-       PSLVERR. The address is taken only in the setup phase, while the
-       registers are still in reset. Section 7 of the interface
-       specification gives only transfers set up from cycle 2 on.
+       ``dpf_top``. The first answer and acknowledge cycles of that section
+       are not checked, and its APB cycles only in the register unit
+       testbench (unit/csr/reset_window).
    * - Index updates at an invalidate-all
      - An update that reaches the index in the cycle of the command's pulse,
        or waits in an update queue then, is applied after the walker has

@@ -183,7 +183,11 @@ module dpf_csr
   // Every access takes two access cycles. The address is captured in the
   // setup phase, the read data is selected and registered in the first access
   // cycle, and PREADY, PRDATA and PSLVERR come from flops in the second.
+  // A setup phase that fell in reset is missed, so the address is then taken
+  // from the held PADDR in the first access cycle after reset, and the access
+  // cycles are counted from the next one.
   logic        [   ApbAddrWidth-1:0] addr_q;
+  logic                              addr_held_q;
   logic                              wait_done_q;
   word_t                             rdata_q;
   logic                              slverr_q;
@@ -195,7 +199,7 @@ module dpf_csr
   word_t                             wdata;
   strobe_t                           wstrobe;
 
-  assign access_first = apb_req_i.psel && apb_req_i.penable && !wait_done_q;
+  assign access_first = apb_req_i.psel && apb_req_i.penable && addr_held_q && !wait_done_q;
   assign access_last  = apb_req_i.psel && apb_req_i.penable && wait_done_q;
   assign access_end   = access_last && !ring_wait;
   assign wr_access    = access_end && apb_req_i.pwrite;
@@ -387,12 +391,16 @@ module dpf_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       addr_q      <= '0;
+      addr_held_q <= 1'b0;
       wait_done_q <= 1'b0;
       rdata_q     <= '0;
       slverr_q    <= 1'b0;
     end else begin
-      if (apb_req_i.psel && !apb_req_i.penable) begin
-        addr_q <= apb_req_i.paddr;
+      if (apb_req_i.psel && !addr_held_q) begin
+        addr_q      <= apb_req_i.paddr;
+        addr_held_q <= 1'b1;
+      end else if (access_end) begin
+        addr_held_q <= 1'b0;
       end
       if (access_first) begin
         wait_done_q <= 1'b1;
@@ -727,6 +735,11 @@ module dpf_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable)
   else $error("dpf_csr: PREADY outside an access phase");
+
+  a_setup_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_req_i.psel && !apb_req_i.penable |-> !addr_held_q)
+  else $error("dpf_csr: setup phase before the previous transfer completed");
 
   a_apb_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -60,6 +60,12 @@ module tb_csr_env
   // the simulator would reset the flops only at that edge.
   logic                         rst_ni = 1'b1;
 
+  // Reset through the block's synchronizer, chosen by the reset window test
+  bit                           sync_reset_on;
+  logic                         rst_raw_n = 1'b1;
+  logic                         rst_sync_n;
+  logic                         dut_rst_n;
+
   apb_req_t                     apb_req;
   apb_rsp_t                     apb_rsp;
   logic                         irq;
@@ -88,11 +94,19 @@ module tb_csr_env
   err_cnt_t                     pfq_err_cnt;
   err_cnt_t                     mif_err_cnt;
 
+  dpf_sync_reset u_sync_reset (
+    .clk_i      (clk),
+    .rst_ni     (rst_raw_n),
+    .rst_sync_no(rst_sync_n)
+  );
+
+  assign dut_rst_n = sync_reset_on ? rst_sync_n : rst_ni;
+
   dpf_csr #(
     .Cfg(Cfg)
   ) u_dut (
     .clk_i            (clk),
-    .rst_ni           (rst_ni),
+    .rst_ni           (dut_rst_n),
     .apb_req_i        (apb_req),
     .apb_rsp_o        (apb_rsp),
     .irq_o            (irq),
@@ -126,7 +140,7 @@ module tb_csr_env
     .Cfg(Cfg)
   ) u_thr (
     .clk_i       (clk),
-    .rst_ni      (rst_ni),
+    .rst_ni      (dut_rst_n),
     .cfg_i       (cfg),
     .issued_i    (pfq_core_cnt),
     .pbuf_cnt_i  (pbuf_cnt),
@@ -1487,6 +1501,83 @@ module tb_csr_env
   endtask
 
   // --------------------------------------------------------------------------
+  // APB transfers set up around the release of the reset
+  // --------------------------------------------------------------------------
+
+  // Cycle 0 ends with the first edge at which the block's reset input is
+  // sampled high, and the synchronizer holds the registers in reset through
+  // cycle 1. A transfer set up in cycle 0, 1 or 2 completes in cycle 4 at its
+  // own address, and one set up in cycle 3 in cycle 5. PREADY is low before.
+  task automatic reset_window_transfer(int setup_cycle, bit write, logic [15:0] addr,
+                                       logic [31:0] wdata);
+    int          done_cycle;
+    int          expected_done;
+    logic [31:0] rdata;
+    logic        slverr;
+    string       what;
+    what = $sformatf("%s 0x%04h set up in cycle %0d", write ? "write" : "read", addr, setup_cycle);
+
+    // Reset through the synchronizer, then release one unit after an edge
+    rst_raw_n = 1'b0;
+    #1;
+    sync_reset_on = 1'b1;
+    #1;
+    m.check_eq({what, ": block reset"}, dut_rst_n, 0);
+    step(3);
+    rst_raw_n = 1'b1;
+    m.model_reset();
+    inv_all_pulses     = 0;
+    flush_start_pulses = 0;
+    for (int c = 0; c < NumCores + unroll_guard; c++) ring_reset_pulses[c] = 0;
+
+    // Cycle 0 starts here
+    expected_done = (setup_cycle <= 2) ? 4 : setup_cycle + 2;
+    done_cycle    = -1;
+    rdata         = '0;
+    slverr        = 1'b1;
+    for (int n = 0; n < 12 + unroll_guard; n++) begin
+      if (n == setup_cycle) begin
+        apb_req.psel    = 1'b1;
+        apb_req.penable = 1'b0;
+        apb_req.pwrite  = write;
+        apb_req.paddr   = addr;
+        apb_req.pwdata  = write ? wdata : 32'($urandom);
+        apb_req.pstrb   = write ? 4'hf : 4'h0;
+        apb_req.pprot   = 3'($urandom);
+      end else if (n > setup_cycle) begin
+        apb_req.penable = 1'b1;
+      end
+      #7;
+      if (apb_rsp.pready) begin
+        done_cycle = n;
+        rdata      = apb_rsp.prdata;
+        slverr     = apb_rsp.pslverr;
+      end
+      step();
+      if (done_cycle >= 0) break;
+    end
+    apb_req = '0;
+    m.check_eq({what, ": completion cycle"}, done_cycle, expected_done);
+    m.check_eq({what, ": PSLVERR"}, slverr, 0);
+    if (write) begin
+      m.model_write(addr, wdata, 4'hf);
+    end else begin
+      m.check_eq({what, ": read data"}, rdata, m.model_value(addr));
+    end
+    csr_check(addr);
+    check_outputs();
+  endtask
+
+  task automatic test_reset_window();
+    for (int setup = 0; setup < 4 + unroll_guard; setup++) begin
+      reset_window_transfer(setup, 1'b0, AddrTableSize, '0);
+      reset_window_transfer(setup, 1'b1, AddrCtrl, 32'h1);
+      reset_window_transfer(setup, 1'b0, AddrBuild, '0);
+      reset_window_transfer(setup, 1'b1, AddrMaintArg, 32'($urandom));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Dispatch
   // --------------------------------------------------------------------------
 
@@ -1510,6 +1601,7 @@ module tb_csr_env
       "thr_pinned":               test_thr_pinned();
       "thr_adaptive":             test_thr_adaptive();
       "same_cycle":               test_same_cycle();
+      "reset_window":             test_reset_window();
       default:                    m.fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1522,6 +1614,7 @@ module tb_csr_env
     active        = active_from_args();
     cycle         = 0;
     rst_ni        = 1'b0;
+    sync_reset_on = 1'b0;
     hook_err      = '0;
     hook_idx_walk = 1'b0;
     hook_ifl_walk = 1'b0;
