@@ -1253,6 +1253,15 @@ meet on one address or resource.
        of section 5.1, and the kept duplicate filter also drops repeats of
        discarded records. The first record placed after cycle w+1 takes slot
        0 of a line under the kept sequence number.
+   * - Invalidate-all and an index update
+     - Every update that is queued in cycle w+1 or reaches the index from
+       cycle w+1 until the on-chip clear has finished (section 11.3) is
+       discarded. It stays counted in UPD_SAMPLED when it was sampled and is
+       not counted in UPD_DROPPED. The updates formed by records placed by
+       cycle w are therefore gone when the command completes, whichever row
+       the clear visits first. An update that reaches the index after the
+       clear is written as usual, so an entry formed from records placed
+       during the command can be present when the command completes.
    * - End of a throttle window and events in one cycle
      - The events belong to the closing window (section 10).
    * - Demand miss and queued prefetch of one line

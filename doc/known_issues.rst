@@ -317,16 +317,6 @@ fixed.
        ``dpf_top``. The first answer and acknowledge cycles of that section
        are not checked, and its APB cycles only in the register unit
        testbench (unit/csr/reset_window).
-   * - Index updates at an invalidate-all
-     - An update that reaches the index in the cycle of the command's pulse,
-       or waits in an update queue then, is applied after the walker has
-       cleared its row when that row is among the first the walker visits,
-       and the entry outlives the command (seen at row 0 with a probe of the
-       index unit testbench, not kept). The combiner hands the update formed
-       by a placement in the cycle of the command's write to the index in
-       the cycle of the pulse. Its pointer can name a slot of the open line
-       that the command discards, which later records refill under the same
-       sequence number, so the tag check does not catch it.
    * - Stream end before an invalidate-all
      - By reading ``dpf_str_ctx`` and ``dpf_pfq_sel``: the last candidate of a
        stream that ended at a region-end mark is not withdrawn, and the

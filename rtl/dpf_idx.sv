@@ -163,6 +163,43 @@ module dpf_idx
   end
 
   // ==========================================================================
+  // Walker control
+  // ==========================================================================
+
+  logic                 walk_run_q;
+  logic                 walk_inv_q;
+  logic                 walk_start;
+  logic                 walk_inv;
+  logic [NumArrays-1:0] walk_busy;
+  logic                 inv_busy;
+
+  // A flush request during an invalidate-all walk adds nothing to it
+  assign walk_inv   = maint_i.inv_all;
+  assign walk_start = maint_i.inv_all || (maint_i.flush_start && !(walk_run_q && walk_inv_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_run_q  <= 1'b0;
+      walk_inv_q  <= 1'b0;
+      walk_done_o <= 1'b0;
+    end else begin
+      walk_done_o <= 1'b0;
+      if (walk_start) begin
+        walk_run_q <= 1'b1;
+        walk_inv_q <= walk_inv;
+      end else if (walk_run_q && walk_busy == '0) begin
+        walk_run_q  <= 1'b0;
+        walk_done_o <= 1'b1;
+      end
+    end
+  end
+
+  // From the pulse until the walk has ended, the update queues are emptied
+  // and take nothing. An update queued or arriving then could otherwise be
+  // written after the walk has cleared its row and outlive the command.
+  assign inv_busy = maint_i.inv_all || (walk_run_q && walk_inv_q);
+
+  // ==========================================================================
   // Update sampling and bank queues
   // ==========================================================================
 
@@ -230,6 +267,7 @@ module dpf_idx
     ) u_updq (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .clear_i      (inv_busy),
       .push_i       (push),
       .push_cand_i  (upd_i),
       .push_parity_i(push_parity),
@@ -260,44 +298,12 @@ module dpf_idx
   end
 
   // ==========================================================================
-  // Walker control
-  // ==========================================================================
-
-  logic                 walk_run_q;
-  logic                 walk_inv_q;
-  logic                 walk_start;
-  logic                 walk_inv;
-  logic [NumArrays-1:0] walk_busy;
-
-  // A flush request during an invalidate-all walk adds nothing to it
-  assign walk_inv   = maint_i.inv_all;
-  assign walk_start = maint_i.inv_all || (maint_i.flush_start && !(walk_run_q && walk_inv_q));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_run_q  <= 1'b0;
-      walk_inv_q  <= 1'b0;
-      walk_done_o <= 1'b0;
-    end else begin
-      walk_done_o <= 1'b0;
-      if (walk_start) begin
-        walk_run_q <= 1'b1;
-        walk_inv_q <= walk_inv;
-      end else if (walk_run_q && walk_busy == '0) begin
-        walk_run_q  <= 1'b0;
-        walk_done_o <= 1'b1;
-      end
-    end
-  end
-
-  // ==========================================================================
   // Install holding register
   // ==========================================================================
 
   logic                       install_valid_q;
   logic                       install_kill_q;
   logic                       install_kill;
-  logic                       inv_busy;
   core_id_t                   install_core_q;
   idx_entry_t                 install_entry_q;
   set_t                       install_set;
@@ -310,7 +316,6 @@ module dpf_idx
 
   // A held install that meets a matching flush or an invalidate-all is skipped,
   // even when the flush has ended by the time the install reaches its array.
-  assign inv_busy = maint_i.inv_all || (walk_run_q && walk_inv_q);
   assign install_kill = install_kill_q || inv_busy || flush_match(
       flush, install_entry_q.asid, install_entry_q.vmid
   );

@@ -12,6 +12,7 @@ module dpf_idx_updq
 ) (
   input  logic                                   clk_i,
   input  logic                                   rst_ni,
+  input  logic                                   clear_i,
   input  logic      [UpdLanes-1:0]               push_i,
   input  upd_cand_t [UpdLanes-1:0]               push_cand_i,
   input  logic      [UpdLanes-1:0]               push_parity_i,
@@ -62,7 +63,7 @@ module dpf_idx_updq
     for (int unsigned l = 0; l < UpdLanes; l++) begin
       lane_slot[l]   = '0;
       push_drop_o[l] = 1'b0;
-      if (push_i[l]) begin
+      if (push_i[l] && !clear_i) begin
         lane_slot[l]   = free_slot[rank];
         push_drop_o[l] = (free_slot[rank] == '0);
         rank           = rank + 1;
@@ -103,7 +104,7 @@ module dpf_idx_updq
         second_sel[p][i] = same_set[i] && ((older_q[i] & same_set) == '0);
       end
 
-      pop_valid_o[p] = (eligible != '0);
+      pop_valid_o[p] = (eligible != '0) && !clear_i;
       pop_pair_o[p]  = (same_set != '0);
       pop_row_o[p]   = first_row;
     end
@@ -165,7 +166,7 @@ module dpf_idx_updq
       valid_q <= '0;
       older_q <= '0;
     end else begin
-      valid_q <= (valid_q & ~popped) | push_slots;
+      valid_q <= clear_i ? '0 : ((valid_q & ~popped) | push_slots);
       older_q <= older_d;
     end
   end
@@ -233,6 +234,10 @@ module dpf_idx_updq
   a_push_free: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (push_slots & valid_q) == '0)
     else $error("dpf_idx_updq: push into an occupied slot");
+
+  a_clear_empty: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_i |=> valid_q == '0)
+    else $error("dpf_idx_updq: entry kept through a clear");
 
   a_drop_full: assert property (@(posedge clk_i) disable iff (!rst_ni)
     (push_drop_o != '0) |-> ($countones(push_slots) + $countones(valid_q)) == Depth)

@@ -675,6 +675,7 @@ module tb_idx #(
       "victim_room":        test_victim_room();
       "install":            test_install();
       "walk_inv":           test_walk_inv();
+      "inv_update_race":    test_inv_update_race();
       "flush":              test_flush();
       "sampling":           test_sampling();
       "uninit":             test_uninit();

@@ -797,6 +797,57 @@ task automatic test_walk_inv();
 endtask
 
 // ============================================================================
+// Updates meeting an invalidate-all
+// ============================================================================
+
+// Updates queued when the pulse arrives, arriving with it or arriving while
+// the walk runs are discarded, so none of them hits once the walk is done.
+// Most of them fall on row 0, which the walk clears first.
+task automatic test_inv_update_race();
+  line_addr_t addrs       [$];
+  longint     done_before;
+  int         n;
+  inv_all();
+
+  for (int round = 0; round < 4; round++) begin
+    // In the cycle before the pulse, then with it
+    for (int phase = 0; phase < 2; phase++) begin
+      upd_cand_t cands[$];
+      for (int k = 0; k < UpdLanes; k++) begin
+        line_addr_t addr;
+        addr = make_addr((round + k * 2 + phase) % 8);
+        cands.push_back(make_cand(k, addr, 16'd1, 16'd2));
+        addrs.push_back(addr);
+      end
+      if (phase == 1) maint.inv_all = 1'b1;
+      present_updates(cands, 0);
+      tick();
+    end
+    model.clear_all();
+
+    // While the walk runs. In the cycle of walk_done the clear has finished,
+    // and an update then is written as usual.
+    done_before = walk_done_count;
+    n           = 0;
+    while (walk_done_count == done_before) begin
+      if (n % 2 == 0 && !walk_done) begin
+        line_addr_t addr;
+        addr = make_addr((n % 4 == 0) ? $urandom % 8 : $urandom % Sets);
+        present_update(make_cand(n % NumCores, addr, 16'd1, 16'd2), 0);
+        addrs.push_back(addr);
+      end
+      tick();
+      n++;
+      if (n > 4 * Rows + 64) $fatal(1, "walk_done not seen within %0d cycles", n);
+    end
+    tick(5);
+  end
+
+  foreach (addrs[i]) expect_miss(i % NumCores, addrs[i], 16'd2, "inv_update_race");
+  drain_and_check("inv_update_race");
+endtask
+
+// ============================================================================
 // Flush by ASID, VMID and both
 // ============================================================================
 
