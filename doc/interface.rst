@@ -460,8 +460,13 @@ placement, its core offers none, and fewer than half the write queue's
 lines (56 of 112) wait for their B response. Pending marks of several cores
 take the free turns in the selector's round-robin order. A pending mark is
 dropped and counted in MARKS_DROPPED when its core's next record is placed
-first, and when it is pending or requested while a drain of its core or an
-invalidate-all is in progress. A dropped mark changes nothing else.
+first, and when it is pending or requested while a drain of its core is in
+progress or in cycle w+1 of an invalidate-all (section 11.1), the cycle in
+which the open line is discarded. A mark requested later while the
+invalidate-all runs is written or dropped as at any other time, because the
+records placed then are recorded as usual (section 8). Such a mark can stand
+first in the new line when the records of its region were discarded with
+the open line. A dropped mark changes nothing else.
 
 A mark is not a record. It has no pointer, forms no index update, does not
 enter the duplicate filter and is not counted in RECORDS. It takes the next
@@ -1281,8 +1286,10 @@ meet on one address or resource.
        It is dropped and counted when the record is placed first, so the
        mark is never placed after a later record (section 5.1).
    * - Region-end mark and a drain or invalidate-all of its core
-     - The pending mark is dropped and counted. A drained line is padded
-       with empty slots only.
+     - A mark pending or requested while the drain is in progress, or in
+       cycle w+1 of the invalidate-all, is dropped and counted. A mark
+       requested later while the invalidate-all runs is handled as usual
+       (section 5.1). A drained line is padded with empty slots only.
    * - Region-end mark and a full or half-full write queue
      - The mark waits while half the queue's lines or more wait for their B
        response, and is dropped if its core's next record comes first.

@@ -323,11 +323,6 @@ fixed.
        command kills only active streams, so that candidate can be requested
        while the command runs, against section 11.1 of the interface
        specification, and its line can then hit. Not run.
-   * - Marks during invalidate-all
-     - Section 5.1 of the interface specification drops a mark pending or
-       requested while an invalidate-all is in progress, but ``dpf_hwc``
-       drops marks only in the cycle after the command's write, so a mark
-       requested later in the command is written.
    * - First clock edge
      - A reset that starts low resets flops in Verilator only at the first
        clock edge, so the top-level testbench holds assertions off until that

@@ -1164,7 +1164,8 @@ module tb_hwc_env
     OpExpectSlot,    // slot a of the last read holds a mark when b is 1, else not
     OpExpectCounts,  // update candidates with 0, 1 and 2 successors equal a, b, c
     OpExpectPending, // a mark of core a is pending when b is 1
-    OpRate           // record rate a percent on cores b to c
+    OpRate,          // record rate a percent on cores b to c
+    OpInvAllMark     // invalidate-all with a direct mark of core a in the same cycle
   } op_e;
 
   typedef struct {
@@ -1623,6 +1624,14 @@ module tb_hwc_env
         OpExpectPending: begin
           if (e_pend[x.a] != x.b[0]) fail($sformatf("%s: pending %b", x.what, e_pend[x.a]));
         end
+        OpInvAllMark: begin
+          if (src_q[x.a].size() != 0) fail($sformatf("%s: records left", x.what));
+          maint.inv_all = 1'b1;
+          rec_mark[x.a] = 1'b1;
+          step(1);
+          maint.inv_all = 1'b0;
+          rec_mark[x.a] = 1'b0;
+        end
         default:        fail("unknown step");
       endcase
     end
@@ -1939,6 +1948,34 @@ module tb_hwc_env
     add(OpDrainAll);
   endfunction
 
+  // A mark requested in the cycle of the invalidate-all pulse is dropped
+  // with the open line. Records placed after the pulse are kept, and a mark
+  // requested after it is written as at any other time.
+  function automatic void script_mark_inv_all();
+    add(OpPush, 3, 0);
+    add(OpInvAllMark, 0, .what("pulse"));
+    add(OpStep, 4);
+    add(OpExpectMarks, 0, 1, .what("mark in the pulse cycle"));
+    add(OpExpectPending, 0, 0, .what("mark in the pulse cycle"));
+
+    add(OpPush, 2, 0);
+    add(OpMarkDirect, 0, .what("after the pulse"));
+    add(OpStep, 4);
+    add(OpExpectMarks, 1, 1, .what("mark after the pulse"));
+    read_expect(0, 0, HistOk, 0, 3, "open line after the pulse");
+    add(OpExpectSlot, 1, 0, .what("second record after the pulse"));
+    add(OpExpectSlot, 2, 1, .what("mark after the pulse"));
+
+    // A mark requested in the cycle after the pulse, with no record since
+    add(OpInvAll);
+    add(OpMarkDirect, 0, .what("cycle after the pulse"));
+    add(OpStep, 4);
+    add(OpExpectMarks, 2, 1, .what("mark in the cycle after the pulse"));
+    read_expect(0, 0, HistOk, 0, 1, "open line with a mark only");
+    add(OpExpectSlot, 0, 1, .what("mark in slot 0"));
+    add(OpDrainAll);
+  endfunction
+
   function automatic void script_drain_inv();
     // Drain closes partial line
     add(OpPush, 5, 1);
@@ -2113,6 +2150,7 @@ module tb_hwc_env
       "mark_place":             script_mark_place();
       "mark_room":              script_mark_room();
       "mark_turns":             script_mark_turns();
+      "mark_inv_all":           script_mark_inv_all();
       "random_marks": begin
         add(OpRingLog2, 6);
         add(OpKnob, KnobMarkEvery, 3);
