@@ -859,8 +859,13 @@ or a late advance.
        ends once its queue is empty. An ended stream is not counted in
        KILLED, its context is free for allocation, and its kept addresses
        are no longer matched. A candidate it has offered stays in the
-       arbiter. A mark in a later partial line is handled as a partial
-       line.
+       arbiter until it is requested or dropped. A flush, drain or
+       invalidate-all that would kill the stream if it were live, or the end
+       of prefetching for its core, withdraws such a candidate as it does
+       the candidates of a killed stream. The stream then counts in KILLED,
+       and its lines count as those of a killed stream for replacement
+       (section 5.3). A mark in a later partial line is handled as a
+       partial line.
    * - Partial line (fewer than 12 slots filled)
      - Queued as a complete line when it is the oldest line the stream waits
        for, otherwise dropped. Later lines are dropped, and the stream reads
@@ -1183,7 +1188,10 @@ meet on one address or resource.
      - It waits in the arbiter and is not dropped (section 5.2.2).
    * - Stream killed or context reallocated while its candidates wait
      - The candidates are withdrawn without an event, and none is requested
-       after the kill or allocation cycle (section 5.2.2).
+       after the kill or allocation cycle (section 5.2.2). The same holds
+       for the waiting candidates of a stream that ended at a region-end
+       mark, when a maintenance command or the end of prefetching meets
+       them (section 5.2.1).
    * - Lookup and kill of a stream
      - A lookup matched in the kill cycle can still advance the stream late.
        A later one matches nothing of it (section 5.2).

@@ -317,12 +317,6 @@ fixed.
        ``dpf_top``. The first answer and acknowledge cycles of that section
        are not checked, and its APB cycles only in the register unit
        testbench (unit/csr/reset_window).
-   * - Stream end before an invalidate-all
-     - By reading ``dpf_str_ctx`` and ``dpf_pfq_sel``: the last candidate of a
-       stream that ended at a region-end mark is not withdrawn, and the
-       command kills only active streams, so that candidate can be requested
-       while the command runs, against section 11.1 of the interface
-       specification, and its line can then hit. Not run.
    * - First clock edge
      - A reset that starts low resets flops in Verilator only at the first
        clock edge, so the top-level testbench holds assertions off until that

@@ -820,6 +820,27 @@ module dpf_str_ctx
     end
   end
 
+  // Candidates left by a stream that ended at a mark
+  // They are counted until each one is requested or dropped. A maintenance
+  // kill meanwhile is passed on as a kill of the ended stream, so the arbiter
+  // withdraws them as it does the candidates of a live stream.
+  logic [LostWidth-1:0] ended_wait_q;
+  logic                 ended_kill;
+
+  assign ended_kill = !active_q && !alloc_i && kill_i && (ended_wait_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ended_wait_q <= '0;
+    end else if (alloc_i || ended_kill) begin
+      ended_wait_q <= '0;
+    end else if (finish && !killed) begin
+      ended_wait_q <= lost_base + wait_count;
+    end else if (!active_q && resolve_i && (ended_wait_q != '0)) begin
+      ended_wait_q <= ended_wait_q - 1'b1;
+    end
+  end
+
   // Retained payload, not reset
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
@@ -863,7 +884,7 @@ module dpf_str_ctx
   assign held_o           = held;
   assign ahead_o          = ahead;
   assign depth_o          = depth_q;
-  assign kill_o           = killed;
+  assign kill_o           = killed || ended_kill;
   assign line_head_o      = line_head_q;
   assign lines_out_o      = lines_out_q;
   assign line_filled_o    = filled_q;
@@ -1011,6 +1032,9 @@ module dpf_str_ctx
     32'(lost_view) + 32'($countones(retained_wait)) <= 2 ** LostWidth - 2)
     else $error("dpf_str_ctx: %0d chosen addresses wait for their request",
                 32'(lost_view) + 32'($countones(retained_wait)));
+  a_ended_inactive: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ended_wait_q != '0 |-> !active_q)
+    else $error("dpf_str_ctx: live stream with candidates left from an ended one");
   a_ahead_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(ahead) <= LookaheadMax)
     else $error("dpf_str_ctx: run-ahead count %0d above the maximum lookahead", ahead);

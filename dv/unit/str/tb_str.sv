@@ -1005,6 +1005,7 @@ module tb_str;
       "offer_after_wait":       test_offer_takes(1);
       "offer_take_realloc":     test_offer_take_realloc();
       "offer_take_kill":        test_offer_take_kill();
+      "mark_end_kill":          test_mark_end_kill();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});

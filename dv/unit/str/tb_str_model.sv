@@ -90,6 +90,7 @@ module tb_str_model
   // Start state and kept addresses (newest first)
   qentry_t    m_kept       [NumStreams] [        $];
   qentry_t    m_out        [NumStreams] [        $];
+  int         m_ended_out  [NumStreams];
   bit         m_requested  [       int];
   bit         m_dropped    [       int];
   int         m_skip       [NumStreams];
@@ -258,6 +259,7 @@ module tb_str_model
       m_ln_out[s]   = 0;
       m_first[s]    = 0;
       m_want_age[s] = 0;
+      m_ended_out[s] = 0;
       for (int k = 0; k < LineSlots; k++) begin
         m_ln_filled[s][k] = 0;
         m_ln_end[s][k]    = 0;
@@ -842,6 +844,7 @@ module tb_str_model
           // The head on its path stays matchable from allocation on
           m_kept[s].delete();
           m_out[s].delete();
+          m_ended_out[s] = 0;
           if (head_issue) begin
             m_kept[s].push_back('{e.succ0, next_id++, 0, 0});
             m_out[s].push_back(m_kept[s][0]);
@@ -962,6 +965,18 @@ module tb_str_model
       bit maint_k;
       bit mism_k;
       c = core_of(s);
+
+      // A stream that ended at a mark with chosen addresses still waiting
+      // for their request or drop has them withdrawn by a maintenance kill,
+      // which counts as a kill of the stream
+      if (!m_active[s] && !alloc_now[s] && m_ended_out[s] > 0) begin
+        if (maint_i.inv_all || (maint_i.flush_start && flush_hit(m_asid[s], m_vmid[s])) ||
+            drain_start[c] || drain_start[m_ring[s]] || !pf_active_i[c]) begin
+          counted_now[s] = 1;
+          killed_now[c]++;
+          m_ended_out[s] = 0;
+        end
+      end
       if (!m_active[s] || alloc_now[s]) continue;
       maint_k = maint_i.inv_all || (maint_i.flush_start && flush_hit(m_asid[s], m_vmid[s])) ||
           drain_start[c] || drain_start[m_ring[s]] || !pf_active_i[c];
@@ -998,7 +1013,11 @@ module tb_str_model
 
       // A stream that reached a mark ends uncounted once its queue is empty
       if (m_end[s] && m_mark[s] && m_q[s].size() == 0) begin
-        if (!kill_now[s]) n_mark_ends++;
+        if (!kill_now[s]) begin
+          n_mark_ends++;
+          m_ended_out[s] = m_out[s].size() - requested[s].size() - refund[s];
+          if (m_ended_out[s] < 0) m_ended_out[s] = 0;
+        end
         kill_now[s] = 1;
       end
       if (kill_now[s] && debug_on)
@@ -1166,6 +1185,10 @@ module tb_str_model
       if (m_active[s] && requested[s].size() + refund[s] > 1)
         fail($sformatf("stream %0d: %0d requests and %0d drops in one cycle", s,
                        requested[s].size(), refund[s]));
+      if (!m_active[s] && m_ended_out[s] > 0) begin
+        m_ended_out[s] -= requested[s].size() + refund[s];
+        if (m_ended_out[s] < 0) m_ended_out[s] = 0;
+      end
       foreach (requested[s][k]) begin
         if (m_out[s].size() == 0) begin
           if (m_active[s]) fail($sformatf("stream %0d request %h with no address chosen", s,

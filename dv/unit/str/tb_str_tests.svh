@@ -2621,3 +2621,71 @@ task automatic test_offer_take_kill();
   check(back_to_back(s_keep, at) >= 16, "other stream not taken in consecutive cycles");
   release_and_drain(300);
 endtask
+
+// A stream ends at a mark with its last candidate still on offer. An
+// invalidate-all, and a flush of its ASID, withdraw that candidate in the
+// pulse cycle as for a live stream, and it is never taken afterwards.
+task automatic test_mark_end_kill();
+  for (int kind = 0; kind < 2; kind++) begin
+    line_addr_t q     [$];
+    line_addr_t rec   [$];
+    idx_entry_t e;
+    int         s;
+    int         killed;
+    int         taken;
+    int         n;
+
+    auto_events    = 1;
+    events_used    = 1;
+    ev_lat_min     = 30;
+    ev_lat_max     = 80;
+    cand_ready_pct = 0;
+    run_addrs(94 + kind, 40, q);
+    for (int i = 0; i < 6; i++) rec.push_back(q[i]);
+    rec.push_back(MarkSlot);
+    for (int i = 6; i < 40; i++) rec.push_back(q[i]);
+    hist_write(4 + kind, 940 + 10 * kind, 0, rec);
+    e      = make_entry(q[0], 4 + kind, 940 + 10 * kind, 0, q[1], q[2]);
+    e.asid = 16'h102;
+    trigger_stream(0, e, s);
+    tick(20);
+
+    // Candidates q[2] to q[5] come before the mark. All but q[5] are taken.
+    n = 0;
+    while (!(cand[0].valid && int'(cand[0].stream) == s && cand[0].addr == q[5]) && n < 200) begin
+      cand_ready_pct = 100;
+      tick();
+      cand_ready_pct = 0;
+      tick();
+      n++;
+    end
+    tick(4);
+    check(!dut.active[s], "stream did not end at the mark");
+    check(cand[0].valid && int'(cand[0].stream) == s && cand[0].addr == q[5],
+          "last candidate before the mark not on offer");
+    taken  = cand_log[s].size();
+    killed = model.d_cnt_killed[0];
+
+    // Pulse cycle
+    if (kind == 0) begin
+      inv_all_req = 1;
+    end else begin
+      mt.flush_use_asid = 1'b1;
+      mt.flush_asid     = 16'h102;
+      mt.flush          = 1'b1;
+      flush_start_req   = 1;
+    end
+    #7;
+    check(maint.inv_all || maint.flush_start, "no maintenance pulse");
+    check(stream_kill[s], "candidate of the ended stream not withdrawn in the pulse cycle");
+    @(posedge clk);
+    #1;
+    mt = '0;
+    check(!(cand[0].valid && int'(cand[0].stream) == s), "ended stream still offered");
+    cand_ready_pct = 100;
+    tick(60);
+    check(cand_log[s].size() == taken, "withdrawn candidate taken");
+    check(model.d_cnt_killed[0] == killed + 1, "withdrawal not counted once in KILLED");
+    release_and_drain(300);
+  end
+endtask
