@@ -78,8 +78,9 @@ reason.
        revision.
    * - make pnr
      - Build 1's layout has not passed with its default unit list. Of this
-       revision ``dpf_csr``, ``dpf_rec``, ``dpf_idx_admit``, ``dpf_pfq_sel``
-       and ``dpf_pfq_issue`` are routed clean. ``dpf_ifl`` was stopped at its
+       revision ``dpf_rec``, ``dpf_idx_admit``, ``dpf_pfq_sel`` and
+       ``dpf_pfq_issue`` are routed clean, and ``dpf_csr`` was routed clean
+       before its APB address capture changed. ``dpf_ifl`` was stopped at its
        9 GB limit in detailed routing with 5,394 violations (WC setup +264.2
        ps after global routing), and its run at 4 miss entries was stopped
        in its first steps to leave the machine's memory to CI and synthesis. ``dpf_idx_updq``, lowered to 8 entries, was
@@ -128,7 +129,9 @@ The following parts of the sign-off are incomplete, or carry a caveat.
      - ``make mutants`` holds 30 live rows of deliberate test bugs. Rows 28
        and 31 survive and are waived with their reasons in the table. Row 11
        left it when the region-end rule replaced its line, and row 41 was
-       drawn in its place (seed name stream-mark-replacement).
+       drawn in its place (seed name stream-mark-replacement). Row 8 left it
+       when the register block's address capture changed, and row 42 was
+       drawn in its place (seed name csr-setup-replacement).
    * - Antenna rules
      - Not checked in ``make pnr``, because the flow has no antenna diode cell
        for ASAP7.
