@@ -1976,6 +1976,24 @@ module tb_hwc_env
     add(OpDrainAll);
   endfunction
 
+  // A drain forgets the last two records of its own core only. Core 0 keeps
+  // its mark behind r1 through a drain of core 1, so its next two updates
+  // carry one successor and none.
+  function automatic void script_mark_drain_other();
+    add(OpPushTogether, 2, 0, 2);
+    add(OpStep, 4);
+    add(OpExpectMarks, 1, 0, .what("mark of core 0"));
+    add(OpPush, 3, 1);
+    add(OpDrain, 1, 1);
+    add(OpStep, 10);
+    add(OpDrain, 1, 0);
+    add(OpPush, 2, 0);
+    add(OpPush, 1, 1);
+    add(OpStep, 4);
+    add(OpExpectCounts, 1, 1, 1, .what("successor counts after a drain of core 1"));
+    add(OpDrainAll);
+  endfunction
+
   function automatic void script_drain_inv();
     // Drain closes partial line
     add(OpPush, 5, 1);
@@ -2151,6 +2169,7 @@ module tb_hwc_env
       "mark_room":              script_mark_room();
       "mark_turns":             script_mark_turns();
       "mark_inv_all":           script_mark_inv_all();
+      "mark_drain_other":       script_mark_drain_other();
       "random_marks": begin
         add(OpRingLog2, 6);
         add(OpKnob, KnobMarkEvery, 3);
