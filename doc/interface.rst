@@ -460,8 +460,13 @@ placement, its core offers none, and fewer than half the write queue's
 lines (56 of 112) wait for their B response. Pending marks of several cores
 take the free turns in the selector's round-robin order. A pending mark is
 dropped and counted in MARKS_DROPPED when its core's next record is placed
-first, and when it is pending or requested while a drain of its core or an
-invalidate-all is in progress. A dropped mark changes nothing else.
+first, and when it is pending or requested while a drain of its core is in
+progress or in cycle w+1 of an invalidate-all (section 11.1), the cycle in
+which the open line is discarded. A mark requested later while the
+invalidate-all runs is written or dropped as at any other time, because the
+records placed then are recorded as usual (section 8). Such a mark can stand
+first in the new line when the records of its region were discarded with
+the open line. A dropped mark changes nothing else.
 
 A mark is not a record. It has no pointer, forms no index update, does not
 enter the duplicate filter and is not counted in RECORDS. It takes the next
@@ -854,8 +859,13 @@ or a late advance.
        ends once its queue is empty. An ended stream is not counted in
        KILLED, its context is free for allocation, and its kept addresses
        are no longer matched. A candidate it has offered stays in the
-       arbiter. A mark in a later partial line is handled as a partial
-       line.
+       arbiter until it is requested or dropped. A flush, drain or
+       invalidate-all that would kill the stream if it were live, or the end
+       of prefetching for its core, withdraws such a candidate as it does
+       the candidates of a killed stream. The stream then counts in KILLED,
+       and its lines count as those of a killed stream for replacement
+       (section 5.3). A mark in a later partial line is handled as a
+       partial line.
    * - Partial line (fewer than 12 slots filled)
      - Queued as a complete line when it is the oldest line the stream waits
        for, otherwise dropped. Later lines are dropped, and the stream reads
@@ -1116,7 +1126,9 @@ output is listed below.
    * - apb_rsp_o.pready
      - 4
      - High in the second access cycle of a transfer whose setup phase is in
-       cycle 2 or later. The first such transfer completes in cycle 4.
+       cycle 2 or later. The first such transfer completes in cycle 4. A
+       transfer whose setup phase is in cycle 0 or 1 is held with pready low
+       and completes in cycle 4 as well, decoded at its own paddr.
    * - llc_req_o[p].valid
      - None fixed
      - Low until prefetching is initialized (below).
@@ -1217,7 +1229,10 @@ meet on one address or resource.
      - It waits in the arbiter and is not dropped (section 5.2.2).
    * - Stream killed or context reallocated while its candidates wait
      - The candidates are withdrawn without an event, and none is requested
-       after the kill or allocation cycle (section 5.2.2).
+       after the kill or allocation cycle (section 5.2.2). The same holds
+       for the waiting candidates of a stream that ended at a region-end
+       mark, when a maintenance command or the end of prefetching meets
+       them (section 5.2.1).
    * - Lookup and kill of a stream
      - A lookup matched in the kill cycle can still advance the stream late.
        A later one matches nothing of it (section 5.2).
@@ -1292,6 +1307,15 @@ meet on one address or resource.
        of section 5.1, and the kept duplicate filter also drops repeats of
        discarded records. The first record placed after cycle w+1 takes slot
        0 of a line under the kept sequence number.
+   * - Invalidate-all and an index update
+     - Every update that is queued in cycle w+1 or reaches the index from
+       cycle w+1 until the on-chip clear has finished (section 11.3) is
+       discarded. It stays counted in UPD_SAMPLED when it was sampled and is
+       not counted in UPD_DROPPED. The updates formed by records placed by
+       cycle w are therefore gone when the command completes, whichever row
+       the clear visits first. An update that reaches the index after the
+       clear is written as usual, so an entry formed from records placed
+       during the command can be present when the command completes.
    * - End of a throttle window and events in one cycle
      - The events belong to the closing window (section 10).
    * - Demand miss and queued prefetch of one line
@@ -1311,8 +1335,10 @@ meet on one address or resource.
        It is dropped and counted when the record is placed first, so the
        mark is never placed after a later record (section 5.1).
    * - Region-end mark and a drain or invalidate-all of its core
-     - The pending mark is dropped and counted. A drained line is padded
-       with empty slots only.
+     - A mark pending or requested while the drain is in progress, or in
+       cycle w+1 of the invalidate-all, is dropped and counted. A mark
+       requested later while the invalidate-all runs is handled as usual
+       (section 5.1). A drained line is padded with empty slots only.
    * - Region-end mark and a full or half-full write queue
      - The mark waits while half the queue's lines or more wait for their B
        response, and is dropped if its core's next record comes first.

@@ -92,8 +92,9 @@ reason.
        revision.
    * - make pnr
      - Build 1's layout has not passed with its default unit list. Of this
-       revision ``dpf_csr``, ``dpf_rec``, ``dpf_idx_admit``, ``dpf_pfq_sel``
-       and ``dpf_pfq_issue`` are routed clean. ``dpf_ifl`` was stopped at its
+       revision ``dpf_rec``, ``dpf_idx_admit``, ``dpf_pfq_sel`` and
+       ``dpf_pfq_issue`` are routed clean, and ``dpf_csr`` was routed clean
+       before its APB address capture changed. ``dpf_ifl`` was stopped at its
        9 GB limit in detailed routing with 5,394 violations (WC setup +264.2
        ps after global routing), and its run at 4 miss entries was stopped
        in its first steps to leave the machine's memory to CI and synthesis. ``dpf_idx_updq``, lowered to 8 entries, was
@@ -150,7 +151,9 @@ The following parts of the sign-off are incomplete, or carry a caveat.
      - ``make mutants`` holds 30 live rows of deliberate test bugs. Rows 28
        and 31 survive and are waived with their reasons in the table. Row 11
        left it when the region-end rule replaced its line, and row 41 was
-       drawn in its place (seed name stream-mark-replacement).
+       drawn in its place (seed name stream-mark-replacement). Row 8 left it
+       when the register block's address capture changed, and row 42 was
+       drawn in its place (seed name csr-setup-replacement).
    * - Antenna rules
      - Not checked in ``make pnr``, because the flow has no antenna diode cell
        for ASAP7.
@@ -332,35 +335,12 @@ fixed.
        command's write hit and reports an LLC request valid in cycle w+1 as
        an error, where section 8 of the interface specification makes that
        lookup miss and allows that request.
-   * - APB access in the reset window
-     - A probe of ``dpf_csr`` behind the reset synchronizer (not kept) showed
-       that a transfer whose setup phase is in cycle 0 or 1 after a reset
-       release completes in cycle 3 decoded at offset 0x000, so a read of
-       TABLE_SIZE returned ID and a write of CTRL was lost, both without
-       PSLVERR. The address is taken only in the setup phase, while the
-       registers are still in reset. Section 7 of the interface
-       specification gives only transfers set up from cycle 2 on.
-   * - Index updates at an invalidate-all
-     - An update that reaches the index in the cycle of the command's pulse,
-       or waits in an update queue then, is applied after the walker has
-       cleared its row when that row is among the first the walker visits,
-       and the entry outlives the command (seen at row 0 with a probe of the
-       index unit testbench, not kept). The combiner hands the update formed
-       by a placement in the cycle of the command's write to the index in
-       the cycle of the pulse. Its pointer can name a slot of the open line
-       that the command discards, which later records refill under the same
-       sequence number, so the tag check does not catch it.
-   * - Stream end before an invalidate-all
-     - By reading ``dpf_str_ctx`` and ``dpf_pfq_sel``: the last candidate of a
-       stream that ended at a region-end mark is not withdrawn, and the
-       command kills only active streams, so that candidate can be requested
-       while the command runs, against section 11.1 of the interface
-       specification, and its line can then hit. Not run.
-   * - Marks during invalidate-all
-     - Section 5.1 of the interface specification drops a mark pending or
-       requested while an invalidate-all is in progress, but ``dpf_hwc``
-       drops marks only in the cycle after the command's write, so a mark
-       requested later in the command is written.
+   * - Reset and invalidate-all fixes
+     - The APB transfer set up in reset, the index updates cleared by an
+       invalidate-all, the withdrawn candidates of a stream ended at a mark
+       and the marks dropped in the pulse cycle are tested in the unit
+       testbenches only (unit/csr/reset_window, unit/idx/inv_update_race,
+       unit/str/mark_end_kill, unit/hwc/mark_inv_all), not at the top level.
    * - First clock edge
      - A reset that starts low resets flops in Verilator only at the first
        clock edge, so the top-level testbench holds assertions off until that
