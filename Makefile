@@ -303,11 +303,16 @@ pnr:
 # Verilator, with each cell as its Liberty function, and the netlist alone
 # leaves reset from unknown state in Icarus with the ASAP7 cell models.
 # GLS_MEM_GB bounds every step, and GLS_STAGES picks the stages (reset,
-# smoke). A stage left out fails the target.
-GLS_UNITS  ?= dpf_rec dpf_hwc dpf_idx dpf_ifl dpf_str dpf_pfq dpf_pbuf dpf_mif dpf_thr dpf_csr
-GLS_TESTS  ?= smoke
-GLS_STAGES ?= reset smoke
-export GLS_STAGES
+# smoke). A stage left out fails the target. A unit of GLS_AT_LAYOUT is
+# mapped at the sizes of its layout, the PNR_CFG fields of its own or its
+# sub-units' entries in syn/pnr/config.mk, because it does not fit the
+# memory limit at build 1.
+GLS_UNITS     ?= dpf_rec dpf_hwc dpf_idx dpf_ifl dpf_str dpf_pfq dpf_pbuf dpf_mif dpf_thr dpf_csr
+GLS_TESTS     ?= smoke
+GLS_STAGES    ?= reset smoke
+GLS_AT_LAYOUT ?= dpf_idx
+export GLS_STAGES GLS_AT_LAYOUT
+export GLS_LAYOUT_UNITS := $(PNR_WHOLE) $(PNR_SUBUNITS)
 
 .PHONY: gls
 

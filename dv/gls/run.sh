@@ -103,6 +103,36 @@ cause_of() {
 # Unit parameters
 # ----------------------------------------------------------------------------
 
+# Configuration fields that syn/pnr/config.mk lowers for one layout unit
+layout_fields_of() {
+  MAKEFLAGS= make -s --no-print-directory -f syn/pnr/config.mk --eval 'gls-fields: ; @echo $(PNR_CFG)' \
+    PNR_TOP="$1" PNR_ROOT="$PWD" gls-fields
+}
+
+# Sets fields to the union of the lowered fields of the unit's layout, which
+# is the unit itself or, for a split unit, its sub-units
+layout_sizes_of() {
+  local unit=$1 part parts=() words list i j found
+  for part in ${GLS_LAYOUT_UNITS:-}; do
+    [[ $part == "$unit" || $part == "${unit}_"* ]] && parts+=("$part")
+  done
+  (( ${#parts[@]} )) || fail "$unit: no layout unit in GLS_LAYOUT_UNITS, so its layout sizes are unknown"
+  for part in "${parts[@]}"; do
+    list=$(layout_fields_of "$part") || fail "$unit: fields of $part unreadable in syn/pnr/config.mk"
+    read -ra words <<< "$list"
+    (( ${#words[@]} % 2 == 0 )) || fail "$part: fields and values do not pair up in syn/pnr/config.mk"
+    for ((i = 0; i < ${#words[@]}; i += 2)); do
+      found=0
+      for ((j = 0; j < ${#fields[@]}; j += 2)); do
+        [ "${fields[j]}" = "${words[i]}" ] || continue
+        [ "${fields[j + 1]}" = "${words[i + 1]}" ] || fail "$unit: sub-units lower ${words[i]} to different values"
+        found=1
+      done
+      (( found )) || fields+=("${words[i]}" "${words[i + 1]}")
+    done
+  done
+}
+
 # Sets fixed (name value pairs), fields (Field value pairs of the
 # configuration), variant (a parameter name) and values (its values)
 params_of() {
@@ -113,9 +143,7 @@ params_of() {
     key=${word%%=*}
     value=${word#*=}
     [ "$key" != "$word" ] && [ -n "$value" ] || fail "$1: unreadable parameter '$word' in $here/units.txt"
-    if [[ $key == Cfg.* ]]; then
-      fields+=("${key#Cfg.}" "$value")
-    elif [[ $value == *,* ]]; then
+    if [[ $value == *,* ]]; then
       [ -z "$variant" ] || fail "$1: more than one parameter with several values"
       variant=$key
       IFS=, read -ra values <<< "$value"
@@ -123,6 +151,8 @@ params_of() {
       fixed+=("$key" "$value")
     fi
   done
+  [[ " ${GLS_AT_LAYOUT:-} " == *" $1 "* ]] && layout_sizes_of "$1"
+  return 0
 }
 
 # Ports of a netlist module as direction, name and width, in order
@@ -180,8 +210,10 @@ write_shim() {
   {
     awk -v u="$unit" '$0 ~ "^module " u "($| )" {on = 1} on {print} on && /^\);/ {exit}' "rtl/$unit.sv"
     echo
+    # A netlist at lowered sizes stands in for build 1's unit only where
+    # every port keeps its build-1 width
     echo "  if (Cfg != dpf_pkg::SmallCfg) begin : g_build"
-    echo "    \$fatal(1, \"$unit: the netlist holds build 1 only\");"
+    echo "    \$fatal(1, \"$unit: the netlist holds build 1${sizes:+ with $sizes} only\");"
     echo "  end"
     for ((i = 0; i < ${#fixed[@]}; i += 2)); do
       echo "  if (${fixed[i]} != ${fixed[i + 1]}) begin : g_${fixed[i]}"
@@ -257,7 +289,7 @@ smoke() {
 
   # Verilator reports an elaboration $fatal as a warning, which -Wno-fatal lets pass
   if grep -A1 'USERFATAL' "$dir/top/build.log"; then
-    echo "gls: the stand-in of $unit does not match its netlist"
+    echo "gls: the stand-in of $unit does not match its netlist${sizes:+, mapped at $sizes}"
     return 1
   fi
   if ! TEST_TIMEOUT=$sim_limit limited "$dir/top/run" "$here/../run_list.sh" "$dir/top/tests.txt" \
@@ -391,6 +423,11 @@ for unit in $units; do
   mkdir -p "$dir"
   params_of "$unit"
   syn/unit_cfg.sh "${fields[@]}" > "$dir/dpf_unit_cfg_pkg.sv" || fail "$unit: configuration fields unreadable"
+  sizes=
+  for ((i = 0; i < ${#fields[@]}; i += 2)); do
+    sizes+="${sizes:+ }${fields[i]}=${fields[i + 1]}"
+  done
+  [ -z "$sizes" ] || echo "gls: $unit mapped at its layout sizes, build 1 with $sizes"
   peak_mb=0
   begin=$SECONDS
   smoke_result="not run"
@@ -410,10 +447,6 @@ for unit in $units; do
       skipped+=("$unit top-level test")
     fi
   fi
-  sizes=
-  for ((i = 0; i < ${#fields[@]}; i += 2)); do
-    sizes+="${sizes:+ }${fields[i]}=${fields[i + 1]}"
-  done
 
   # Output bits set by reset, summed over the variants
   set_bits=$(cat "$dir"/reset/*/compare.log 2> /dev/null | awk '/^reset check: [0-9]+ of [0-9]+ output bits/ \
