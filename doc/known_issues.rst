@@ -90,9 +90,9 @@ reason.
        split units and of the top level and the wires between units are not
        laid out.
    * - make gls
-     - ``dpf_thr`` and ``dpf_rec`` pass the smoke test with their netlist and
-       the reset check from unknown state on this revision. The other units
-       have not been run on it. ``dpf_hwc``, ``dpf_csr``, ``dpf_pfq``,
+     - ``dpf_thr``, ``dpf_rec`` and ``dpf_csr`` pass the smoke test with
+       their netlist and the reset check from unknown state on this revision.
+       The other units have not been run on it. ``dpf_hwc``, ``dpf_pfq``,
        ``dpf_pbuf`` and ``dpf_str`` passed both stages on ef82128, and
        ``dpf_mif`` and ``dpf_ifl`` on earlier RTL. ``dpf_idx`` passed the
        smoke test on ef82128 at 9.9 GB of the 10 GB limit, and its reset
