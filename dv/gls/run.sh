@@ -94,6 +94,8 @@ cause_of() {
     echo "stopped at the time limit"
   elif grep -q 'Command terminated by signal' "$1.peak" 2> /dev/null; then
     echo "$(grep -o 'signal [0-9]*' "$1.peak")"
+  elif grep -qE 'signal 9\b|status 137' "$1.log" "$1.peak" 2> /dev/null; then
+    echo "killed by signal 9, as by a memory limit of the machine below $mem_gb GB"
   else
     echo "see $1.log"
   fi
