@@ -305,8 +305,8 @@ pnr:
 # GLS_MEM_GB bounds every step, and GLS_STAGES picks the stages (reset,
 # smoke). A stage left out fails the target. A unit of GLS_AT_LAYOUT is
 # mapped at the sizes of its layout, the PNR_CFG fields of its own or its
-# sub-units' entries in syn/pnr/config.mk, because it does not fit the
-# memory limit at build 1.
+# sub-units' entries in syn/pnr/config.mk. dpf_idx is, because its top-level
+# build at build 1 needs more memory than a shared machine gives it.
 GLS_UNITS     ?= dpf_rec dpf_hwc dpf_idx dpf_ifl dpf_str dpf_pfq dpf_pbuf dpf_mif dpf_thr dpf_csr
 GLS_TESTS     ?= smoke
 GLS_STAGES    ?= reset smoke
