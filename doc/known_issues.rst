@@ -91,13 +91,13 @@ reason.
        laid out.
    * - make gls
      - ``dpf_thr``, ``dpf_rec``, ``dpf_csr``, ``dpf_ifl``, ``dpf_mif``,
-       ``dpf_pfq`` and ``dpf_str`` pass the smoke test with their netlist and
-       the reset check from unknown state on this revision. ``dpf_idx``, mapped
-       at its layout sizes (``UpdQueueDepth`` 8) because build 1 needs 9.9 GB
-       and the gate-level runs get 6 GB on this machine, passes the reset
-       check, and its smoke test was stopped at 6.0 GB in Verilator.
-       ``dpf_hwc`` and ``dpf_pbuf`` have not been run on this revision.
-       ``dpf_hwc`` and ``dpf_pbuf`` passed both stages on ef82128.
+       ``dpf_pfq``, ``dpf_hwc`` and ``dpf_str`` pass the smoke test with their
+       netlist and the reset check from unknown state on this revision.
+       ``dpf_idx``, mapped at its layout sizes (``UpdQueueDepth`` 8) because
+       build 1 needs 9.9 GB and the gate-level runs get 6 GB on this machine,
+       passes the reset check, and its smoke test was stopped at 6.0 GB in
+       Verilator. ``dpf_pbuf`` has not been run on this revision, and passed
+       both stages on ef82128.
    * - CI run time
      - A clean-clone ``.ci/run`` of this revision (empty HOME, 5 jobs, beside
        a synthesis and a gate-level run on an eight-core machine) took 24
