@@ -96,8 +96,9 @@ reason.
        ``dpf_idx``, mapped at its layout sizes (``UpdQueueDepth`` 8) because
        build 1 needs 9.9 GB and the gate-level runs get 6 GB on this machine,
        passes the reset check, and its smoke test was stopped at 6.0 GB in
-       Verilator. ``dpf_pbuf`` has not been run on this revision, and passed
-       both stages on ef82128.
+       Verilator. ``dpf_pbuf`` passes the reset check on this revision, and its
+       smoke test, which passed on ef82128, was stopped unfinished in the
+       top-level build.
    * - CI run time
      - A clean-clone ``.ci/run`` of this revision (empty HOME, 5 jobs, beside
        a synthesis and a gate-level run on an eight-core machine) took 24
