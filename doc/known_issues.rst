@@ -90,15 +90,12 @@ reason.
        split units and of the top level and the wires between units are not
        laid out.
    * - make gls
-     - ``dpf_thr``, ``dpf_rec``, ``dpf_csr``, ``dpf_ifl``, ``dpf_mif``,
-       ``dpf_pfq``, ``dpf_hwc`` and ``dpf_str`` pass the smoke test with their
-       netlist and the reset check from unknown state on this revision.
-       ``dpf_idx``, mapped at its layout sizes (``UpdQueueDepth`` 8) because
-       build 1 needs 9.9 GB and the gate-level runs get 6 GB on this machine,
-       passes the reset check, and its smoke test was stopped at 6.0 GB in
-       Verilator. ``dpf_pbuf`` passes the reset check on this revision, and its
-       smoke test, which passed on ef82128, was stopped unfinished in the
-       top-level build.
+     - Every unit except ``dpf_idx`` passes the smoke test with its netlist
+       and the reset check from unknown state on this revision. ``dpf_idx``,
+       mapped at its layout sizes (``UpdQueueDepth`` 8) because build 1
+       needs 9.9 GB and the gate-level runs get 6 GB on this machine, passes
+       the reset check, and its smoke test was stopped at 6.0 GB in
+       Verilator, so the target fails there.
    * - CI run time
      - A clean-clone ``.ci/run`` of this revision (empty HOME, 5 jobs, beside
        a synthesis and a gate-level run on an eight-core machine) took 24
