@@ -108,12 +108,12 @@ reason.
        split units and of the top level and the wires between units are not
        laid out.
    * - make gls
-     - ``dpf_hwc``, ``dpf_rec``, ``dpf_csr``, ``dpf_pfq``, ``dpf_pbuf`` and
-       ``dpf_str`` pass the smoke test with their netlist and the reset check
-       from unknown state on ef82128. ``dpf_thr``, ``dpf_mif`` and
-       ``dpf_ifl`` passed both on earlier RTL. ``dpf_idx`` passes the smoke
-       test on ef82128 at 9.9 GB of the 10 GB limit, and its reset check
-       passed only on earlier RTL.
+     - Every unit except ``dpf_idx`` passes the smoke test with its netlist
+       and the reset check from unknown state on this revision. ``dpf_idx``,
+       mapped at its layout sizes (``UpdQueueDepth`` 8) because build 1
+       needs 9.9 GB and the gate-level runs get 6 GB on this machine, passes
+       the reset check, and its smoke test was stopped at 6.0 GB in
+       Verilator, so the target fails there.
    * - CI run time
      - A clean-clone ``.ci/run`` of the revision before the mutants reused
        the test builds (empty HOME, 5 jobs, beside a synthesis and a
