@@ -91,22 +91,24 @@ reason.
        review, finding X6), and ``make synth`` has not been run on that
        revision.
    * - make pnr
-     - Build 1's layout has not passed with its default unit list. Of this
-       revision ``dpf_rec``, ``dpf_idx_admit``, ``dpf_pfq_sel`` and
-       ``dpf_pfq_issue`` are routed clean, and ``dpf_csr`` was routed clean
-       before its APB address capture changed. ``dpf_ifl`` was stopped at its
-       9 GB limit in detailed routing with 5,394 violations (WC setup +264.2
-       ps after global routing), and its run at 4 miss entries was stopped
-       in its first steps to leave the machine's memory to CI and synthesis. ``dpf_idx_updq``, lowered to 8 entries, was
-       stopped by hand in detailed routing with 2,817 violations at 4.1 GB.
-       ``dpf_mif`` needed more than 10 GB in detailed routing at build 1
-       twice and ``dpf_pfq_inflight`` stopped at 8 GB with about 8,000
-       violations, and neither has been routed at its lowered size.
-       ``dpf_pbuf``, ``dpf_str_ctx``, ``dpf_str_core``,
-       ``dpf_idx_array_data``, ``dpf_pfq_filter``, ``dpf_hwc_rd`` and
-       ``dpf_hwc_wq`` have no layout of this revision. The own logic of the
-       split units and of the top level and the wires between units are not
-       laid out.
+     - Build 1's layout has not passed with its default unit list. Routed
+       clean at their lowered sizes on 672ed5c, on 2 cores each beside a
+       second layout and test builds (``make pnr``): ``dpf_mif`` (16 and 8
+       IDs, 44 min, 6.9 GB), ``dpf_ifl`` (4 entries, 40 min, 6.0 GB) and
+       ``dpf_idx_updq`` (8 entries, 71 min, 6.2 GB), and ``dpf_str_ctx`` at
+       build 1 (113 min, 5.2 GB). ``dpf_pfq_issue`` was routed clean after
+       the arbiter's head queries changed (19 min, 3.7 GB). Not passed:
+       ``dpf_hwc_wq`` at 40 lines and ``dpf_hwc_rd`` at answer depth 2
+       stopped at the 10 GB limit in detailed routing, ``dpf_pfq_filter`` at
+       32 sets stopped at the 6 GB limit of a second layout in detailed
+       routing, ``dpf_idx_array_data`` failed in detailed routing at 7.2 GB,
+       and ``dpf_str_core`` failed pin placement at 40% utilization (now set
+       to 22%). ``dpf_pbuf`` and ``dpf_pfq_inflight`` were stopped in their
+       first steps at the end of the runs' time. RTL changed after some of
+       these layouts: ``dpf_str_ctx``, ``dpf_idx_updq``, ``dpf_csr``,
+       ``dpf_rec``, ``dpf_pfq_sel``, ``dpf_pbuf`` and ``dpf_hwc_wq`` need
+       new layouts. The own logic of the split units and of the top level
+       and the wires between units are not laid out.
    * - make gls
      - Every unit except ``dpf_idx`` passes the smoke test with its netlist
        and the reset check from unknown state on this revision. ``dpf_idx``,
