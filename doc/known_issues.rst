@@ -88,6 +88,12 @@ reason.
        ``dpf_ifl`` passed both on earlier RTL. ``dpf_idx`` passes the smoke
        test on ef82128 at 9.9 GB of the 10 GB limit, and its reset check
        passed only on earlier RTL.
+   * - top/1/invall_lookups and top/0/invall_lookups
+     - On build 1 (seed 1401) core 3 holds no valid or pending line when the
+       lookups start, because its replay ran to the end of the chain
+       without leaving one, so it has no lookup in cycles w-2 to w+4 and
+       the stimulus check fails. The checks of the other three cores pass.
+       The build 0 entry has not been run.
    * - CI run time
      - A clean-clone ``.ci/run`` of this revision (empty HOME, 5 jobs, beside
        a synthesis and a gate-level run on an eight-core machine) took 24
@@ -288,15 +294,16 @@ fixed.
      - No test measures the walk time of a full-size table or the bucket
        fills it drops, and FILLS_DROPPED is not checked for fills requested
        during a walk.
-   * - Records during invalidate-all
-     - No test retires in the cycles around an invalidate-all, so the outcome
-       that section 8 of the interface specification gives for the records
-       of a core meeting the command is not checked.
-   * - Invalidate-all timing
-     - top/1/invall_traffic lets a lookup handshaked in cycle w+1 after the
-       command's write hit and reports an LLC request valid in cycle w+1 as
-       an error, where section 8 of the interface specification makes that
-       lookup miss and allows that request.
+   * - Invalidate-all checks
+     - top/1/invall_lookups and top/0/invall_lookups take the end of the
+       command from ``irq_o``, so their checks of lookups and LLC requests
+       stop two cycles before the interrupt rises. They bound LATE by the
+       lookups up to cycle w that did not hit, rather than exactly.
+       top/1/invall_records relies on every record being placed two cycles
+       after its retire, which holds only while four cores or fewer offer
+       records, so it runs on build 1 alone. The reference model takes back
+       the records of cycles w-1 and w only while the ring has not wrapped
+       over the lines they completed.
    * - Top-level checks in reset
      - The top-level testbench checks the ready outputs only from cycle 4
        after a reset release, so cycle 3, the first ready cycle of section 7

@@ -150,6 +150,17 @@ package tb_ref_pkg;
   seq_t first_valid_seq[MaxCores];
   int unsigned hint_depth[MaxCores];
   rec_t last_four[MaxCores][$];
+
+  // Recent placements of each core, so that an invalidate-all can put back the records it keeps
+  typedef struct {
+    longint unsigned cycle;
+    line_addr_t      addr;
+    seq_t            seq;
+    seq_t            marked_seq;
+  } placed_t;
+
+  localparam int unsigned PlacedKept = 8;
+  placed_t recent_placed[MaxCores][$];
   longint unsigned model_records[MaxCores];
   longint unsigned model_gated[MaxCores];
   longint unsigned model_dups[MaxCores];
@@ -390,6 +401,15 @@ package tb_ref_pkg;
     if (last_four[core].size() > 4) void'(last_four[core].pop_front());
 
     // Placement in the open line
+    begin
+      placed_t placed;
+      placed.cycle      = cycle;
+      placed.addr       = addr;
+      placed.seq        = cur_seq[core];
+      placed.marked_seq = marked_seq[core];
+      recent_placed[core].push_back(placed);
+      if (recent_placed[core].size() > PlacedKept) void'(recent_placed[core].pop_front());
+    end
     open_line[core][cur_slot[core]] = addr;
     begin
       last_rec_t entry;
@@ -592,6 +612,7 @@ package tb_ref_pkg;
       first_valid_seq[c] = '0;
       hint_depth[c]      = 0;
       last_four[c].delete();
+      recent_placed[c].delete();
       fifo_high[c]      = 0.0;
       maybe_drops[c]    = 0;
       model_eligible[c] = 0;
@@ -617,8 +638,8 @@ package tb_ref_pkg;
     sh_table_log2 = 0;
   endfunction
 
-  // Invalidate-all started: fills in flight are discarded, open lines dropped
-  function automatic void model_inv_all_start();
+  // Fills in flight are discarded
+  function automatic void drop_flights();
     foreach (flights[id]) begin
       if (flights[id].alive) begin
         pf_end[EndDropped][flights[id].note]++;
@@ -626,25 +647,9 @@ package tb_ref_pkg;
       end
       flights[id].alive = 1'b0;
     end
-    for (int c = 0; c < MaxCores; c++) begin
-      cur_slot[c]    = 0;
-      marked_slot[c] = 0;
-    end
-    stream_clear();
-    vouched.delete();
-    plain_pair.delete();
-    mark_follows.delete();
-    idx_model.delete();
-    idx_set_fill.delete();
-    idx_flushed = 1'b0;
   endfunction
 
-  // A flush clears matching entries, and the in-memory table may bring them back
-  function automatic void model_flush_start();
-    idx_flushed = 1'b1;
-  endfunction
-
-  function automatic void model_inv_all_done();
+  function automatic void drop_held();
     foreach (held[key]) begin
       pf_end[EndDropped][held[key].note]++;
       pf_src[EndDropped][held[key].src]++;
@@ -654,6 +659,75 @@ package tb_ref_pkg;
     for (int c = 0; c < MaxCores; c++) begin
       for (int p = 0; p < NumLlcPorts; p++) bank_held[c][p] = 0;
     end
+  endfunction
+
+  // Invalidate-all whose MAINT_CMD write completed in cycle write_cycle, applied after the
+  // events of that cycle. Buffer lines and fills end, and the open lines are discarded with the
+  // records handshaked up to write_cycle-2. The records of write_cycle-1 and write_cycle, which
+  // the model has already placed, are taken back and placed again from slot 0 under the kept
+  // sequence number. Lines they completed are taken out of the expected ring, which assumes
+  // that the ring has not wrapped over them.
+  function automatic void model_inv_all_start(longint unsigned write_cycle);
+    drop_flights();
+    drop_held();
+    for (int c = 0; c < MaxCores; c++) begin
+      placed_t kept[$];
+      foreach (recent_placed[c][i]) begin
+        if (recent_placed[c][i].cycle + 1 >= write_cycle) kept.push_back(recent_placed[c][i]);
+      end
+      if (kept.size() != 0) begin
+        while (cur_seq[c] > kept[0].seq) begin
+          cur_seq[c]--;
+          ring_expect.delete(ring_addr(c, cur_seq[c]));
+          model_hist_lines--;
+        end
+        while (marked_seq[c] > kept[0].marked_seq) begin
+          marked_seq[c]--;
+          ring_expect_marked.delete(ring_addr(c, marked_seq[c]));
+        end
+      end
+      cur_slot[c]    = 0;
+      marked_slot[c] = 0;
+      recent_placed[c].delete();
+      foreach (kept[i]) begin
+        placed_t placed;
+        placed            = kept[i];
+        placed.seq        = cur_seq[c];
+        placed.marked_seq = marked_seq[c];
+        recent_placed[c].push_back(placed);
+        open_line[c][cur_slot[c]] = kept[i].addr;
+        if (last_rec.exists(kept[i].addr) && last_rec[kept[i].addr].core == c)
+          last_rec[kept[i].addr].seq = cur_seq[c];
+        cur_slot[c]++;
+        if (cur_slot[c] == SlotsPerLine) close_line(c, SlotsPerLine);
+        place_marked(c, kept[i].addr);
+      end
+    end
+    stream_clear();
+    plain_pair.delete();
+    mark_follows.delete();
+    idx_model.delete();
+    idx_set_fill.delete();
+    idx_flushed = 1'b0;
+  endfunction
+
+  // One cycle later: the line of an LLC request valid in write_cycle+1 turns pending-drop, and
+  // the history vouches only for the records kept and placed since
+  function automatic void model_inv_all_next();
+    drop_flights();
+    vouched.delete();
+    for (int c = 0; c < MaxCores; c++) begin
+      foreach (recent_placed[c][i]) vouched[recent_placed[c][i].addr] = 1'b1;
+    end
+  endfunction
+
+  // A flush clears matching entries, and the in-memory table may bring them back
+  function automatic void model_flush_start();
+    idx_flushed = 1'b1;
+  endfunction
+
+  function automatic void model_inv_all_done();
+    drop_held();
     sh_init_done = 1'b1;
   endfunction
 

@@ -47,7 +47,13 @@ module tb_score
     issue_note_e     note;
     int unsigned     src;
     bit              probe;
+    bit              sure;
   } lookup_t;
+
+  // Lookups handshaked in this range must hit wherever the model holds their line valid and no
+  // allocation can have evicted it
+  longint unsigned sure_from = 64'hFFFF_FFFF_FFFF_FFFF;
+  longint unsigned sure_until = 0;
 
   // Demand misses that may have started or moved a stream, newest last
   typedef struct {
@@ -466,6 +472,14 @@ module tb_score
                     lk.cycle,
                     lookup_rsp_i[c].hit === 1'b1 ? "hit" : lk.not_pending ? "miss" : "miss, pending"
                     ));
+          if (lookup_rsp_i[c].valid === 1'b1 && lookup_rsp_i[c].hit === 1'b0 && lk.sure &&
+              lk.cycle >= sure_from && lk.cycle <= sure_until)
+            tb_error($sformatf(
+                     "core %0d lookup of %h at %0d missed a line the model holds valid and unevicted",
+                     c,
+                     lk.addr,
+                     lk.cycle
+                     ));
           if (lookup_rsp_i[c].valid === 1'b1 && lookup_rsp_i[c].hit === 1'b0 && lk.may_hit) begin
             // The line was evicted before the lookup
             pf_end[lk.probe ? EndHeld : EndUsed][lk.note]--;
@@ -722,6 +736,8 @@ module tb_score
           lk.data        = data_read(lookup_req_i[c].addr);
           lk.recurring   = recurring(lookup_req_i[c].addr);
           lk.probe       = end_probe;
+          lk.sure        = lk.may_hit && !held[key].maybe_evicted &&
+              bank_full_at[c][held[key].port] <= held[key].fill_cycle;
           pending[c].push_back(lk);
           lookups_per_core[c]++;
           if (!end_probe) stat_lookups++;

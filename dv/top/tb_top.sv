@@ -377,10 +377,48 @@ module tb_top
     u_score.check_rings(NumCores);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Invalidate-all in the reference model
+  // --------------------------------------------------------------------------
+
+  // The model applies the command after the events of cycle w, the cycle the MAINT_CMD write
+  // completes, and after those of cycle w+1. It does so on the falling edge, when the
+  // scoreboard has taken the events of the cycle and none of the next.
+  bit              inv_armed;
+  int unsigned     inv_stage;
+  int unsigned     inv_applied;
+  longint unsigned inv_write_cycle;
+
+  always @(posedge clk) begin
+    if (rst_ni && inv_armed && apb_req.psel && apb_req.penable && apb_req.pwrite &&
+        apb_rsp.pready === 1'b1 && apb_req.paddr == RegMaintCmd &&
+        apb_req.pwdata[2:0] == 3'(OpInvAll)) begin
+      inv_armed       = 1'b0;
+      inv_write_cycle = cycle;
+      inv_stage       = 1;
+    end
+  end
+
+  always @(negedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inv_stage = 0;
+    end else if (inv_stage == 1) begin
+      model_inv_all_start(inv_write_cycle);
+      inv_stage = 2;
+    end else if (inv_stage == 2) begin
+      model_inv_all_next();
+      inv_stage = 0;
+      inv_applied++;
+    end
+  end
+
   // Writes update the register shadow of the reference model
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
-    logic [31:0] unused;
-    bit          slverr;
+    logic        [31:0] unused;
+    bit                 slverr;
+    int unsigned        applied_before = inv_applied;
+    int unsigned        waited = 0;
+    if (addr == RegMaintCmd && data[2:0] == 3'(OpInvAll)) inv_armed = 1'b1;
     apb_access(addr, 1'b1, data, unused, slverr);
     if (slverr) tb_error($sformatf("APB write of %h answered PSLVERR", addr));
     if (addr == RegCtrl) sh_enable = data[0];
@@ -421,7 +459,15 @@ module tb_top
     end
     if (addr == RegMaintCmd && data[2:0] != 3'd0) begin
       sh_maint_busy = 1'b1;
-      if (data[2:0] == 3'(OpInvAll)) model_inv_all_start();
+      if (data[2:0] == 3'(OpInvAll)) begin
+        while (inv_applied == applied_before && waited < 8) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (inv_applied == applied_before)
+          tb_error("invalidate-all write not seen completing on APB");
+        inv_armed = 1'b0;
+      end
       if (data[2:0] >= 3'(OpFlushAsid) && data[2:0] <= 3'(OpFlushBoth)) model_flush_start();
       if (data[2:0] == 3'(OpDrain)) model_drain(int'(data[11:8]));
     end
@@ -1999,6 +2045,7 @@ module tb_top
   `include "tb_top_spec.svh"
   `include "tb_top_audit.svh"
   `include "tb_top_reset.svh"
+  `include "tb_top_invall.svh"
 
   // ==========================================================================
   // Main
@@ -2073,6 +2120,8 @@ module tb_top
       "flush_fill":            fork test_flush_fill(); join
       "drain_resize":          fork test_drain_resize(); join
       "invall_traffic":        fork test_invall_traffic(); join
+      "invall_lookups":        fork test_invall_lookups(); join
+      "invall_records":        fork test_invall_records(); join
       "reset_ports":           fork test_reset_ports(); join
       "fill_lookup":           fork test_fill_lookup(); join
       "fill_snoop":            fork test_fill_snoop(); join

@@ -563,10 +563,9 @@ endtask
 // Invalidate-all under traffic
 // ==========================================================================
 
-// Prefetching is off from the cycle after the MAINT_CMD write completes (w) until the command
-// completes, and nothing is recorded before the check ends, so no prefetch may be valid from
-// cycle w+1 on. The specification gives no cycle by which buffer lines are freed, so a lookup
-// handshaked in cycle w or w+1 may still hit a line from before the command.
+// Section 8 of the interface specification lets an LLC request be valid in cycle w+1, where w is
+// the cycle the MAINT_CMD write completes, and none from w+2 until the command completes. Every
+// lookup handshaked from w+1 on misses. Nothing is recorded before the check ends.
 longint unsigned inv_quiet_from = 64'hFFFF_FFFF_FFFF_FFFF;
 longint unsigned inv_quiet_until = 64'hFFFF_FFFF_FFFF_FFFF;
 longint unsigned inv_hits_from = 64'hFFFF_FFFF_FFFF_FFFF;
@@ -580,7 +579,7 @@ always @(posedge clk) begin
                  llc_req[p].core,
                  llc_req[p].addr,
                  cycle,
-                 cycle - inv_quiet_from + 1
+                 cycle - inv_write_cycle
                  ));
     end
   end
@@ -594,14 +593,14 @@ always @(posedge clk) begin
                    "core %0d lookup at cycle %0d hit a line from before the invalidate-all of cycle %0d",
                    c,
                    cycle - 2,
-                   inv_quiet_from - 1
+                   inv_write_cycle
                    ));
         end else begin
           tb_info($sformatf(
                   "core %0d lookup at cycle %0d, %0d cycles after the command, hit",
                   c,
                   cycle - 2,
-                  cycle - 2 - (inv_quiet_from - 1)
+                  cycle - 2 - inv_write_cycle
                   ));
         end
       end
@@ -649,7 +648,6 @@ task automatic test_invall_traffic();
   bit                     running;
   counters_t              snap;
   logic            [31:0] status;
-  bit                     vouched_before     [line_addr_t];
   set_backpressure();
   llc_poison_pct = 0;
   axi_b_lat_min  = 150;
@@ -717,21 +715,16 @@ task automatic test_invall_traffic();
           ));
   if (stat_hits == hits_start) tb_error("no replay lookup hit before the command");
 
-  // Buffer lines and fills in flight end with the write, which the reference model applies at
-  // once. The model keeps vouching for the recorded history for two more cycles, so that a
-  // prefetch in cycle w+1 is reported once, by the monitor above.
-  vouched_before = vouched;
-  reg_write(RegMaintCmd, 32'(OpInvAll));
-  vouched            = vouched_before;
-  inv_quiet_from     = cycle + 1;
-  inv_hits_from      = cycle + 2;
+  // The reference model ends buffer lines and fills after cycles w and w+1, before the write
+  // returns
   writes_at_command  = u_axi_check.writes_outstanding();
   flights_at_command = flights.size();
-  wait_cycles(2);
-  vouched.delete();
+  reg_write(RegMaintCmd, 32'(OpInvAll));
+  inv_quiet_from = inv_write_cycle + 2;
+  inv_hits_from  = inv_write_cycle + 1;
   tb_info($sformatf(
           "invalidate-all at cycle %0d with %0d fills in flight, %0d metadata writes outstanding and %0d lines held or pending",
-          inv_quiet_from - 1,
+          inv_write_cycle,
           flights_at_command,
           writes_at_command,
           stale_keys.size()

@@ -1,0 +1,577 @@
+// ============================================================================
+// tb_top_invall.svh : Invalidate-all against lookups and records
+// ============================================================================
+
+// ==========================================================================
+// Port monitor around the command
+// ==========================================================================
+
+typedef struct {
+  longint unsigned cycle;
+  line_addr_t      addr;
+  bit              answered;
+  bit              hit;
+} invw_lookup_t;
+
+typedef struct {
+  longint unsigned cycle;
+  int unsigned     core;
+  line_addr_t      addr;
+} invw_request_t;
+
+typedef struct {
+  phys_addr_t  addr;
+  int unsigned beat;
+} invw_burst_t;
+
+bit              invw_on;
+longint unsigned invw_apb_cycle;
+longint unsigned invw_irq_cycle;
+invw_lookup_t    invw_lookups      [MaxCores]    [$];
+longint unsigned invw_retires      [MaxCores]    [$];
+invw_request_t   invw_requests     [         $];
+invw_burst_t     invw_bursts       [         $];
+int unsigned     invw_line_writes  [phys_addr_t];
+
+always @(posedge clk) begin
+  if (rst_ni && invw_on) begin
+    if (apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready === 1'b1)
+      invw_apb_cycle = cycle;
+    if (irq === 1'b1 && invw_irq_cycle == 0) invw_irq_cycle = cycle;
+
+    // Lookups and their answers two cycles later
+    for (int c = 0; c < NumCores; c++) begin
+      if (lookup_rsp[c].valid === 1'b1) begin
+        foreach (invw_lookups[c][i]) begin
+          if (invw_lookups[c][i].cycle + 2 == cycle) begin
+            invw_lookups[c][i].answered = 1'b1;
+            invw_lookups[c][i].hit      = lookup_rsp[c].hit === 1'b1;
+          end
+        end
+      end
+      if (lookup_req[c].valid && lookup_ready[c]) begin
+        invw_lookup_t entry;
+        entry.cycle    = cycle;
+        entry.addr     = lookup_req[c].addr;
+        entry.answered = 1'b0;
+        entry.hit      = 1'b0;
+        invw_lookups[c].push_back(entry);
+      end
+      if (retire_req[c].valid && retire_ready[c]) invw_retires[c].push_back(cycle);
+    end
+
+    // LLC requests
+    for (int p = 0; p < NumLlcPorts; p++) begin
+      if (llc_req[p].valid === 1'b1) begin
+        invw_request_t request;
+        request.cycle = cycle;
+        request.core  = int'(llc_req[p].core);
+        request.addr  = llc_req[p].addr;
+        invw_requests.push_back(request);
+      end
+    end
+
+    // History line writes, counted on the first beat of each 64-byte line
+    if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+      invw_burst_t burst;
+      burst.addr = phys_addr_t'(axi_req.aw.addr);
+      burst.beat = 0;
+      invw_bursts.push_back(burst);
+    end
+    if (axi_req.w_valid && axi_rsp.w_ready) begin
+      if (invw_bursts.size() == 0) begin
+        tb_error("W beat with no AW before it");
+      end else begin
+        phys_addr_t beat_addr;
+        beat_addr = invw_bursts[0].addr + phys_addr_t'(invw_bursts[0].beat * 32);
+        if (beat_addr >= RingRegion && beat_addr[5] == 1'b0) begin
+          if (!invw_line_writes.exists(beat_addr)) invw_line_writes[beat_addr] = 0;
+          invw_line_writes[beat_addr]++;
+        end
+        invw_bursts[0].beat++;
+        if (axi_req.w.last) void'(invw_bursts.pop_front());
+      end
+    end
+  end
+end
+
+task automatic invw_start();
+  invw_irq_cycle = 0;
+  invw_requests.delete();
+  invw_line_writes.delete();
+  for (int c = 0; c < MaxCores; c++) begin
+    invw_lookups[c].delete();
+    invw_retires[c].delete();
+  end
+  // Bursts already open carry on, so the AW queue is kept only when nothing is outstanding
+  if (u_axi_check.writes_outstanding() != 0) tb_error("monitor started with AXI writes open");
+  invw_bursts.delete();
+  invw_on = 1'b1;
+endtask
+
+// Cycles from a reg_write call to the completion of its write, and from a push_op call to the
+// handshake of the operation, measured on core 0
+task automatic invw_calibrate(input core_op_e kind, output int unsigned apb_delay,
+                              output int unsigned push_delay);
+  longint unsigned start;
+  int unsigned     count_before;
+  int unsigned     waited = 0;
+  invw_start();
+  @(posedge clk);
+  start = cycle;
+  reg_write(RegMaintArg, 32'h0);
+  // The monitor takes the completion in the same time step, so it is read after the edge
+  @(negedge clk);
+  apb_delay = int'(invw_apb_cycle - start);
+  wait_idle(2000);
+  count_before = (kind == OpRetire) ? invw_retires[0].size() : invw_lookups[0].size();
+  @(posedge clk);
+  start = cycle;
+  push_op(0, kind, fresh_line(), 16'h20, 16'h3, 1'b0, 0);
+  while (((kind == OpRetire) ? invw_retires[0].size() : invw_lookups[0].size()) == count_before &&
+         waited < 100) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (kind == OpRetire) push_delay = int'(invw_retires[0][count_before] - start);
+  else push_delay = int'(invw_lookups[0][count_before].cycle - start);
+  wait_idle(2000);
+  tb_info($sformatf("APB write completes %0d cycles after the call, a push is handshaked after %0d",
+                    apb_delay, push_delay));
+endtask
+
+// Starts the invalidate-all so that its write completes lead cycles after the first
+// handshake of the operations pushed by push_burst
+bit invw_push_now;
+
+task automatic invw_command(input int unsigned apb_delay, input int unsigned push_delay,
+                            input int unsigned lead);
+  int offset = int'(apb_delay) - int'(lead) - int'(push_delay);
+  invw_push_now = 1'b0;
+  @(posedge clk);
+  if (offset >= 0) begin
+    fork
+      begin
+        repeat (offset) @(posedge clk);
+        invw_push_now = 1'b1;
+      end
+    join_none
+    reg_write(RegMaintCmd, 32'(OpInvAll));
+  end else begin
+    invw_push_now = 1'b1;
+    repeat (-offset) @(posedge clk);
+    reg_write(RegMaintCmd, 32'(OpInvAll));
+  end
+endtask
+
+// Lookups of a core in the cycle range, and whether a cycle of it had none
+function automatic int unsigned invw_lookups_in(int core, longint unsigned from,
+                                                longint unsigned last, bit hits);
+  int unsigned count = 0;
+  foreach (invw_lookups[core][i]) begin
+    if (invw_lookups[core][i].cycle >= from && invw_lookups[core][i].cycle <= last &&
+        (!hits || invw_lookups[core][i].hit))
+      count++;
+  end
+  return count;
+endfunction
+
+// ==========================================================================
+// Lookups in the cycles around the command
+// ==========================================================================
+
+localparam int unsigned InvLookupChain = 40;
+
+task automatic test_invall_lookups();
+  line_addr_t      chains          [MaxCores]     [$];
+  key_t            lines           [MaxCores]     [$];
+  bit              line_held       [MaxCores]     [$];
+  logic     [31:0] late_before     [MaxCores];
+  logic     [31:0] late_after      [MaxCores];
+  longint unsigned tb_late_before  [MaxCores];
+  bit              stopped         [MaxCores];
+  int unsigned     apb_delay;
+  int unsigned     push_delay;
+  int unsigned     waited = 0;
+  int unsigned     stopped_count = 0;
+  int unsigned     reached[4] = '{0, 0, 0, 0};
+  longint unsigned w;
+  longint unsigned quiet_until;
+  longint unsigned burst_start;
+  counters_t       snap;
+  llc_poison_pct = 0;
+  init_block(2'd1, 8, 0, 8, 0);
+  invw_calibrate(OpLookup, apb_delay, push_delay);
+
+  // One chain recorded on every core
+  for (int c = 0; c < NumCores; c++) begin
+    new_chain(chains[c], InvLookupChain);
+    foreach (chains[c][i])
+      push_op(c, OpAccessFast, chains[c][i], asid_t'(16'h20 + c), 16'h3, 1'b0, 2);
+  end
+  wait_idle(40_000);
+  wait_cycles(100);
+
+  // Replays of each chain on the next core, each stopped once its buffer holds valid lines
+  for (int c = 0; c < NumCores; c++) begin
+    int source = (c + NumCores - 1) % NumCores;
+    stopped[c] = 1'b0;
+    foreach (chains[source][i])
+      push_op(c, OpLookup, chains[source][i], asid_t'(16'h20 + source), 16'h3, 1'b1, 8);
+  end
+  while (stopped_count < NumCores && waited < 20_000) begin
+    @(posedge clk);
+    waited++;
+    for (int c = 0; c < NumCores; c++) begin
+      int unsigned valid_lines = 0;
+      if (stopped[c]) continue;
+      foreach (held[key]) if (key_core(key) == c) valid_lines++;
+      if (valid_lines >= 5 || core_q[c].size() == 0) begin
+        core_q[c].delete();
+        stopped[c] = 1'b1;
+        stopped_count++;
+      end
+    end
+  end
+  waited = 0;
+  while (!(cores_idle(NumCores) && flights.size() == 0) && waited < 1000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!cores_idle(NumCores)) tb_error("replay lookups still outstanding before the command");
+
+  // Slow fills from here, and two hits per core that move its stream on, so that its new
+  // prefetches stay pending through the command
+  llc_lat_min = 300;
+  llc_lat_max = 400;
+  for (int c = 0; c < NumCores; c++) begin
+    key_t valid_keys[$];
+    foreach (held[key]) if (key_core(key) == c) valid_keys.push_back(key);
+    for (int i = 0; i < 2 && i < valid_keys.size(); i++)
+      push_op(c, OpLookup, valid_keys[i][LineAddrWidth-1:0], 16'h20, 16'h3, 1'b0, 0);
+  end
+  waited = 0;
+  while (!cores_idle(NumCores) && waited < 1000) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(20);
+
+  // Lines held valid or pending now, interleaved per core and looked up three times over
+  for (int c = 0; c < NumCores; c++) begin
+    key_t valid_keys[$];
+    key_t pending_keys[$];
+    late_before[c]    = 0;
+    tb_late_before[c] = tb_late[c];
+    foreach (held[key]) if (key_core(key) == c) valid_keys.push_back(key);
+    foreach (flights[id]) begin
+      if (flights[id].alive && flights[id].core == c)
+        pending_keys.push_back(make_key(c, flights[id].addr));
+    end
+    valid_keys.shuffle();
+    pending_keys.shuffle();
+    for (int i = 0; i < valid_keys.size() || i < pending_keys.size(); i++) begin
+      if (i < valid_keys.size()) begin
+        lines[c].push_back(valid_keys[i]);
+        line_held[c].push_back(1'b1);
+      end
+      if (i < pending_keys.size()) begin
+        lines[c].push_back(pending_keys[i]);
+        line_held[c].push_back(1'b0);
+      end
+    end
+    tb_info($sformatf("core %0d: %0d lines valid and %0d pending before the command", c,
+                      valid_keys.size(), pending_keys.size()));
+  end
+  for (int c = 0; c < NumCores; c++) core_counter(c, CntLate, late_before[c]);
+  burst_start = cycle;
+  reg_write(RegIrqStatus, 32'h3);
+  reg_write(RegIrqEnable, 32'h2);
+  u_score.sure_from  = 0;
+  u_score.sure_until = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  // One lookup per cycle and core from cycle w-2 on
+  fork
+    invw_command(apb_delay, push_delay, 2);
+    begin
+      wait (invw_push_now);
+      for (int c = 0; c < NumCores; c++) begin
+        for (int round = 0; round < 3; round++) begin
+          foreach (lines[c][i])
+            push_op(c, OpLookup, lines[c][i][LineAddrWidth-1:0], asid_t'(16'h20), 16'h3, 1'b0, 0);
+        end
+      end
+    end
+  join
+  w = inv_write_cycle;
+  u_score.sure_until = w;
+
+  // Lookups go on every few cycles until the command completes
+  waited = 0;
+  while (invw_irq_cycle == 0 && waited < 220_000) begin
+    for (int c = 0; c < NumCores; c++) begin
+      if (core_q[c].size() < 2 && lines[c].size() != 0)
+        push_op(c, OpLookup, lines[c][$urandom%lines[c].size()][LineAddrWidth-1:0], 16'h20,
+                16'h3, 1'b0, 3);
+    end
+    @(posedge clk);
+    waited++;
+  end
+  for (int c = 0; c < NumCores; c++) core_q[c].delete();
+  wait_maint_done(200_000);
+  model_inv_all_done();
+  reg_write(RegIrqEnable, 32'h0);
+  reg_write(RegIrqStatus, 32'h3);
+  wait_idle(5000);
+  wait_cycles(20);
+  invw_on = 1'b0;
+
+  // irq_o follows the status a cycle after the command completes, which bounds the windows
+  if (invw_irq_cycle == 0) begin
+    tb_error("maint_done interrupt never seen");
+    return;
+  end
+  quiet_until = invw_irq_cycle - 2;
+  tb_info($sformatf("invalidate-all write completed in cycle %0d, done seen in cycle %0d", w,
+                    invw_irq_cycle));
+
+  // LLC requests: one cycle after the write at most
+  foreach (invw_requests[i]) begin
+    if (invw_requests[i].cycle == w + 1)
+      tb_info($sformatf("core %0d request of %h in cycle w+1", invw_requests[i].core,
+                        invw_requests[i].addr));
+    if (invw_requests[i].cycle >= w + 2 && invw_requests[i].cycle <= quiet_until)
+      tb_error($sformatf(
+               "core %0d request of %h in cycle w+%0d, before the invalidate-all completed",
+               invw_requests[i].core,
+               invw_requests[i].addr,
+               invw_requests[i].cycle - w
+               ));
+  end
+
+  for (int c = 0; c < NumCores; c++) begin
+    int unsigned before_w = invw_lookups_in(c, burst_start, w, 1'b0);
+    int unsigned hits_before_w = invw_lookups_in(c, burst_start, w, 1'b1);
+    // A lookup in every cycle from w-2 to w+4
+    for (longint unsigned t = w - 2; t <= w + 4; t++) begin
+      if (invw_lookups_in(c, t, t, 1'b0) != 1)
+        tb_error($sformatf("stimulus: core %0d has %0d lookups in cycle w%s%0d", c,
+                           invw_lookups_in(c, t, t, 1'b0), t < w ? "-" : "+",
+                           t < w ? w - t : t - w));
+    end
+
+    // From w+1 until completion every lookup misses
+    foreach (invw_lookups[c][i]) begin
+      invw_lookup_t entry;
+      entry = invw_lookups[c][i];
+      if (entry.cycle < w + 1 || entry.cycle > quiet_until) continue;
+      if (!entry.answered)
+        tb_error($sformatf("core %0d lookup of %h in cycle w+%0d not answered", c, entry.addr,
+                           entry.cycle - w));
+      else if (entry.hit)
+        tb_error($sformatf(
+                 "core %0d lookup of %h in cycle w+%0d hit, after the invalidate-all",
+                 c,
+                 entry.addr,
+                 entry.cycle - w
+                 ));
+    end
+
+    // Cases reached: valid and pending lines met before and after the write
+    foreach (invw_lookups[c][i]) begin
+      invw_lookup_t entry;
+      int           index[$];
+      entry = invw_lookups[c][i];
+      if (entry.cycle + 2 < w || entry.cycle > w + 4) continue;
+      index = lines[c].find_first_index(k) with (k[LineAddrWidth-1:0] == entry.addr);
+      if (index.size() == 0) continue;
+      reached[(entry.cycle > w ? 2 : 0) + (line_held[c][index[0]] ? 0 : 1)]++;
+    end
+
+    // LATE counts only lookups handshaked up to w that did not hit
+    core_counter(c, CntLate, late_after[c]);
+    if (late_after[c] - late_before[c] > 32'(before_w - hits_before_w))
+      tb_error($sformatf(
+               "LATE[%0d] rose by %0d, but only %0d lookups up to cycle w missed",
+               c,
+               late_after[c] - late_before[c],
+               before_w - hits_before_w
+               ));
+    if (late_after[c] - late_before[c] < 32'(tb_late[c] - tb_late_before[c]))
+      tb_error($sformatf(
+               "LATE[%0d] rose by %0d, but %0d lookups up to cycle w found their line pending",
+               c,
+               late_after[c] - late_before[c],
+               tb_late[c] - tb_late_before[c]
+               ));
+  end
+  tb_info($sformatf(
+          "lookups from w-2 to w+4: %0d and %0d on valid and pending lines up to w, %0d and %0d after",
+          reached[0], reached[1], reached[2], reached[3]));
+  foreach (reached[k]) begin
+    if (reached[k] == 0)
+      tb_error($sformatf("case not reached: no lookup of a %s line %s cycle w",
+                         k % 2 == 0 ? "valid" : "pending", k < 2 ? "up to" : "after"));
+  end
+
+  u_score.sure_from  = 64'hFFFF_FFFF_FFFF_FFFF;
+  u_score.sure_until = 0;
+  check_table_zero();
+  read_counters(snap);
+  check_counters(snap, 1'b1);
+  check_history_rings();
+endtask
+
+// ==========================================================================
+// Records in the cycles around the command
+// ==========================================================================
+
+localparam int unsigned InvBurst = 14;
+// Burst index whose retire is handshaked in cycle w-2
+localparam int unsigned InvLastDiscard = 4;
+
+task automatic test_invall_records();
+  line_addr_t  burst   [MaxCores][InvBurst];
+  seq_t        seq_at_w[MaxCores];
+  int unsigned slot_before[MaxCores];
+  int unsigned apb_delay;
+  int unsigned push_delay;
+  int unsigned complete_at_w = 0;
+  int unsigned open_at_w = 0;
+  longint unsigned w;
+  counters_t   snap;
+  // With more than four cores retiring, placement is not fixed at two cycles after the retire
+  if (NumCores > 4) begin
+    tb_error("invall_records needs a build of four cores or fewer");
+    return;
+  end
+  axi_aw_ready_pct = 100;
+  axi_w_ready_pct  = 100;
+  init_block(2'd1, 8, 0, 8, 0);
+  invw_calibrate(OpRetire, apb_delay, push_delay);
+
+  // Each core fills its open line so that the retire of cycle w-2 takes a chosen slot: the
+  // last (line complete at w), the one before it, a middle one, or the first after a line
+  // completed by the retire of w-3
+  for (int c = 0; c < NumCores; c++) begin
+    int unsigned target;
+    int unsigned fill;
+    case (c % 4)
+      0:       target = 11;
+      1:       target = 10;
+      2:       target = 3;
+      default: target = 0;
+    endcase
+    fill = (target + 2 * SlotsPerLine - InvLastDiscard - cur_slot[c]) % SlotsPerLine + SlotsPerLine;
+    repeat (fill) push_op(c, OpRetire, fresh_line(), 16'h20, 16'h3, 1'b0, 0);
+  end
+  wait_idle(5000);
+  wait_cycles(20);
+  invw_start();
+  for (int c = 0; c < NumCores; c++) slot_before[c] = cur_slot[c];
+
+  // Fresh lines, with repeats of records that the command discards or keeps
+  for (int c = 0; c < NumCores; c++) begin
+    for (int i = 0; i < InvBurst; i++) burst[c][i] = fresh_line();
+    case (c % 4)
+      0: burst[c][InvLastDiscard+2] = burst[c][InvLastDiscard-2];
+      1, 2: begin
+        burst[c][InvLastDiscard+1] = burst[c][InvLastDiscard];
+        burst[c][InvLastDiscard+3] = burst[c][InvLastDiscard-1];
+      end
+      default: burst[c][InvLastDiscard+4] = burst[c][InvLastDiscard];
+    endcase
+  end
+  fork
+    invw_command(apb_delay, push_delay, InvLastDiscard + 2);
+    begin
+      wait (invw_push_now);
+      for (int c = 0; c < NumCores; c++) begin
+        for (int i = 0; i < InvBurst; i++) push_op(c, OpRetire, burst[c][i], 16'h20, 16'h3, 1'b0, 0);
+      end
+    end
+  join
+  w = inv_write_cycle;
+  for (int c = 0; c < NumCores; c++) begin
+    seq_at_w[c] = cur_seq[c];
+    if (recent_placed[c].size() != 0) seq_at_w[c] = recent_placed[c][0].seq;
+  end
+  wait_maint_done(200_000);
+  model_inv_all_done();
+
+  // The burst must cover w-3 to w+3 in order on every core
+  for (int c = 0; c < NumCores; c++) begin
+    if (invw_retires[c].size() != InvBurst) begin
+      tb_error($sformatf("stimulus: core %0d has %0d retires in the burst", c,
+                         invw_retires[c].size()));
+      continue;
+    end
+    for (int i = 0; i < InvBurst; i++) begin
+      if (invw_retires[c][i] + InvLastDiscard + 2 != w + longint'(i))
+        tb_error($sformatf("stimulus: core %0d retire %0d in cycle %0d, w is %0d", c, i,
+                           invw_retires[c][i], w));
+    end
+  end
+
+  // More records after the command, then every open line is closed and the ring read back
+  for (int c = 0; c < NumCores; c++) begin
+    repeat (5) push_op(c, OpRetire, fresh_line(), 16'h20, 16'h3, 1'b0, 0);
+  end
+  wait_idle(5000);
+  wait_cycles(20);
+  drain_cores();
+  wait_idle(5000);
+  wait_cycles(20);
+  invw_on = 1'b0;
+
+  // The first record placed after w+1 opens the line of the kept sequence number
+  for (int c = 0; c < NumCores; c++) begin
+    logic [511:0] line;
+    line_addr_t   first = '0;
+    bit           found = 1'b0;
+    for (int i = InvLastDiscard + 1; i < InvBurst && !found; i++) begin
+      bit repeat_of = 1'b0;
+      for (int j = (i >= 4 ? i - 4 : 0); j < i; j++) if (burst[c][j] == burst[c][i]) repeat_of = 1'b1;
+      if (!repeat_of) begin
+        first = burst[c][i];
+        found = 1'b1;
+      end
+    end
+    line = axi_read_line(ring_addr(c, seq_at_w[c]));
+    if (line[511:480] !== seq_at_w[c][31:0] || line[39:0] !== first)
+      tb_error($sformatf(
+               "core %0d line %0d has tag %h and slot 0 %h, expected the first kept record %h",
+               c,
+               seq_at_w[c],
+               line[511:480],
+               line[39:0],
+               first
+               ));
+    if ((slot_before[c] + InvLastDiscard) % SlotsPerLine == SlotsPerLine - 1) complete_at_w++;
+    else open_at_w++;
+  end
+
+  // Every history line is written once, and only where the model expects one
+  foreach (invw_line_writes[addr]) begin
+    if (invw_line_writes[addr] != 1)
+      tb_error($sformatf("history line %h written %0d times", addr, invw_line_writes[addr]));
+    if (!ring_expect.exists(addr))
+      tb_error($sformatf("history line %h written, but holds no record the model keeps", addr));
+  end
+  tb_info($sformatf(
+          "%0d history lines written from the burst on, %0d cores with a line complete at w, %0d with an open line",
+          invw_line_writes.num(),
+          complete_at_w,
+          open_at_w
+          ));
+  if (complete_at_w == 0 || open_at_w == 0)
+    tb_error("case not reached: no core with a line complete at w, or none with an open line");
+
+  for (int c = 0; c < NumCores; c++) begin
+    if (maybe_drops[c] != 0 || dup_unsure[c])
+      tb_error($sformatf("case not reached: core %0d records not counted exactly by the model", c));
+  end
+  read_counters(snap);
+  check_counters(snap, 1'b1);
+  check_history_rings();
+endtask
