@@ -131,6 +131,7 @@ module tb_score
   longint unsigned watch_triggers;
   longint unsigned watch_matched;
   longint unsigned watch_filtered;
+  longint unsigned watch_unsure;
   longint unsigned watch_over;
 
   // Filter history: last cycle a line was in flight for any core, or held by a core
@@ -242,6 +243,7 @@ module tb_score
   function automatic void close_trigger(int core, trigger_t tr);
     if (!tr.answered || tr.hit) return;
     if (tr.watched && tr.filtered && !tr.matched) watch_filtered++;
+    else if (tr.watched && !tr.matched && tr.state == IdxMaybe) watch_unsure++;
     if (tr.matched && tr.lat <= BoundCycles) quick_samples[core]++;
     else if (tr.quiet || tr.filtered || tr.recent) quiet_triggers[core]++;
     if (tr.state == IdxResident) begin

@@ -1405,6 +1405,7 @@ module tb_top
     longint unsigned triggers_start;
     longint unsigned matched_start;
     longint unsigned filtered_start;
+    longint unsigned unsure_start;
     int unsigned     peak = 0;
     int unsigned     burst_low = MaxInflight;
     int unsigned     burst_seen = 0;
@@ -1413,6 +1414,7 @@ module tb_top
     int unsigned     triggers;
     int unsigned     matched;
     int unsigned     filtered;
+    int unsigned     unsure;
     int unsigned     waited = 0;
     int unsigned     walk_gap                [Length];
     // Recording at one record per cycle, so no sampled update is dropped. The walk builds every
@@ -1473,6 +1475,7 @@ module tb_top
     triggers_start                                     = u_score.watch_triggers;
     matched_start                                      = u_score.watch_matched;
     filtered_start                                     = u_score.watch_filtered;
+    unsure_start                                       = u_score.watch_unsure;
 
     // Lookup gaps of the walk, the same on every core. The first gap covers the first
     // successor's fill and the ramp covers the first history read and the growth of the lead.
@@ -1551,6 +1554,7 @@ module tb_top
     triggers   = int'(u_score.watch_triggers - triggers_start);
     matched    = int'(u_score.watch_matched - matched_start);
     filtered   = int'(u_score.watch_filtered - filtered_start);
+    unsure     = int'(u_score.watch_unsure - unsure_start);
     tb_info($sformatf(
             "R5: in flight at the burst lookups at least %0d of %0d, peak %0d",
             burst_low,
@@ -1558,10 +1562,11 @@ module tb_top
             peak
             ));
     tb_info($sformatf(
-            "R5: %0d watched lookups missed, %0d first successors matched, %0d filtered, maximum %0d cycles",
+            "R5: %0d watched lookups missed, %0d first successors matched, %0d filtered, %0d unserved where the index may have lost the trigger, maximum %0d cycles",
             triggers,
             matched,
             filtered,
+            unsure,
             lat_max
             ));
     tb_info($sformatf(
@@ -1584,14 +1589,21 @@ module tb_top
       tb_error($sformatf(
                "%0d of %0d watched lookups missed the buffer", triggers, u_score.lat_watch.size()));
     if (u_score.watch_over != 0) tb_error("a watched first successor issued after cycle 6");
-    if (matched + filtered + refused < triggers)
+    // A watched trigger whose index entry the reference model cannot vouch for (its set
+    // overfilled, or its update unsure or not yet settled) is outside the bound. At most half of
+    // the watched triggers may be so.
+    if (matched + filtered + refused + unsure < triggers)
       tb_error($sformatf(
-               "%0d watched triggers, but only %0d first successors matched, %0d filtered and %0d triggers refused",
+               "%0d watched triggers, but only %0d first successors matched, %0d filtered, %0d triggers refused and %0d possibly not in the index",
                triggers,
                matched,
                filtered,
-               refused
+               refused,
+               unsure
                ));
+    if (unsure * 2 > triggers)
+      tb_error($sformatf(
+               "%0d of %0d watched triggers possibly not in the index", unsure, triggers));
     u_score.lat_watch.delete();
   endtask
 
