@@ -1347,7 +1347,7 @@ contract and the invalidate-all rules (X7 to X14).
      - Minor
      - The walks run ahead of their cores so that the prefetched lines are
        not yet looked up.
-     - top/0/r5_latency (116 of 128 in flight at every burst, seed 502)
+     - top/0/r5_latency (117 of 128 in flight at every burst, seed 502)
    * - X5
      - Region-end marks written by the combiner reach a stream as an address
        and are prefetched as line 0xFF_FFFF_FFFE.
