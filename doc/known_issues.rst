@@ -102,12 +102,15 @@ reason.
        stopped at the 10 GB limit in detailed routing, ``dpf_pfq_filter`` at
        32 sets stopped at the 6 GB limit of a second layout in detailed
        routing, ``dpf_idx_array_data`` failed in detailed routing at 7.2 GB,
-       and ``dpf_str_core`` failed pin placement at 40% utilization (now set
-       to 22%). ``dpf_pbuf`` and ``dpf_pfq_inflight`` were stopped in their
-       first steps at the end of the runs' time. RTL changed after some of
-       these layouts: ``dpf_str_ctx``, ``dpf_idx_updq``, ``dpf_csr``,
-       ``dpf_rec``, ``dpf_pfq_sel``, ``dpf_pbuf`` and ``dpf_hwc_wq`` need
-       new layouts. The own logic of the split units and of the top level
+       and ``dpf_str_core`` failed pin placement at 40% utilization.
+       ``dpf_pbuf`` and ``dpf_pfq_inflight`` were stopped in their first
+       steps at the end of the runs' time. On this revision,
+       ``dpf_str_core`` at 22%, ``dpf_pbuf``, ``dpf_hwc_wq`` (24 lines) and
+       ``dpf_pfq_inflight`` at 40% and ``dpf_idx_array_data`` at 10% pass
+       the flow's I/O placement step (``3_2_place_iop``), in runs that
+       stopped there. RTL changed after some of these layouts:
+       ``dpf_str_ctx``, ``dpf_idx_updq``, ``dpf_csr``, ``dpf_rec``,
+       ``dpf_pfq_sel``, ``dpf_pbuf`` and ``dpf_hwc_wq`` need new layouts. The own logic of the split units and of the top level
        and the wires between units are not laid out.
    * - make gls
      - Every unit except ``dpf_idx`` passes the smoke test with its netlist
