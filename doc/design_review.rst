@@ -1426,10 +1426,14 @@ contract and the invalidate-all rules (X7 to X14).
        t+2, although the contract names only the snoop, LLC and AXI peers
        as dropping outstanding transfers.
      - Major
-     - The contract names the cores and the APB master as peers reset with
-       the block, and states the outcome of an access phase whose setup
-       fell in cycle 1 or earlier.
-     - not yet tested
+     - Section 7 names the cores and the APB master as peers reset with the
+       block. A transfer whose setup phase is in cycle 0 or 1 is performed
+       as if set up in cycle 2 and completes in cycle 4 at its own address.
+       A lookup handshaked in cycle t is answered only if ``rst_ni`` is still
+       high at the edge that ends cycle t+2, and the core drops it
+       otherwise. An APB transfer cut by a reset is not performed.
+     - reset_apb_setup and reset_lookup_flight of top-level builds 0 and 1.
+       A transfer cut by the fall of ``rst_ni`` is not tested.
    * - X12
      - Core c holds records P and Q in slots 4 and 5 of its open line S.
        The MAINT_CMD write completes in w, S is discarded in w+1, and

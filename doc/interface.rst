@@ -142,8 +142,9 @@ Each core c has three request ports and one response port, listed below. The
 The lookup, retire and hint ports never stall. Their ``ready`` outputs are low
 in reset and until cycle 3 after its release (section 7), and high in every
 other cycle. Every lookup handshaked in cycle t is answered in cycle t+2 with
-``lookup_rsp_o.valid`` high, whether it hits or misses. ``valid`` is high in
-no other cycle. On a miss ``data`` is don't-care.
+``lookup_rsp_o.valid`` high, whether it hits or misses, unless a reset falls
+before the answer (section 7). ``valid`` is high in no other cycle. On a miss
+``data`` is don't-care.
 
 3.3 Snoop port
 --------------
@@ -1085,9 +1086,11 @@ The testbench models them.
 ================
 
 ``rst_ni`` resets the block and the channel state of its peers together. The
-snoop, LLC and AXI peers must drop every request, acknowledge and response
-outstanding at reset, as ARESETn does on AXI, while memory contents are kept.
-No transfer is outstanding across a reset.
+peers are the cores on the lookup, retire and hint ports, the snoop source,
+the LLC, the AXI subordinate and the APB master. Each of them must drop every
+request, answer, acknowledge and response outstanding at reset, as ARESETn
+does on AXI and PRESETn on APB, while memory contents are kept. No transfer is
+outstanding across a reset.
 
 Cycles after a reset are numbered from its release. Cycle 0 is the cycle
 that ends with the first rising edge of ``clk_i`` at which ``rst_ni`` is
@@ -1128,7 +1131,9 @@ output is listed below.
      - High in the second access cycle of a transfer whose setup phase is in
        cycle 2 or later. The first such transfer completes in cycle 4. A
        transfer whose setup phase is in cycle 0 or 1 is held with pready low
-       and completes in cycle 4 as well, decoded at its own paddr.
+       and completes in cycle 4 as well, decoded at its own paddr. It is
+       performed as if its setup phase were in cycle 2, so a write takes
+       effect and a read returns the register.
    * - llc_req_o[p].valid
      - None fixed
      - Low until prefetching is initialized (below).
@@ -1143,6 +1148,15 @@ output is listed below.
      - None fixed
      - Carry no response or credit before the block's first request on the
        port, because nothing is outstanding across a reset.
+
+A transfer that has not completed when ``rst_ni`` falls is abandoned by both
+sides. A lookup handshaked in cycle t is answered only if ``rst_ni`` is still
+high at the rising edge that ends cycle t+2. Otherwise it gets no answer, and
+the core drops it because it is reset too. No answer to a lookup from before
+the reset is given after the release. A snoop is treated in the same way with
+its acknowledge. An APB transfer that has not completed when ``rst_ni`` falls
+is not performed, and ``psel`` is ignored while ``rst_ni`` is low. The master,
+reset too, starts its next transfer with a setup phase in cycle 0 or later.
 
 After reset, recording and prefetching stay off until software has
 programmed the rings and the table and an invalidate-all has completed

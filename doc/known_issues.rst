@@ -354,8 +354,10 @@ fixed.
        reset and invalidate-all text (design review, findings X7 to X14)
        found faults that have no test yet. X9 was a wording fault of
        section 8 and is corrected there, X12 is the index update case fixed
-       in ``dpf_idx``, and X7, X8, X10, X11, X13 and X14 are neither fixed
-       nor tested.
+       in ``dpf_idx``, and X7, X8, X10, X13 and X14 are neither fixed nor
+       tested. X11 was a gap of the reset contract and is closed in
+       section 7. Its tests pass in builds 0 and 1, and an APB transfer cut
+       by the fall of ``rst_ni`` is not tested.
    * - Reset and invalidate-all fixes
      - The APB transfer set up in reset, the index updates cleared by an
        invalidate-all, the withdrawn candidates of a stream ended at a mark

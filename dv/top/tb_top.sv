@@ -2258,6 +2258,8 @@ module tb_top
       "first_successor_pair":  fork test_first_successor_pair(); join
       "drain_release":         fork test_drain_release(); join
       "drain_kills_readers":   fork test_drain_kills_readers(); join
+      "reset_apb_setup":       fork test_reset_apb_setup(); join
+      "reset_lookup_flight":   fork test_reset_lookup_flight(); join
       "w1_first_successor":    fork test_w1_first_successor(); join
       "w2_fast_core":          fork test_w2_fast_core(1000, 800); join
       "region_end_short":      fork test_region_scan(20); join
