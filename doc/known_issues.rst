@@ -351,11 +351,14 @@ fixed.
        section 7. Its tests pass in builds 0 and 1, and an APB transfer cut
        by the fall of ``rst_ni`` is not tested.
    * - Reset and invalidate-all fixes
-     - The APB transfer set up in reset, the index updates cleared by an
-       invalidate-all, the withdrawn candidates of a stream ended at a mark
-       and the marks dropped in the pulse cycle are tested in the unit
-       testbenches only (unit/csr/reset_window, unit/idx/inv_update_race,
-       unit/str/mark_end_kill, unit/hwc/mark_inv_all), not at the top level.
+     - The index updates cleared by an invalidate-all, the withdrawn
+       candidates of a stream ended at a mark and the marks dropped in the
+       pulse cycle are tested in the unit testbenches only
+       (unit/idx/inv_update_race, unit/str/mark_end_kill,
+       unit/hwc/mark_inv_all), not at the top level. The APB transfer set up
+       in reset is tested in unit/csr/reset_window and at the top level in
+       top/0/reset_apb_setup and top/1/reset_apb_setup. An APB transfer cut
+       by the fall of the reset has no test.
    * - First clock edge
      - A reset that starts low resets flops in Verilator only at the first
        clock edge, so the top-level testbench holds assertions off until that
