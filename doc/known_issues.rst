@@ -369,8 +369,17 @@ fixed.
    * - Seed sweep
      - Sweeps with new seeds and drawn initial states (about 1,300 unit runs
        and 91 top-level runs over builds 0 to 3) found no fault of the RTL.
-       The listed tests start from one drawn state each, except named seed
-       entries.
+       A later sweep ran the random and mixed-traffic top-level tests 203
+       times with new seeds, the initial state drawn from the same seed, and
+       none failed. Build 1 ran ten seeds of each of its 15 such tests
+       (random, e2e_chain, snoop_race, reset_mid, the four flush tests,
+       drain_resize, invall_traffic, invall_records, fill_lookup,
+       fill_snoop, lookup_snoop and region_end_short). Builds 0, 2 and 3 ran
+       random, e2e_chain, snoop_race, reset_mid and r8_flush, and builds 2
+       and 3 also the fill and snoop pair tests, at one to seven seeds each
+       (23, 14 and 16 runs), because their runs take about 15 to 165 s of CPU.
+       top/1/invall_traffic passed at all ten of its new seeds. The listed
+       tests start from one drawn state each, except named seed entries.
    * - Coverage measure
      - Verilator places line points on statement blocks, toggle coverage is
        not measured, and the cover points see only the top-level ports.
