@@ -1382,8 +1382,11 @@ contract and the invalidate-all rules (X7 to X14).
      - A core whose slot candidate is held by a reserved first successor,
        and a port whose slot is held, take no part in the selection, so no
        selection is cancelled. The orders and last ports move only on a
-       selection that enters a slot.
-     - not yet tested
+       selection that enters a slot. ``dpf_pfq_sel`` finds held slots from
+       the head's valid bit and core alone, so the late issue bit and kills
+       stay off the port choice.
+     - unit/pfq/x7_held_slot and x7_held_slot_small (both fail on the
+       earlier RTL), top/0/r5_latency, top/0/random, top/1/random
    * - X8
      - A lone core, 5 free in-flight entries, both ports open, last
        selected on port 0. Its candidate prefers port 1, port 0 has no
@@ -1392,8 +1395,10 @@ contract and the invalidate-all rules (X7 to X14).
        that a lone core with both ports open is selected in every cycle.
      - Minor
      - Rule 6 applies only when both ports select. A single selection takes
-       the entry on either port.
-     - not yet tested
+       the entry on either port. The RTL already applied the rule to two
+       selections only, except when port 0's selection was cancelled by a
+       hold, which the X7 fix removes.
+     - unit/pfq/x8_one_entry (fails on the earlier RTL at the held port 0)
    * - X9
      - Two first successors of line L in one cycle, lane 0 of core A and
        lane 1 of core B. A's buffer holds L, its filter holds {A, L} or
@@ -1414,8 +1419,9 @@ contract and the invalidate-all rules (X7 to X14).
        candidate open to port 1, so B waits and a third core can take it.
      - Minor
      - The row says that the other is selected by rule 5 when it is open
-       to the other port.
-     - not yet tested
+       to the other port. The RTL already did so.
+     - unit/pfq/x10_rule5_open and x10_rule5_open_small (pass on the
+       earlier RTL as well)
    * - X11
      - An APB master released with the block puts a MAINT_CMD write's setup
        phase in cycle 1. The block's logic is in reset through cycle 1 and

@@ -920,10 +920,13 @@ or a first successor of the same core on either port. A first successor has no
 slot and is checked in the cycle before its request. A core's candidates wait
 in its input register in the order taken and hold at most one port slot at a
 time, so they are requested or dropped in that order. A core can be selected
-for either port while its previous candidate waits in a slot. When that
-candidate is held in its slot for another cycle, the selection does not take
-place, the core waits, and the port it was selected for takes no candidate in
-that cycle.
+for either port while its previous candidate waits in a slot. A core whose
+candidate is held in its slot in cycle s, and the port of a held slot, take no
+part in the selection of cycle s. No candidate is open to that port, and the
+core is selected for neither port, so no selection is cancelled by a hold. A
+slot counts as held here whenever such a first successor is checked, even
+when the slot's candidate is withdrawn in cycle s, which keeps the late
+withdrawal out of the port choice.
 
 The port is chosen in each cycle s as follows, and port p fills bank p of the
 owner's buffer.
@@ -939,8 +942,14 @@ owner's buffer.
 5. A port that no candidate prefers selects the first core in its order whose
    candidate is open to it, other than the core that the other port selects
    by rule 4.
-6. When the in-flight table is open to one candidate only, port 0's selection
-   stands and port 1's waits.
+6. When both ports select and the in-flight table is open to one candidate
+   only, port 0's selection stands and port 1's waits. A single selection
+   takes the entry on either port.
+
+Only a selection whose candidate enters the slot moves the port's round-robin
+order and the core's last port. A candidate withdrawn in cycle s can still be
+selected in that cycle. It does not enter the slot, its port takes no
+candidate in cycle s, and the selection still counts as one for rule 6.
 
 The bank test reads the buffer as it stands at the start of cycle s. A line
 freed by a lookup or snoop handshaked in cycle t, or by a fill discarded from
@@ -1210,8 +1219,17 @@ meet on one address or resource.
        choice of section 5.2.2.
    * - Two ordinary candidates that prefer one port in one cycle
      - The port selects the first of them in its round-robin order. The other
-       is selected for the other port when no candidate prefers that port,
-       and waits otherwise (section 5.2.2).
+       is selected for the other port by rule 5 when no candidate prefers that
+       port and that port is open to it. Otherwise it waits, and a third core
+       can take the other port (section 5.2.2).
+   * - Ordinary candidate held in its slot and the port choice
+     - The held candidate's core, and the port of the held slot, take no part
+       in that cycle's selection. The other port selects among the remaining
+       cores, and the round-robin orders and last ports stay as they were
+       (section 5.2.2).
+   * - Ordinary candidates and one spare in-flight entry
+     - When both ports select, port 0's selection stands and port 1's waits.
+       A single selection takes the entry on either port (section 5.2.2).
    * - Ordinary candidates of one core and the last invalid line of a bank
      - Selected candidates do not change the bank test before their
        requests, so candidates selected in consecutive cycles can both choose

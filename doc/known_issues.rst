@@ -354,8 +354,12 @@ fixed.
        reset and invalidate-all text (design review, findings X7 to X14)
        found faults that have no test yet. X9 was a wording fault of
        section 8 and is corrected there, X12 is the index update case fixed
-       in ``dpf_idx``, and X7, X8, X10, X11, X13 and X14 are neither fixed
-       nor tested.
+       in ``dpf_idx``, X7, X8 and X10 are fixed and tested in the pfq unit
+       testbench only, and X11, X13 and X14 are neither fixed nor tested.
+       Until X14 is fixed, a first successor whose reservation stands but
+       whose issue bit is clear keeps its slot's port and core out of the
+       selection, while ``dpf_pfq_issue`` still checks the slot's candidate,
+       so that port takes no candidate in that cycle.
    * - Reset and invalidate-all fixes
      - The APB transfer set up in reset, the index updates cleared by an
        invalidate-all, the withdrawn candidates of a stream ended at a mark

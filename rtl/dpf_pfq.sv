@@ -73,8 +73,14 @@ module dpf_pfq
   logic          [NumLlcPorts-1:0]                  issue_valid;
   pfq_issue_t    [NumLlcPorts-1:0]                  issue;
   logic          [NumLlcPorts-1:0]                  rsp_credit;
+  logic          [  TrigLanes-1:0]                  head_valid;
+  core_id_t      [  TrigLanes-1:0]                  head_core;
 
   always_comb begin
+    for (int unsigned l = 0; l < TrigLanes; l++) begin
+      head_valid[l] = head_i[l].valid;
+      head_core[l]  = head_i[l].core;
+    end
     for (int unsigned c = 0; c < NumCores; c++) begin
       for (int unsigned p = 0; p < NumLlcPorts; p++) begin
         issuing[c][p] = issue_valid[p] && (issue[p].core == core_id_t'(c));
@@ -122,6 +128,8 @@ module dpf_pfq
     .port_room_i    (port_room),
     .inflight_room_i(inflight_room),
     .slot_hold_i    (slot_hold),
+    .head_valid_i   (head_valid),
+    .head_core_i    (head_core),
     .lookup_i       (lookup_i),
     .slot_valid_o   (slot_valid),
     .slot_o         (slot),

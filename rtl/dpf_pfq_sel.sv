@@ -17,6 +17,8 @@ module dpf_pfq_sel
   input  logic            [     NumLlcPorts-1:0]                  port_room_i,
   input  logic            [                 1:0]                  inflight_room_i,
   input  logic            [     NumLlcPorts-1:0]                  slot_hold_i,
+  input  logic            [       TrigLanes-1:0]                  head_valid_i,
+  input  core_id_t        [       TrigLanes-1:0]                  head_core_i,
   input  pbuf_lookup_t    [    Cfg.NumCores-1:0]                  lookup_i,
   output logic            [     NumLlcPorts-1:0]                  slot_valid_o,
   output pf_cand_t        [     NumLlcPorts-1:0]                  slot_o,
@@ -104,6 +106,27 @@ module dpf_pfq_sel
   // Port selection
   // ==========================================================================
 
+  // A slot is busy while a reserved first successor is checked on its port
+  // or for its core, and its port and core sit out the selection. The test
+  // reads only registered head fields, never the late issue bit or a kill,
+  // so it covers every slot that dpf_pfq_issue holds.
+  logic      [NumLlcPorts-1:0] slot_busy;
+  core_vec_t                   busy_core;
+
+  always_comb begin
+    busy_core = '0;
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      slot_busy[p] = slot_valid_q[p] && head_valid_i[p];
+      for (int unsigned l = 0; l < TrigLanes; l++) begin
+        slot_busy[p] = slot_busy[p] ||
+                       (slot_valid_q[p] && head_valid_i[l] && (head_core_i[l] == slot_core_q[p]));
+      end
+      for (int unsigned c = 0; c < NumCores; c++) begin
+        busy_core[c] = busy_core[c] || (slot_busy[p] && (slot_core_q[p] == core_id_t'(c)));
+      end
+    end
+  end
+
   // A core is usable on a port with room there. Every term reads registers
   // or the room flags.
   core_vec_t [NumLlcPorts-1:0] slot_core_vec;
@@ -115,7 +138,8 @@ module dpf_pfq_sel
       slot_core_vec[p] = '0;
       for (int unsigned c = 0; c < NumCores; c++) begin
         slot_core_vec[p][c] = slot_valid_q[p] && (slot_core_q[p] == core_id_t'(c));
-        usable[p][c] = main_valid_q[c] && bank_room_i[c][p] && port_room_i[p] && inflight_room_i[0];
+        usable[p][c] = main_valid_q[c] && !busy_core[c] && !slot_busy[p] && bank_room_i[c][p] &&
+                       port_room_i[p] && inflight_room_i[0];
         bank_free[p][c] = lookup_i[c].bank_free[p];
       end
     end
@@ -159,38 +183,35 @@ module dpf_pfq_sel
       win[p]        = (first_req[p] != '0) ? first_win[p] : second_win[p];
     end
 
-    // With one in-flight entry to spare, port 0 keeps its pick
+    // With one in-flight entry to spare and both ports picking, port 0 keeps
+    // its pick
     win_valid[0] = win[0] != '0;
     win_valid[1] = (win[1] != '0) && (!win_valid[0] || inflight_room_i[1]);
   end
 
-  // A winner moves into its slot when the slot is empty or its candidate
-  // leaves in this cycle, and a winner reallocated in this cycle stays
-  // behind. A winner whose previous candidate is held in the other slot
-  // stays behind too, so a core never holds both slots. Winners are one-hot,
-  // so their fields are gathered by OR.
+  // A winner moves into its slot, because a slot that is not busy is empty
+  // or leaves in this cycle. A winner withdrawn in this cycle stays behind,
+  // and its port takes nothing. Winners are one-hot, so their fields are
+  // gathered by OR.
   pf_cand_t  [NumLlcPorts-1:0] win_cand;
   core_id_t  [NumLlcPorts-1:0] win_core;
   logic      [NumLlcPorts-1:0] win_kill;
-  logic      [NumLlcPorts-1:0] win_other_slot;
   logic      [NumLlcPorts-1:0] take;
   core_vec_t                   taken;
 
   always_comb begin
     taken = '0;
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-      win_cand[p]       = '0;
-      win_core[p]       = '0;
-      win_kill[p]       = 1'b0;
-      win_other_slot[p] = |(win[p] & slot_core_vec[1-p]);
+      win_cand[p] = '0;
+      win_core[p] = '0;
+      win_kill[p] = 1'b0;
       for (int unsigned c = 0; c < NumCores; c++) begin
         win_cand[p] = win_cand[p] | (win[p][c] ? main_q[c] : '0);
         win_core[p] = win_core[p] | (win[p][c] ? core_id_t'(c) : '0);
         win_kill[p] = win_kill[p] | (win[p][c] && main_kill[c]);
       end
-      take[p] = win_valid[p] && !win_kill[p] && !(slot_valid_q[p] && slot_hold_i[p]) &&
-                !(win_other_slot[p] && slot_hold_i[1-p]);
-      taken = taken | (take[p] ? win[p] : '0);
+      take[p] = win_valid[p] && !win_kill[p];
+      taken   = taken | (take[p] ? win[p] : '0);
     end
   end
 
@@ -367,6 +388,17 @@ module dpf_pfq_sel
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (usable[p] & ~win[1-p]) != '0 |-> win[p] != '0)
     else $error("dpf_pfq_sel: port %0d left idle with a usable core", p);
+  end
+
+  // Every hold falls on a busy slot, so a held slot never takes a winner
+  for (genvar p = 0; p < NumLlcPorts; p++) begin : g_hold_checks
+    a_hold_busy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_hold_i[p] |-> slot_busy[p])
+    else $error("dpf_pfq_sel: slot %0d held outside the busy test", p);
+    a_busy_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) slot_busy[p] |-> win[p] == '0 &&
+                     (win[1-p] & busy_core) == '0)
+    else $error("dpf_pfq_sel: busy slot %0d or its core selected", p);
   end
 
   a_slot_cores :

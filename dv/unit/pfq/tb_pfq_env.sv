@@ -580,6 +580,8 @@ module tb_pfq_env
     bit         slot_drop      [       2];
     bit         slot_select    [       2];
     bit         port_open      [       2];
+    bit         slot_busy      [       2];
+    bit         core_busy      [NumCores];
     bit         one_ok;
     bit         two_ok;
     bit         req            [NumCores];
@@ -690,6 +692,16 @@ module tb_pfq_env
     one_ok = free_now >= held + m_slots() + InflightSpare + 1;
     two_ok = free_now >= held + m_slots() + InflightSpare + 2;
 
+    // A slot that a reserved head holds, issued or not, keeps its port and
+    // its core out of the selection
+    for (int c = 0; c < NumCores; c++) core_busy[c] = 0;
+    for (int p = 0; p < 2; p++) begin
+      slot_busy[p] = m_slot_valid[p] &&
+          (head[p].valid || (head[0].valid && int'(head[0].core) == m_slot_core[p]) ||
+           (head[1].valid && int'(head[1].core) == m_slot_core[p]));
+      if (slot_busy[p]) core_busy[m_slot_core[p]] = 1;
+    end
+
     // Port choice: the port of the only bank with an invalid line, else the
     // port other than the core's last one. Each port takes the cores that
     // prefer it first, in its own round-robin order.
@@ -697,8 +709,8 @@ module tb_pfq_env
       bit free[2];
       for (int p = 0; p < 2; p++) begin
         free[p] = pb_has_invalid(c, p);
-        usable[p][c] = port_open[p] && one_ok && m_main_valid[c] &&
-            pb_free[c][p] >= LineSpare + 1 + m_rsv_bank[c][p] + m_issuing(c, p) + m_slot_here(c, p);
+        usable[p][c] = port_open[p] && !slot_busy[p] && !core_busy[c] && one_ok &&
+            m_main_valid[c] && pb_free[c][p] >= LineSpare + 1 + m_rsv_bank[c][p] + m_issuing(c, p) + m_slot_here(c, p);
       end
       if (usable[0][c] && usable[1][c]) begin
         if (free[0] != free[1]) prefer[c] = free[1] ? 1 : 0;
@@ -720,13 +732,11 @@ module tb_pfq_env
         win[p] = m_rr_pick(p, req);
       end
     end
-    if (win[0] >= 0 && !two_ok) win[1] = -1;
+    if (win[0] >= 0 && win[1] >= 0 && !two_ok) win[1] = -1;
 
-    // A core never holds both slots
+    // A withdrawn winner stays behind
     for (int p = 0; p < 2; p++) begin
-      take[p] = win[p] >= 0 && !m_realloc(m_main[win[p]].stream) &&
-          !(m_slot_valid[p] && slot_hold[p]) &&
-          !(m_slot_valid[1-p] && m_slot_core[1-p] == win[p] && slot_hold[1-p]);
+      take[p] = win[p] >= 0 && !m_realloc(m_main[win[p]].stream);
     end
     if (debug) begin
       $display("[%0d] credits %0d %0d held %0d %0d free %0d gnt %0b%0b win %0d %0d take %0b%0b",
@@ -2726,6 +2736,203 @@ module tb_pfq_env
   endtask
 
   // ==========================================================================
+  // Port choice with held slots and one spare entry
+  // ==========================================================================
+
+  function automatic int issue_port(int core, line_addr_t addr, int from_cyc);
+    foreach (issue_log[i]) begin
+      if (issue_log[i].core == core && issue_log[i].addr == addr && issue_log[i].cyc >= from_cyc) begin
+        return issue_log[i].port;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void expect_request(int core, line_addr_t addr, int from_cyc, int at_cyc,
+                                         int port, string what);
+    int got_cyc;
+    int got_port;
+    got_cyc  = issue_cycle(core, addr, from_cyc);
+    got_port = issue_port(core, addr, from_cyc);
+    expect_true(got_cyc == at_cyc && got_port == port, $sformatf(
+                "%s: core %0d line %h requested in cycle %0d on port %0d, wanted %0d on port %0d",
+                what, core, addr, got_cyc, got_port, at_cyc, port));
+  endfunction
+
+  // Responses of one port let through one per cycle
+  task automatic release_responses(int port, int count);
+    llc_hold[port] = 0;
+    run(count);
+    llc_hold[port] = 1;
+    run(2);
+  endtask
+
+  // Core a's candidate waits in port 0's slot while first successors hold
+  // it. Port 0 and core a sit out, and cores b and c, which would prefer
+  // port 0, are selected for port 1 in the first cycles of the hold. Core
+  // a's next candidate goes to port 1 once the hold ends, because its last
+  // selection that entered a slot was on port 0. In the second part the
+  // heads are core a's own on port 1, so core b's candidate also waits one
+  // cycle in port 1's slot behind the second head.
+  task automatic test_x7_held_slot();
+    int         a;
+    int         b;
+    int         c;
+    int         h;
+    int         t;
+    line_addr_t base;
+    h    = 0;
+    a    = 1 % NumCores;
+    b    = 2 % NumCores;
+    c    = 3 % NumCores;
+    base = 40'hA7_0000;
+
+    // Held by heads of another core on port 0, cycles t+2 to t+5
+    run(2);
+    t = cyc;
+    offer(a, base + 'h0, 40);
+    offer(a, base + 'h1, 41);
+    for (int i = 0; i < 4; i++) trig(0, h, 1, base + 'h10 + line_addr_t'(i), 50 + i);
+    run(1);
+    offer(b, base + 'h2, 42);
+    offer(c, base + 'h3, 43);
+    settle();
+    for (int i = 0; i < 4; i++) begin
+      expect_request(h, base + 'h10 + line_addr_t'(i), t, t + 3 + i, 0, "head on port 0");
+    end
+    expect_request(b, base + 'h2, t, t + 4, 1, "port 1 not idle while port 0 is held");
+    expect_request(c, base + 'h3, t, t + 5, 1, "second core of port 1 during the hold");
+    expect_request(a, base + 'h0, t, t + 7, 0, "held candidate after the last head");
+    expect_request(a, base + 'h1, t, t + 8, 1, "next candidate of the held core");
+
+    // Held by heads of its own core on port 1
+    do_reset();
+    run(2);
+    t = cyc;
+    offer(a, base + 'h20, 44);
+    offer(a, base + 'h21, 45);
+    trig(1, a, 1, base + 'h30, 54);
+    trig(1, a, 1, base + 'h31, 55);
+    run(1);
+    offer(b, base + 'h22, 46);
+    settle();
+    expect_request(a, base + 'h30, t, t + 3, 1, "own head on port 1");
+    expect_request(a, base + 'h31, t, t + 4, 1, "second own head on port 1");
+    expect_request(b, base + 'h22, t, t + 5, 1, "other core on port 1 while core a is held");
+    expect_request(a, base + 'h20, t, t + 5, 0, "candidate held by heads of its core");
+    expect_request(a, base + 'h21, t, t + 6, 1, "next candidate after the hold");
+  endtask
+
+  // The in-flight table is brought to five free entries, so that it is open
+  // to one candidate only, by held responses to fill cores from NumCores/2
+  // up. A single selection then takes the entry on either port, and only
+  // two selections in one cycle leave port 1 waiting.
+  task automatic test_x8_one_entry();
+    int         lone;
+    int         b;
+    int         d;
+    int         a;
+    int         h;
+    int         e;
+    int         fill_from;
+    int         t;
+    line_addr_t base;
+    lone      = 1;
+    b         = 2;
+    d         = 3;
+    a         = 4;
+    h         = 5;
+    e         = 6;
+    fill_from = NumCores / 2;
+    base      = 40'hA8_0000;
+    if (NumCores < 16) begin
+      fail("x8_one_entry needs 16 cores to fill the in-flight table");
+      return;
+    end
+
+    llc_hold = '{1, 1};
+    for (int i = 0; i < Entries - InflightSpare - 1; i++) begin
+      offer(fill_from + i % (NumCores - fill_from), base + line_addr_t'(i), 8);
+    end
+    run(150);
+    expect_true(llc_outstanding[0] + llc_outstanding[1] == Entries - InflightSpare - 1,
+                "table filled to five free entries");
+
+    // Lone core, last selected on port 0 for a line in flight
+    t = cyc;
+    offer(lone, base, 10);
+    run(6);
+    expect_true(count_dropped(0, lone, 10, t) == 1, "lone core's first candidate dropped");
+    t = cyc;
+    offer(lone, base + 'h1000, 11);
+    run(6);
+    expect_request(lone, base + 'h1000, t, t + 3, 1, "lone core with one entry to spare");
+
+    // Port 0 held with five entries to spare beside its slot and reservation
+    release_responses(0, 3);
+    expect_true(llc_outstanding[0] + llc_outstanding[1] == Entries - InflightSpare - 3,
+                "table at seven free entries");
+    for (int i = 0; i < BankLines; i++) begin
+      pb_preload(b, 1, base + 'h2000 + line_addr_t'(i));
+      pb_preload(d, 0, base + 'h2100 + line_addr_t'(i));
+    end
+    pb_count();
+    run(2);
+    t = cyc;
+    offer(a, base + 'h1001, 12);
+    trig(0, h, 1, base + 'h1002, 13);
+    run(1);
+    offer(b, base + 'h1003, 14);
+    offer(d, base + 'h1004, 15);
+    run(10);
+    expect_request(h, base + 'h1002, t, t + 3, 0, "head on port 0");
+    expect_request(a, base + 'h1001, t, t + 4, 0, "held candidate");
+    expect_request(b, base + 'h1003, t, t + 4, 1, "single selection beside a held port 0");
+    expect_true(issue_cycle(d, base + 'h1004, t) < 0, "second core waits for an entry");
+
+    // Both ports select with one entry to spare
+    offer(e, base + 'h1005, 16);
+    run(4);
+    expect_true(issue_cycle(e, base + 'h1005, t) < 0, "new core waits for an entry");
+    t = cyc;
+    release_responses(0, 1);
+    run(10);
+    expect_true(issue_port(e, base + 'h1005, t) == 0, "port 0's selection stands");
+    expect_true(issue_cycle(d, base + 'h1004, t) < 0, "port 1's selection waits");
+    llc_hold = '{0, 0};
+    settle();
+    expect_true(issue_port(d, base + 'h1004, t) == 1, "waiting core requested on port 1");
+  endtask
+
+  // Cores a, b and c prefer port 0, core b because its bank 1 has one line
+  // that is not pending. Port 0 selects a. Port 1 selects by rule 5 the
+  // first core open to it, c, and b waits for port 0.
+  task automatic test_x10_rule5_open();
+    int         a;
+    int         b;
+    int         c;
+    int         t;
+    line_addr_t base;
+    a    = 1 % NumCores;
+    b    = 2 % NumCores;
+    c    = 3 % NumCores;
+    base = 40'hAA_0000;
+    pb_block(b, 1, 1);
+    pb_count();
+    run(2);
+    t = cyc;
+    offer(a, base + 'h0, 60);
+    offer(b, base + 'h1, 61);
+    offer(c, base + 'h2, 62);
+    settle();
+    expect_request(a, base + 'h0, t, t + 3, 0, "first core of port 0's order");
+    expect_request(c, base + 'h2, t, t + 3, 1, "rule 5 takes the core open to port 1");
+    expect_request(b, base + 'h1, t, t + 4, 0, "core closed to port 1 waits for port 0");
+    pb_unblock(b, 1);
+    pb_count();
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -2772,6 +2979,11 @@ module tb_pfq_env
         "random_small":         test_random();
         "bank_choice_small":    test_bank_choice();
         "reset":                test_reset();
+        "x7_held_slot":         test_x7_held_slot();
+        "x7_held_slot_small":   test_x7_held_slot();
+        "x8_one_entry":         test_x8_one_entry();
+        "x10_rule5_open":       test_x10_rule5_open();
+        "x10_rule5_open_small": test_x10_rule5_open();
         default:                fail($sformatf("unknown test %s", test));
       endcase
       settle();
