@@ -1386,7 +1386,8 @@ contract and the invalidate-all rules (X7 to X14).
        the head's valid bit and core alone, so the late issue bit and kills
        stay off the port choice.
      - unit/pfq/x7_held_slot and x7_held_slot_small (both fail on the
-       earlier RTL), top/0/r5_latency, top/0/random, top/1/random
+       earlier RTL), top/0/random. top/0/r5_latency fails its stimulus
+       check on this revision, and top/1/random was not run.
    * - X8
      - A lone core, 5 free in-flight entries, both ports open, last
        selected on port 0. Its candidate prefers port 1, port 0 has no

@@ -359,7 +359,12 @@ fixed.
        Until X14 is fixed, a first successor whose reservation stands but
        whose issue bit is clear keeps its slot's port and core out of the
        selection, while ``dpf_pfq_issue`` still checks the slot's candidate,
-       so that port takes no candidate in that cycle.
+       so that port takes no candidate in that cycle. With the X7 fix,
+       top/0/r5_latency (seed 502) meets its latency checks but fails its
+       stimulus check, with at least 107 of 128 entries in flight at the
+       burst lookups where 112 are required (peak 119). The earlier
+       revision was not run again with this build, and top/1/random was not
+       run.
    * - Reset and invalidate-all fixes
      - The APB transfer set up in reset, the index updates cleared by an
        invalidate-all, the withdrawn candidates of a stream ended at a mark
