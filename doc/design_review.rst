@@ -1442,8 +1442,10 @@ contract and the invalidate-all rules (X7 to X14).
        the third invariant is broken.
      - Major
      - In cycle w+1 each core's last two records are cleared with its open
-       line, so the first two records after it form no update.
-     - not yet tested
+       line, so the first two records after it form no update. The index
+       update row of section 8 of the interface specification now says
+       so.
+     - top/1/invall_first_updates, top/0/invall_first_updates
    * - X13
      - Open line S holds slots 0 to 10, and a retire handshaked in cycle w-2
        is placed in slot 11 in cycle w, which completes S. The line is
@@ -1451,8 +1453,9 @@ contract and the invalidate-all rules (X7 to X14).
        discarded exactly when it was placed by cycle w.
      - Minor
      - The row says discarded exactly when it was placed by cycle w into a
-       line still open after cycle w.
-     - not yet tested
+       line still open after cycle w, and that a line completed by cycle w
+       is written.
+     - top/1/invall_line_complete, top/0/invall_line_complete
    * - X14
      - Core A's trigger has a port 0 reservation for its first successor in
        cycle 5, and its allocation is refused in cycle 4. Core B's

@@ -1302,8 +1302,10 @@ meet on one address or resource.
        records or its core waits at slot 11 for the write queue, and no
        record is placed in cycle w+1. A retire handshaked in cycle w-2 or
        earlier is therefore discarded exactly when it was placed by cycle
-       w, and one handshaked in cycle w-1 or later, while the command runs
-       included, is never discarded. It is recorded and counted by the rules
+       w into a line still open after cycle w, and one handshaked in cycle
+       w-1 or later, while the command runs included, is never discarded.
+       A retire placed in slot 11 by cycle w completes its line, which is
+       written. It is recorded and counted by the rules
        of section 5.1, and the kept duplicate filter also drops repeats of
        discarded records. The first record placed after cycle w+1 takes slot
        0 of a line under the kept sequence number.
@@ -1313,7 +1315,11 @@ meet on one address or resource.
        discarded. It stays counted in UPD_SAMPLED when it was sampled and is
        not counted in UPD_DROPPED. The updates formed by records placed by
        cycle w are therefore gone when the command completes, whichever row
-       the clear visits first. An update that reaches the index after the
+       the clear visits first. The last two records of every core are
+       cleared in cycle w+1 with its open line, so the first two records of
+       a core placed after cycle w+1 form no update, and no update pairs a
+       record placed by cycle w with a later one. The duplicate filter keeps
+       its four addresses. An update that reaches the index after the
        clear is written as usual, so an entry formed from records placed
        during the command can be present when the command completes.
    * - End of a throttle window and events in one cycle

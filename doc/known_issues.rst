@@ -116,12 +116,6 @@ reason.
        needs 9.9 GB and the gate-level runs get 6 GB on this machine, passes
        the reset check, and its smoke test was stopped at 6.0 GB in
        Verilator, so the target fails there.
-   * - top/1/invall_lookups and top/0/invall_lookups
-     - On build 1 (seed 1401) core 3 holds no valid or pending line when the
-       lookups start, because its replay ran to the end of the chain
-       without leaving one, so it has no lookup in cycles w-2 to w+4 and
-       the stimulus check fails. The checks of the other three cores pass.
-       The build 0 entry has not been run.
    * - CI run time
      - A clean-clone ``.ci/run`` of the revision before the mutants reused
        the test builds (empty HOME, 5 jobs, beside a synthesis and a
@@ -338,12 +332,25 @@ fixed.
      - top/1/invall_lookups and top/0/invall_lookups take the end of the
        command from ``irq_o``, so their checks of lookups and LLC requests
        stop two cycles before the interrupt rises. They bound LATE by the
-       lookups up to cycle w that did not hit, rather than exactly.
+       lookups up to cycle w that did not hit, rather than exactly. Their
+       replays pace the lookups 24 cycles apart without waiting for data,
+       and every core must then hold two valid and two pending lines, which
+       the first five of its lookups in cycles w-2 to w+2 meet. Before, the
+       replays waited for each line, a walk caught up with its stream and
+       took every line it fetched, and on build 1 (seed 1401) one core had
+       no line to look up, which was a fault of the stimulus.
        top/1/invall_records relies on every record being placed two cycles
        after its retire, which holds only while four cores or fewer offer
-       records, so it runs on build 1 alone. The reference model takes back
-       the records of cycles w-1 and w only while the ring has not wrapped
-       over the lines they completed.
+       records, so it runs on build 1 alone. invall_line_complete and
+       invall_first_updates rely on it too and retire on cores 0 to 3 only,
+       so they also run on build 0. The reference model takes back the
+       records of cycles w-1 and w only while the ring has not wrapped over
+       the lines they completed, and it predicts no index entry formed while
+       an invalidate-all runs, because the update may meet the on-chip
+       clear. The interface specification gives no time for that clear, so
+       whether the update of P on core 2 of invall_first_updates, formed 300
+       cycles after the write, would reach the index after the clear is not
+       known from the ports.
    * - Invalidate-all timing
      - top/1/invall_traffic lets a lookup handshaked in cycle w+1 after the
        command's write hit and reports an LLC request valid in cycle w+1 as
@@ -352,10 +359,13 @@ fixed.
    * - Review findings X7 to X14
      - The review of the port choice, the separate head queries and the
        reset and invalidate-all text (design review, findings X7 to X14)
-       found faults that have no test yet. X9 was a wording fault of
-       section 8 and is corrected there, X12 is the index update case fixed
-       in ``dpf_idx``, and X7, X8, X10, X11, X13 and X14 are neither fixed
-       nor tested.
+       found the faults listed there. X9 was a wording fault of
+       section 8 and is corrected there. X12 is the index update case fixed
+       in ``dpf_idx``, now stated in section 8 and tested by
+       top/1/invall_first_updates and top/0/invall_first_updates. X13 was a
+       wording fault of section 8, corrected there and tested by
+       top/1/invall_line_complete and top/0/invall_line_complete. X7, X8,
+       X10, X11 and X14 are neither fixed nor tested.
    * - Reset and invalidate-all fixes
      - The APB transfer set up in reset, the index updates cleared by an
        invalidate-all, the withdrawn candidates of a stream ended at a mark

@@ -161,6 +161,9 @@ package tb_ref_pkg;
 
   localparam int unsigned PlacedKept = 8;
   placed_t recent_placed[MaxCores][$];
+  // Records of each core placed since an invalidate-all cleared its last two, up to 2
+  int unsigned fresh_records[MaxCores];
+  bit inv_running;
   longint unsigned model_records[MaxCores];
   longint unsigned model_gated[MaxCores];
   longint unsigned model_dups[MaxCores];
@@ -279,7 +282,7 @@ package tb_ref_pkg;
     next.vmid   = entry.vmid;
     next.succ0  = succ0;
     next.formed = cycle;
-    next.sure   = !unsure && sh_pin_sample && sh_sample_exp == 0;
+    next.sure   = !unsure && sh_pin_sample && sh_sample_exp == 0 && !inv_running;
     if (idx_model.exists(entry.addr)) begin
       // Two close updates of different cores may land in either order
       if (idx_model[entry.addr].formed + IdxSettle > cycle && idx_model[entry.addr].succ0 != succ0)
@@ -388,7 +391,8 @@ package tb_ref_pkg;
 
     // Update candidate for the record two back. A mark between it and its first successor
     // leaves that successor out when the mark was written, so the entry is not predicted.
-    if (last_four[core].size() >= 2) begin
+    // Records from before an invalidate-all form no update with later ones.
+    if (last_four[core].size() >= 2 && fresh_records[core] >= 2) begin
       rec_t older;
       rec_t middle;
       older  = last_four[core][last_four[core].size()-2];
@@ -399,6 +403,7 @@ package tb_ref_pkg;
     end
     last_four[core].push_back(record);
     if (last_four[core].size() > 4) void'(last_four[core].pop_front());
+    if (fresh_records[core] < 2) fresh_records[core]++;
 
     // Placement in the open line
     begin
@@ -613,6 +618,7 @@ package tb_ref_pkg;
       hint_depth[c]      = 0;
       last_four[c].delete();
       recent_placed[c].delete();
+      fresh_records[c]  = 2;
       fifo_high[c]      = 0.0;
       maybe_drops[c]    = 0;
       model_eligible[c] = 0;
@@ -625,6 +631,7 @@ package tb_ref_pkg;
       sh_ring_base[c]   = '0;
     end
     model_hist_lines = 0;
+    inv_running      = 1'b0;
     stream_clear();
     idx_model.delete();
     idx_set_fill.delete();
@@ -666,15 +673,19 @@ package tb_ref_pkg;
   // records handshaked up to write_cycle-2. The records of write_cycle-1 and write_cycle, which
   // the model has already placed, are taken back and placed again from slot 0 under the kept
   // sequence number. Lines they completed are taken out of the expected ring, which assumes
-  // that the ring has not wrapped over them.
+  // that the ring has not wrapped over them. The last two records of every core are cleared
+  // with the open line, so only the taken-back records can pair with later ones in an update.
+  // Updates formed until the command is seen done may meet the on-chip clear.
   function automatic void model_inv_all_start(longint unsigned write_cycle);
     drop_flights();
     drop_held();
+    inv_running = 1'b1;
     for (int c = 0; c < MaxCores; c++) begin
       placed_t kept[$];
       foreach (recent_placed[c][i]) begin
         if (recent_placed[c][i].cycle + 1 >= write_cycle) kept.push_back(recent_placed[c][i]);
       end
+      fresh_records[c] = (kept.size() < 2) ? kept.size() : 2;
       if (kept.size() != 0) begin
         while (cur_seq[c] > kept[0].seq) begin
           cur_seq[c]--;
@@ -728,6 +739,7 @@ package tb_ref_pkg;
 
   function automatic void model_inv_all_done();
     drop_held();
+    inv_running  = 1'b0;
     sh_init_done = 1'b1;
   endfunction
 

@@ -2228,6 +2228,8 @@ module tb_top
       "invall_traffic":        fork test_invall_traffic(); join
       "invall_lookups":        fork test_invall_lookups(); join
       "invall_records":        fork test_invall_records(); join
+      "invall_line_complete":  fork test_invall_line_complete(); join
+      "invall_first_updates":  fork test_invall_first_updates(); join
       "reset_ports":           fork test_reset_ports(); join
       "fill_lookup":           fork test_fill_lookup(); join
       "fill_snoop":            fork test_fill_snoop(); join
