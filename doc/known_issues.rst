@@ -338,7 +338,10 @@ fixed.
        the first five of its lookups in cycles w-2 to w+2 meet. Before, the
        replays waited for each line, a walk caught up with its stream and
        took every line it fetched, and on build 1 (seed 1401) one core had
-       no line to look up, which was a fault of the stimulus.
+       no line to look up, which was a fault of the stimulus. The listed
+       seeds of invall_lookups, invall_line_complete and invall_first_updates
+       pass on builds 0 and 1, and on build 1 they also passed at seeds 2101
+       to 2103, run by hand on the binary of ``make test``.
        top/1/invall_records relies on every record being placed two cycles
        after its retire, which holds only while four cores or fewer offer
        records, so it runs on build 1 alone. invall_line_complete and
