@@ -1404,9 +1404,12 @@ contract and the invalidate-all rules (X7 to X14).
      - Major
      - Lane 1 is dropped as equal only when lane 0's first successor is
        requested (issue bit and none of its own drop checks). The RTL of
-       ``dpf_pfq_issue`` already drops it only then (read), and the section 8
+       ``dpf_pfq_issue`` already drops it only then, and the section 8
        row now says so.
-     - not yet tested
+     - unit/pfq/x9_lane_one_alone (lane 0 held in A's buffer, in A's
+       filter only, or refused, and lane 0 requested as the control). Lane
+       1 is requested in the cycle after the heads in each of the three
+       cases. Not run at the top level.
    * - X10
      - Cores A and B prefer port 0, B because port 1 is closed to it (its
        bank 1 has one line that is not pending). Port 0 selects A. The new
@@ -1464,8 +1467,15 @@ contract and the invalidate-all rules (X7 to X14).
      - Minor
      - A slot is held by every first successor whose reservation stands in
        its check cycle, issued or not, which keeps the late issue bit off
-       the hold. The rule and the section 8 row say so.
-     - not yet tested
+       the hold. ``dpf_pfq_issue`` holds on the head's registered valid bit,
+       so a trigger that missed the index holds the slot as well, because
+       its reservation was made before the index answered. Section 5.2.2
+       and the section 8 row say so.
+     - unit/pfq/x14_refused_head (refused head on A's port, on the other
+       port of another core and of B's own core, and no head). B's
+       candidate is requested in o+4 where the slot is held and in o+3
+       otherwise. unit/pfq/late_issue now has port 1 wait beside the heads
+       of lane 1. ``make synth`` was not run on this revision.
 
 11 History supply at saturation
 ===============================

@@ -914,10 +914,17 @@ cycle), so that one line, one credit and four entries stay for first
 successors. Until then the candidate waits, and it is never dropped for want
 of them. A selected candidate moves into the port's slot, where its drop
 checks are made in cycle r-1, and its LLC request is valid in cycle r, so
-r = o+3 when nothing waits. A candidate waits in its slot, and is checked
-again in the next cycle, while a first successor is checked on the same port
-or a first successor of the same core on either port. A first successor has no
-slot and is checked in the cycle before its request. A core's candidates wait
+r = o+3 when nothing waits. Before the index answers, an admitted trigger
+reserves the port numbered as its trigger lane for its first successor, with
+a credit of the port, a line of the port's bank in its core's buffer and an
+in-flight entry. The reservation stands until the first successor's check
+cycle, which is the allocation cycle. A first successor has no slot and is
+checked in that cycle. A candidate waits in its slot, and is checked again
+in the next cycle, while a reservation stands in its check cycle on the same
+port, or a reservation of the same core on either port. This holds whether
+the first successor is requested, dropped by its own checks, or not issued
+at all because the trigger missed the index or its allocation was refused or
+not made. A core's candidates wait
 in its input register in the order taken and hold at most one port slot at a
 time, so they are requested or dropped in that order. A core can be selected
 for either port while its previous candidate waits in a slot. When that
@@ -1222,8 +1229,10 @@ meet on one address or resource.
        line is dropped and counted in FILT_INFLIGHT of its own core. An
        ordinary candidate on the first successor's port, or of the same core,
        waits in its slot and is checked again in the next cycle (section
-       5.2.2). A first successor that finds its line already in flight is
-       dropped and counted in FILT_INFLIGHT like any candidate.
+       5.2.2). It waits as well when the first successor is dropped or not
+       issued, because the trigger's reservation alone holds the slot. A
+       first successor that finds its line already in flight is dropped and
+       counted in FILT_INFLIGHT like any candidate.
    * - Ordinary candidate without a credit, a buffer line or an in-flight
        entry
      - It waits in the arbiter and is not dropped (section 5.2.2).

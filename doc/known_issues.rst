@@ -352,10 +352,12 @@ fixed.
    * - Review findings X7 to X14
      - The review of the port choice, the separate head queries and the
        reset and invalidate-all text (design review, findings X7 to X14)
-       found faults that have no test yet. X9 was a wording fault of
-       section 8 and is corrected there, X12 is the index update case fixed
-       in ``dpf_idx``, and X7, X8, X10, X11, X13 and X14 are neither fixed
+       found faults that have no test yet. X12 is the index update case fixed
+       in ``dpf_idx``, and X7, X8, X10, X11 and X13 are neither fixed
        nor tested.
+       X9 and X14 are fixed and pass their unit tests
+       (unit/pfq/x9_lane_one_alone and x14_refused_head), and neither has a
+       top-level test.
    * - Reset and invalidate-all fixes
      - The APB transfer set up in reset, the index updates cleared by an
        invalidate-all, the withdrawn candidates of a stream ended at a mark

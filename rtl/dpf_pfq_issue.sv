@@ -186,9 +186,10 @@ module dpf_pfq_issue
 
   assign kill_any_id = (2 ** StreamIdWidth)'(kill_i);
 
-  // A slot waits while a head holds its port or a head of its core is
-  // requested, so a core never gets a head and an ordinary in one cycle. The
-  // hold does not wait for the head's own drop checks.
+  // A slot waits while a head stands on its port, or a head of its core on
+  // either port, so a core never gets a head and an ordinary in one cycle.
+  // The hold reads the registered valid bit and not the late issue bit, so a
+  // refused or withdrawn head, or one that missed the index, holds as well.
   logic [NumLlcPorts-1:0]                  slot_kill;
   logic [NumLlcPorts-1:0]                  slot_hold;
   logic [NumLlcPorts-1:0]                  slot_probe;
@@ -231,8 +232,8 @@ module dpf_pfq_issue
         end
       end
       slot_hold[p] = slot_valid_i[p] && !slot_kill[p] &&
-                     (head_issue[p] || (head_issue[0] && slot_head_core[0][p]) ||
-                      (head_issue[1] && slot_head_core[1][p]));
+                     (head_i[p].valid || (head_i[0].valid && slot_head_core[0][p]) ||
+                      (head_i[1].valid && slot_head_core[1][p]));
       slot_eq_head[p] = (head_select[0] && slot_head_line[0][p]) ||
                         (head_select[1] && slot_head_line[1][p]);
       slot_check[p] = slot_valid_i[p] && !slot_kill[p] && !slot_hold[p];

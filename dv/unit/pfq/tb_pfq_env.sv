@@ -642,20 +642,20 @@ module tb_pfq_env
       end
     end
 
-    // Slots wait behind heads
+    // Slots wait behind every standing head, issued or not
     for (int p = 0; p < 2; p++) begin
       int core;
       core = m_slot_core[p];
       slot_kill[p] = m_slot_valid[p] && m_realloc(m_slot[p].stream);
       slot_hold[p]   = m_slot_valid[p] && !slot_kill[p] &&
-                       (head_issue[p] || (head_issue[0] && int'(head[0].core) == core) ||
-                        (head_issue[1] && int'(head[1].core) == core));
+                       (head[p].valid || (head[0].valid && int'(head[0].core) == core) ||
+                        (head[1].valid && int'(head[1].core) == core));
       slot_drop[p] = 0;
       slot_select[p] = 0;
       if (m_slot_valid[p] && !slot_kill[p] && !slot_hold[p]) begin
         line_addr_t addr;
         addr = m_slot[p].addr;
-        if (head[p].valid && !head[p].issue) n_late_meet++;
+        if (head[1-p].valid && !head[1-p].issue) n_late_meet++;
         slot_drop[p] = m_flt_hit(core, addr) || m_inflight_hit(addr) || pb_probe(core, addr) ||
             m_demand(core, addr) || m_wait_miss(core, m_slot_take[p], addr) ||
             (head_select[0] && head[0].addr == addr) || (head_select[1] && head[1].addr == addr) ||
@@ -2446,17 +2446,22 @@ module tb_pfq_env
     expect_true(m_free_count() == Entries, "table empty after the responses");
   endtask
 
-  // Heads without their issue bit beside ordinary candidates on their ports.
-  // The slot's own filter, in-flight and equal-line checks decide then.
+  // Heads without their issue bit on lane 1 beside ordinary candidates. A
+  // slot on port 0 is checked by its own rules, and a slot on port 1 waits
+  // while the heads stand.
   task automatic test_late_issue();
     int c0;
     int c1;
     int c2;
+    int c3;
     int t;
     int meets;
-    c0       = 0;
-    c1       = 1 % NumCores;
-    c2       = 2 % NumCores;
+    int last_head;
+    c0        = 0;
+    c1        = 1 % NumCores;
+    c2        = 2 % NumCores;
+    c3        = 3 % NumCores;
+    last_head = -1;
 
     // One line held in flight
     llc_hold = '{1, 1};
@@ -2466,25 +2471,29 @@ module tb_pfq_env
     meets = n_late_meet;
     mark_filt();
 
-    // Heads on the line in flight and on a clean line, none issuing
+    // Heads on lane 1, none issuing, beside candidates of fresh cores
     for (int i = 0; i < 12; i++) begin
-      trig(0, c0, 0, 40'hB000, 31);
       trig(1, c0, 0, 40'hB111, 32);
     end
     offer(c2, 40'hB000, 33);
     offer(c2, 40'hB202, 34);
-    offer(c1, 40'hB111, 35);
-    run(24);
-    expect_true(n_late_meet > meets, "slot checked beside a head without its issue bit");
+    run(2);
+    offer(c3, 40'hB111, 35);
+    for (int i = 0; i < 24; i++) begin
+      if (head[1].valid) last_head = cyc - 1;
+      run(1);
+    end
+    expect_true(last_head > t, "heads on lane 1 driven");
+    expect_true(n_late_meet >= meets + 2, "port 0 slot checked beside a head without its issue bit");
     expect_true(count_dropped(0, c2, 33, t) == 1 && count_issued(c2, 40'hB000, t) == 0,
                 "slot line in flight dropped beside a head without its issue bit");
     expect_true(filt_moved(c2, FiltInflight, 1), "slot drop counted as in flight");
-    expect_true(count_issued(c2, 40'hB202, t) == 1,
-                "clean slot line issued beside a head whose line is in flight");
-    expect_true(count_issued(c1, 40'hB111, t) == 1,
-                "slot line equal to a head without its issue bit issued");
-    expect_true(count_dropped(1, 0, 31, t) == 0 && count_dropped(1, 1, 32, t) == 0,
-                "head without its issue bit dropped");
+    expect_true(count_issued(c3, 40'hB111, t) == 1 && issue_cycle(c3, 40'hB111, t) < last_head,
+                "slot line equal to a head without its issue bit issued beside it");
+    expect_true(issue_cycle(c2, 40'hB202, t) == last_head + 2,
+                "port 1 slot checked in the cycle after the last head");
+    expect_true(count_dropped(1, 1, 32, t) == 0 && count_issued(c0, 40'hB111, t) == 0,
+                "head without its issue bit dropped or requested");
     llc_hold = '{0, 0};
     settle();
   endtask
@@ -2726,6 +2735,130 @@ module tb_pfq_env
   endtask
 
   // ==========================================================================
+  // First successors and slot holds
+  // ==========================================================================
+
+  // A refused head still holds the slot of its port and the slots of its
+  // core in its check cycle h. A candidate taken in o = h-2 and checked in
+  // port 0's slot in h is then requested in o+4, one cycle after o+3.
+  task automatic test_x14_refused_head();
+    int c0;
+    int c1;
+    int c2;
+    c0 = 0;
+    c1 = 1 % NumCores;
+    c2 = 2 % NumCores;
+
+    // Trigger lane, core of the refused head, whether the slot is held
+    for (int k = 0; k < 4; k++) begin
+      int         lane;
+      int         head_core;
+      bit         held;
+      int         t;
+      int         grants;
+      bit         in_slot;
+      line_addr_t addr;
+      lane      = (k == 0) ? 0 : 1;
+      head_core = (k == 2) ? c1 : c0;
+      held      = (k == 0 || k == 2);
+      addr      = 40'hC400 + line_addr_t'(k);
+      settle();
+
+      // Candidate of c1 on port 0, its first selection since reset
+      do_reset();
+      t      = cyc;
+      grants = n_grant;
+      mark_filt();
+      if (k != 3) trig(lane, head_core, 0, 40'hC4F0 + line_addr_t'(k), 40 + k);
+      offer(c1, addr, 44 + k);
+      run(1);
+      expect_true(k == 3 || n_grant == grants + 1, "reservation of the refused head granted");
+
+      // Check cycle h = t+2, then h+1
+      run(2);
+      in_slot = u_dut.slot_valid[0] && int'(u_dut.slot_core[0]) == c1 &&
+                u_dut.slot[0].addr == addr;
+      expect_true(in_slot, $sformatf("case %0d: candidate not in port 0's slot in cycle h", k));
+      expect_true(k == 3 || head[lane].valid, "head standing in cycle h");
+      run(1);
+      expect_true(llc_req[0].valid !== 1'b1 || !held,
+                  $sformatf("case %0d: port 0 requested in h+1 beside a refused head", k));
+      settle();
+      expect_true(issue_cycle(c1, addr, t) == t + (held ? 4 : 3), $sformatf(
+                  "case %0d: request in %0d, o = %0d, expected o+%0d", k,
+                  issue_cycle(c1, addr, t), t, held ? 4 : 3));
+      expect_true(count_dropped(1, lane, 40 + k, t) == 0 &&
+                  count_issued(head_core, 40'hC4F0 + line_addr_t'(k), t) == 0,
+                  "refused head requested or dropped");
+      expect_true(filt_moved(c1, FiltInflight, 0) && filt_moved(head_core, FiltInflight, 0),
+                  "drop counted beside a refused head");
+    end
+    expect_true(u_dut.u_rsv.rsv_total_q == '0, "reservations of refused heads returned");
+  endtask
+
+  // Two heads of one line in one cycle, lane 0 of core c0 and lane 1 of c1.
+  // Lane 0 sends nothing, because c0's buffer holds the line, its filter
+  // holds {c0, line} or its allocation is refused. Lane 1 is requested in
+  // the cycle after the heads.
+  task automatic test_x9_lane_one_alone();
+    int c0;
+    int c1;
+    c0 = 0;
+    c1 = 1 % NumCores;
+    for (int k = 0; k < 4; k++) begin
+      line_addr_t addr;
+      int         t;
+      int         h;
+      addr = 40'hC900 + line_addr_t'(k);
+      settle();
+
+      // Buffer line of c0
+      if (k == 0) begin
+        pb_preload(c0, 0, addr);
+        pb_count();
+      end
+
+      // Filter entry of c0 without a buffer line, the fill poisoned
+      if (k == 1) begin
+        llc_poison_pct = 100;
+        prefill(c0, addr, 50);
+        llc_poison_pct = 0;
+        expect_true(!pb_probe(c0, addr) && count_issued(c0, addr) == 1,
+                    "filter entry of c0 without a buffer line");
+      end
+      settle();
+      t = cyc;
+      h = t + 2;
+      mark_filt();
+      trig(0, c0, k != 2, addr, 51);
+      trig(1, c1, 1, addr, 52);
+      settle();
+
+      // Lane 0 requested as the control, lane 1 dropped as equal
+      if (k == 3) begin
+        expect_true(issue_cycle(c0, addr, t) == h + 1 && count_issued(c1, addr, t) == 0,
+                    "lane 0 requested, lane 1 requested as well");
+        expect_true(count_dropped(1, 1, 52, t) == 1 && filt_moved(c1, FiltInflight, 1),
+                    "lane 1 equal to a requested lane 0 not dropped as in flight");
+        continue;
+      end
+      expect_true(count_issued(c0, addr, t) == 0, $sformatf("case %0d: lane 0 requested", k));
+      expect_true(issue_cycle(c1, addr, t) == h + 1, $sformatf(
+                  "case %0d: lane 1 request in %0d, heads in %0d", k, issue_cycle(c1, addr, t), h));
+      expect_true(count_dropped(1, 1, 52, t) == 0 && filt_moved(c1, FiltInflight, 0),
+                  $sformatf("case %0d: lane 1 dropped", k));
+      case (k)
+        0: expect_true(count_dropped(1, 0, 51, t) == 1 && filt_moved(c0, FiltHeld, 1),
+                       "lane 0 not dropped as held");
+        1: expect_true(count_dropped(1, 0, 51, t) == 1 && filt_moved(c0, FiltRecent, 1),
+                       "lane 0 not dropped as recent");
+        default: expect_true(count_dropped(1, 0, 51, t) == 0 && filt_moved(c0, FiltInflight, 0),
+                             "refused lane 0 dropped");
+      endcase
+    end
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -2763,6 +2896,8 @@ module tb_pfq_env
         "p14_withdraw":         test_p14_withdraw();
         "p17_head_first":       test_p17_head_first();
         "p21_inv_all_inflight": test_p21_inv_all_inflight();
+        "x9_lane_one_alone":    test_x9_lane_one_alone();
+        "x14_refused_head":     test_x14_refused_head();
         "inflight_full":        test_inflight_full();
         "late_issue":           test_late_issue();
         "credit_return":        test_credit_return();
