@@ -357,7 +357,10 @@ fixed.
        nor tested.
        X9 and X14 are fixed and pass their unit tests
        (unit/pfq/x9_lane_one_alone and x14_refused_head), and neither has a
-       top-level test.
+       top-level test. With the X14 hold, top/0/r5_latency fails its
+       in-flight condition (at least 111 of 128 entries at the burst
+       lookups, 112 required, seed 502), so the walks of that test no longer
+       bring the table near full (design review, finding X14).
    * - Reset and invalidate-all fixes
      - The APB transfer set up in reset, the index updates cleared by an
        invalidate-all, the withdrawn candidates of a stream ended at a mark

@@ -2744,10 +2744,8 @@ module tb_pfq_env
   task automatic test_x14_refused_head();
     int c0;
     int c1;
-    int c2;
     c0 = 0;
     c1 = 1 % NumCores;
-    c2 = 2 % NumCores;
 
     // Trigger lane, core of the refused head, whether the slot is held
     for (int k = 0; k < 4; k++) begin
