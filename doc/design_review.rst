@@ -1474,8 +1474,9 @@ contract and the invalidate-all rules (X7 to X14).
      - unit/pfq/x14_refused_head (refused head on A's port, on the other
        port of another core and of B's own core, and no head). B's
        candidate is requested in o+4 where the slot is held and in o+3
-       otherwise. unit/pfq/late_issue now has port 1 wait beside the heads
-       of lane 1. top/1/r6_chain40 passes. top/0/r5_latency (seed 502)
+       otherwise. Run on a copy with the hold on the issue bit, the test
+       fails in both held cases. unit/pfq/late_issue now has port 1 wait
+       beside the heads of lane 1. top/1/r6_chain40 passes. top/0/r5_latency (seed 502)
        fails, because the in-flight table held at least 111 of 128 entries
        at the burst lookups where the test asks for 112. Without the change
        it held 117 at the same seed, with 70 late lookups and 1 refused
