@@ -359,11 +359,12 @@ fixed.
        ``dpf_idx``, now stated in section 8 and tested by
        top/1/invall_first_updates and top/0/invall_first_updates. X13 was a
        wording fault of section 8, corrected there and tested by
-       top/1/invall_line_complete and top/0/invall_line_complete. X7, X8 and
-       X10 are fixed and tested in the pfq unit testbench. X11 was a gap of
-       the reset contract and is closed in section 7. Its tests pass in
-       builds 0 and 1, and an APB transfer cut by the fall of ``rst_ni`` is
-       not tested. X14 is neither fixed nor tested.
+       top/1/invall_line_complete and top/0/invall_line_complete. X7, X8,
+       X10 and X14 are fixed and tested in the pfq unit testbench, and X9
+       has a unit test (unit/pfq/x9_lane_one_alone). None of X7 to X10 and
+       X14 has a top-level test of its own. X11 was a gap of the reset
+       contract and is closed in section 7. Its tests pass in builds 0 and
+       1, and an APB transfer cut by the fall of ``rst_ni`` is not tested.
    * - Reset and invalidate-all fixes
      - The index updates cleared by an invalidate-all, the withdrawn
        candidates of a stream ended at a mark and the marks dropped in the
