@@ -180,6 +180,26 @@ module dpf_str_core
     assign skip_value_o[s] = kept_any[s] ? kept_skip[s] : SkipWidth'(SkipDistance);
   end
 
+  // Where exactly one of contexts i and j has an event, order[i][j] takes
+  // event_value when it is i and the inverse when it is j
+  function automatic logic [Spc-1:0][Spc-1:0] order_next(logic [Spc-1:0][Spc-1:0] order,
+                                                         logic [Spc-1:0] events, logic event_value);
+    logic [Spc-1:0][Spc-1:0] updated;
+    updated = order;
+    for (int i = 0; i < Spc; i++) begin
+      for (int j = 0; j < Spc; j++) begin
+        if (i != j) begin
+          if (events[i] && !events[j]) begin
+            updated[i][j] = event_value;
+          end else if (!events[i] && events[j]) begin
+            updated[i][j] = !event_value;
+          end
+        end
+      end
+    end
+    return updated;
+  endfunction
+
   // Streams started in allocation order, so that of two on one walk the
   // younger is killed. younger_q[i][j] is set when i was allocated after j.
   logic [Spc-1:0][Spc-1:0] younger_q;
@@ -188,17 +208,7 @@ module dpf_str_core
     if (!rst_ni) begin
       younger_q <= '0;
     end else begin
-      for (int i = 0; i < Spc; i++) begin
-        for (int j = 0; j < Spc; j++) begin
-          if (i != j) begin
-            if (alloc_i[i] && !alloc_i[j]) begin
-              younger_q[i][j] <= 1'b1;
-            end else if (!alloc_i[i] && alloc_i[j]) begin
-              younger_q[i][j] <= 1'b0;
-            end
-          end
-        end
-      end
+      younger_q <= order_next(younger_q, alloc_i, 1'b1);
     end
   end
 
@@ -303,17 +313,7 @@ module dpf_str_core
         end
       end
     end else begin
-      for (int i = 0; i < Spc; i++) begin
-        for (int j = 0; j < Spc; j++) begin
-          if (i != j) begin
-            if (refresh[i] && !refresh[j]) begin
-              older_q[i][j] <= 1'b0;
-            end else if (!refresh[i] && refresh[j]) begin
-              older_q[i][j] <= 1'b1;
-            end
-          end
-        end
-      end
+      older_q <= order_next(older_q, refresh, 1'b0);
     end
   end
 
