@@ -17,8 +17,6 @@ module dpf_rr_arb #(
   output logic                valid_o
 );
 
-  assign valid_o = (req_i != '0);
-
   always_comb begin
     gnt_idx_o = '0;
     for (int unsigned i = 0; i < N; i++) begin
@@ -34,24 +32,46 @@ module dpf_rr_arb #(
     // A single requester is granted whenever it asks
     logic unused_advance;
 
+    assign valid_o        = req_i[0];
     assign gnt_o          = req_i;
     assign unused_advance = advance_i;
   end else begin : g_multi
-    logic [N-1:0] mask_q;
-    logic [N-1:0] req_masked;
-    logic [N-1:0] gnt_masked;
-    logic [N-1:0] gnt_plain;
-    logic [N-1:0] mask_next;
+    logic [       N-1:0] mask_q;
+    logic [       N-1:0] req_masked;
+    logic                masked_found;
+    logic [       N-1:0] gnt_masked;
+    logic [IdxWidth-1:0] idx_masked;
+    logic [       N-1:0] gnt_plain;
+    logic [IdxWidth-1:0] idx_plain;
+    logic [       N-1:0] mask_next;
+    logic                unused_index;
 
     assign req_masked = req_i & mask_q;
 
     // Lowest set bit, masked requests first
-    assign gnt_masked = req_masked & ~(req_masked - 1'b1);
-    assign gnt_plain  = req_i & ~(req_i - 1'b1);
-    assign gnt_o      = (req_masked != '0) ? gnt_masked : gnt_plain;
+    dpf_first_set #(
+      .Width(N)
+    ) u_masked (
+      .bits_i (req_masked),
+      .found_o(masked_found),
+      .first_o(gnt_masked),
+      .index_o(idx_masked)
+    );
+
+    dpf_first_set #(
+      .Width(N)
+    ) u_plain (
+      .bits_i (req_i),
+      .found_o(valid_o),
+      .first_o(gnt_plain),
+      .index_o(idx_plain)
+    );
+
+    assign gnt_o        = masked_found ? gnt_masked : gnt_plain;
+    assign unused_index = ^{idx_masked, idx_plain};
 
     // Requesters above the granted one keep priority
-    assign mask_next  = ~((gnt_o << 1) - 1'b1);
+    assign mask_next    = ~((gnt_o << 1) - 1'b1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -324,17 +324,30 @@ module dpf_str_core
   // A stream still waiting for its first line is replaced unless confirmed.
   // Otherwise a free context is taken first, then the oldest credit among
   // those that are not confirmed and catching up. One start per cycle.
-  logic [Spc-1:0] waiting;
-  logic [Spc-1:0] free;
-  logic [Spc-1:0] open;
-  logic [Spc-1:0] lowest_free;
-  logic [Spc-1:0] oldest;
-  logic [Spc-1:0] pick;
+  logic [       Spc-1:0] waiting;
+  logic [       Spc-1:0] free;
+  logic [       Spc-1:0] open;
+  logic                  free_any;
+  logic [       Spc-1:0] lowest_free;
+  logic [LocalWidth-1:0] free_index;
+  logic                  unused_free_index;
+  logic [       Spc-1:0] oldest;
+  logic [       Spc-1:0] pick;
 
-  assign waiting     = active_i & first_out_i;
-  assign free        = ~active_i;
-  assign open        = active_i & ~(confirmed_i & catching_i);
-  assign lowest_free = free & ~(free - 1'b1);
+  assign waiting = active_i & first_out_i;
+  assign free    = ~active_i;
+  assign open    = active_i & ~(confirmed_i & catching_i);
+
+  dpf_first_set #(
+    .Width(Spc)
+  ) u_lowest_free (
+    .bits_i (free),
+    .found_o(free_any),
+    .first_o(lowest_free),
+    .index_o(free_index)
+  );
+
+  assign unused_free_index = ^free_index;
 
   for (genvar i = 0; i < Spc; i++) begin : g_oldest
     logic [Spc-1:0] beaten;
@@ -352,7 +365,7 @@ module dpf_str_core
   always_comb begin
     if (waiting != '0) begin
       pick = waiting & ~confirmed_i;
-    end else if (free != '0) begin
+    end else if (free_any) begin
       pick = lowest_free;
     end else begin
       pick = oldest;
