@@ -869,6 +869,19 @@ module tb_top
     check_history_rings();
   endtask
 
+  // Every chain line after the head is hit or found pending. A line whose
+  // fill lands in or after the cycle of its lookup is found late, not hit.
+  function automatic void check_chain_replay(longint unsigned hits, longint unsigned late,
+                                             int unsigned length);
+    if (hits + late != length - 1)
+      tb_error($sformatf(
+               "core 1 hit %0d and found %0d pending of the %0d chain lines after the head",
+               hits,
+               late,
+               length - 1
+               ));
+  endfunction
+
   // Core 0 records a chain in a hot region, core 1 replays it from the buffer
   task automatic test_e2e_chain();
     line_addr_t             chain       [$];
@@ -900,14 +913,7 @@ module tb_top
     core_counter(1, CntIndexHits, index_hits);
     if (index_hits == 0) tb_error("core 1 trigger did not hit the index");
 
-    // A line whose fill lands in or after the cycle of its lookup is found late, not hit
-    if (hits + late != length - 1)
-      tb_error($sformatf(
-               "core 1 hit %0d and found %0d pending of the %0d chain lines after the head",
-               hits,
-               late,
-               length - 1
-               ));
+    check_chain_replay(hits, late, length);
     core_counter(1, CntLate, value);
     if (value != 32'(tb_late[1]))
       tb_error($sformatf(
@@ -1699,13 +1705,7 @@ module tb_top
       tb_error($sformatf("the walk held at most %0d lines, not above one bank of %0d",
                          bank_peak_total, BankLines));
     if (bank_peak[0] == 0 || bank_peak[1] == 0) tb_error("the walk used one bank only");
-    if (hits + late != length - 1)
-      tb_error($sformatf(
-               "core 1 hit %0d and found %0d pending of the %0d chain lines after the head",
-               hits,
-               late,
-               length - 1
-               ));
+    check_chain_replay(hits, late, length);
     if (evicted != 0) tb_error($sformatf("%0d lines evicted before use", evicted));
     core_counter(1, CntEvicted, value);
     if (value != 0) tb_error($sformatf("EVICTED[1] %0d", value));
