@@ -180,6 +180,26 @@ module dpf_str_core
     assign skip_value_o[s] = kept_any[s] ? kept_skip[s] : SkipWidth'(SkipDistance);
   end
 
+  // Where exactly one of contexts i and j has an event, order[i][j] takes
+  // event_value when it is i and the inverse when it is j
+  function automatic logic [Spc-1:0][Spc-1:0] order_next(logic [Spc-1:0][Spc-1:0] order,
+                                                         logic [Spc-1:0] events, logic event_value);
+    logic [Spc-1:0][Spc-1:0] updated;
+    updated = order;
+    for (int i = 0; i < Spc; i++) begin
+      for (int j = 0; j < Spc; j++) begin
+        if (i != j) begin
+          if (events[i] && !events[j]) begin
+            updated[i][j] = event_value;
+          end else if (!events[i] && events[j]) begin
+            updated[i][j] = !event_value;
+          end
+        end
+      end
+    end
+    return updated;
+  endfunction
+
   // Streams started in allocation order, so that of two on one walk the
   // younger is killed. younger_q[i][j] is set when i was allocated after j.
   logic [Spc-1:0][Spc-1:0] younger_q;
@@ -188,17 +208,7 @@ module dpf_str_core
     if (!rst_ni) begin
       younger_q <= '0;
     end else begin
-      for (int i = 0; i < Spc; i++) begin
-        for (int j = 0; j < Spc; j++) begin
-          if (i != j) begin
-            if (alloc_i[i] && !alloc_i[j]) begin
-              younger_q[i][j] <= 1'b1;
-            end else if (!alloc_i[i] && alloc_i[j]) begin
-              younger_q[i][j] <= 1'b0;
-            end
-          end
-        end
-      end
+      younger_q <= order_next(younger_q, alloc_i, 1'b1);
     end
   end
 
@@ -303,17 +313,7 @@ module dpf_str_core
         end
       end
     end else begin
-      for (int i = 0; i < Spc; i++) begin
-        for (int j = 0; j < Spc; j++) begin
-          if (i != j) begin
-            if (refresh[i] && !refresh[j]) begin
-              older_q[i][j] <= 1'b0;
-            end else if (!refresh[i] && refresh[j]) begin
-              older_q[i][j] <= 1'b1;
-            end
-          end
-        end
-      end
+      older_q <= order_next(older_q, refresh, 1'b0);
     end
   end
 
@@ -324,17 +324,30 @@ module dpf_str_core
   // A stream still waiting for its first line is replaced unless confirmed.
   // Otherwise a free context is taken first, then the oldest credit among
   // those that are not confirmed and catching up. One start per cycle.
-  logic [Spc-1:0] waiting;
-  logic [Spc-1:0] free;
-  logic [Spc-1:0] open;
-  logic [Spc-1:0] lowest_free;
-  logic [Spc-1:0] oldest;
-  logic [Spc-1:0] pick;
+  logic [       Spc-1:0] waiting;
+  logic [       Spc-1:0] free;
+  logic [       Spc-1:0] open;
+  logic                  free_any;
+  logic [       Spc-1:0] lowest_free;
+  logic [LocalWidth-1:0] free_index;
+  logic                  unused_free_index;
+  logic [       Spc-1:0] oldest;
+  logic [       Spc-1:0] pick;
 
-  assign waiting     = active_i & first_out_i;
-  assign free        = ~active_i;
-  assign open        = active_i & ~(confirmed_i & catching_i);
-  assign lowest_free = free & ~(free - 1'b1);
+  assign waiting = active_i & first_out_i;
+  assign free    = ~active_i;
+  assign open    = active_i & ~(confirmed_i & catching_i);
+
+  dpf_first_set #(
+    .Width(Spc)
+  ) u_lowest_free (
+    .bits_i (free),
+    .found_o(free_any),
+    .first_o(lowest_free),
+    .index_o(free_index)
+  );
+
+  assign unused_free_index = ^free_index;
 
   for (genvar i = 0; i < Spc; i++) begin : g_oldest
     logic [Spc-1:0] beaten;
@@ -352,7 +365,7 @@ module dpf_str_core
   always_comb begin
     if (waiting != '0) begin
       pick = waiting & ~confirmed_i;
-    end else if (free != '0) begin
+    end else if (free_any) begin
       pick = lowest_free;
     end else begin
       pick = oldest;
