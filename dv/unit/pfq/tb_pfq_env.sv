@@ -2746,8 +2746,6 @@ module tb_pfq_env
 
   // ==========================================================================
   // Port choice with held slots and one spare entry
-  // ===================================================================  endtask
-
   // ==========================================================================
 
   function automatic int issue_port(int core, line_addr_t addr, int from_cyc);
@@ -2941,7 +2939,9 @@ module tb_pfq_env
     expect_request(b, base + 'h1, t, t + 4, 0, "core closed to port 1 waits for port 0");
     pb_unblock(b, 1);
     pb_count();
-=======
+  endtask
+
+  // ==========================================================================
   // First successors and slot holds
   // ==========================================================================
 
