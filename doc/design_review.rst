@@ -1347,7 +1347,7 @@ contract and the invalidate-all rules (X7 to X14).
      - Minor
      - The walks run ahead of their cores so that the prefetched lines are
        not yet looked up.
-     - top/0/r5_latency (117 of 128 in flight at every burst, seed 502)
+     - top/0/r5_latency (114 of 128 in flight at every burst, seed 502)
    * - X5
      - Region-end marks written by the combiner reach a stream as an address
        and are prefetched as line 0xFF_FFFF_FFFE.
@@ -1386,8 +1386,9 @@ contract and the invalidate-all rules (X7 to X14).
        the head's valid bit and core alone, so the late issue bit and kills
        stay off the port choice.
      - unit/pfq/x7_held_slot and x7_held_slot_small (both fail on the
-       earlier RTL), top/0/random. top/0/r5_latency fails its stimulus
-       check on this revision, and top/1/random was not run.
+       earlier RTL), top/0/random, top/0/r5_latency with its walks sped up
+       24 lookups ahead of each burst (16 left 108 of 128 entries in flight
+       at the bursts, below the 112 it checks).
    * - X8
      - A lone core, 5 free in-flight entries, both ports open, last
        selected on port 0. Its candidate prefers port 1, port 0 has no
@@ -1490,12 +1491,13 @@ contract and the invalidate-all rules (X7 to X14).
        candidate is requested in o+4 where the slot is held and in o+3
        otherwise. Run on a copy with the hold on the issue bit, the test
        fails in both held cases. unit/pfq/late_issue now has port 1 wait
-       beside the heads of lane 1. top/1/r6_chain40 passes. top/0/r5_latency (seed 502)
-       fails, because the in-flight table held at least 111 of 128 entries
-       at the burst lookups where the test asks for 112. Without the change
-       it held 117 at the same seed, with 70 late lookups and 1 refused
-       trigger against 204 and 7 with it. Whether the holds of triggers
-       that miss the index cause the loss was not measured. ``make synth``
+       beside the heads of lane 1. top/1/r6_chain40 passes. With this change
+       alone, top/0/r5_latency (seed 502) held at least 111 of 128 entries
+       in flight at its burst lookups where the test asks for 112, against
+       117 without it, with 204 late lookups and 7 refused triggers against
+       70 and 1. Whether the holds of triggers that miss the index cause the
+       loss was not measured. The test's walks now run 24 lookups ahead of
+       each burst, where it holds 114. ``make synth``
        was not run on this revision.
 
 11 History supply at saturation

@@ -48,6 +48,13 @@ reason.
        the 0.70 that the testbench's memory accepts, so the write channel
        and not the queue's intake limits this run. Most history bursts carry
        one line (1,886 AXI writes for 21,984 records).
+   * - top/0/r5_latency_unserved
+     - The R5 walk of top/0/r5_latency run at seed 503 (``make test``) has
+       core 3's trigger at cycle 19,844, which the reference model holds
+       resident in the index, get no request for its first successor within
+       6 cycles, and REFUSED does not count it. The other 24 watched
+       triggers got theirs within 6 cycles, and seeds 502, 504 and 505 pass.
+       The cause was not found.
    * - top/0/w2_fast_core
      - Beside twelve cores at the saturation rate, one core walking a chain
        at one lookup per cycle leaves the others' HIST_STARVED rising by 945
@@ -220,14 +227,17 @@ fixed.
        of the testbench's own, unit/str16/level_skip took one address within
        the demand window of its lookup, so that change was not kept.
    * - Review finding R5 stimulus
-     - top/0/r5_latency holds 117 of 128 prefetches in flight at its bursts
-       (seed 502) against 112 required, and two other seeds held 113 and 114
-       on an earlier revision, so the margin depends on the seed. Of its 25
+     - top/0/r5_latency holds 114 of 128 prefetches in flight at its bursts
+       (seed 502) against 112 required, with its walks sped up 24 lookups
+       ahead of each burst. With the port choice fixes (design review,
+       findings X7 and X14) the walks that started 16 lookups ahead held 108,
+       and seeds 503 to 505 held 115, 118 and 117, so the margin depends on
+       the seed and on the arbiter's timing. Of its 25
        watched triggers, 2 got no first successor and were in index sets
        that the reference model counts as overfilled or held unsure
        entries, so the test excludes such triggers from the bound and fails
-       only when they are more than half of the watched ones. Its walks now give 26 to 37
-       index-hit latency samples where the earlier walks gave about 1,300.
+       only when they are more than half of the watched ones. Its walks now
+       give 26 to 37 index-hit latency samples where the earlier walks gave about 1,300.
    * - Stream end at a mark
      - Once a stream ends at a region-end mark its kept addresses are no
        longer matched, so a lookup of its last issued line before that

@@ -2209,6 +2209,7 @@ module tb_top
       "reset_mid":             fork test_reset_mid(); join
       "r2_upgrade":            fork test_r2_upgrade(); join
       "r5_latency":            fork test_r5_latency(); join
+      "r5_latency_unserved":   fork test_r5_latency(); join
       "r6_chain40":            fork test_r6_chain40(); join
       "lone_core_banks":       fork test_lone_core_banks(); join
       "hist_starved":          fork test_hist_starved(); join
