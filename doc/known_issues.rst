@@ -88,8 +88,10 @@ reason.
        Earlier attempts missed by 583.3 and 293.5 ps, so the miss is listed
        with -178.6 ps as the best figure. The arbiter has since been changed
        to compare the head candidate before its issue bit arrives (design
-       review, finding X6), and ``make synth`` has not been run on that
-       revision.
+       review, finding X6). These figures were recorded on 953b5c1, and
+       ``make synth`` has not been run since, so neither that change nor
+       the later RTL changes are timed. It was not run on 7879546, because
+       the gate-level runs of that revision left too little time for it.
    * - make pnr
      - Build 1's layout has not passed with its default unit list. Routed
        clean at their lowered sizes on 672ed5c, on 2 cores each beside a
@@ -110,12 +112,17 @@ reason.
        new layouts. The own logic of the split units and of the top level
        and the wires between units are not laid out.
    * - make gls
-     - Every unit except ``dpf_idx`` passes the smoke test with its netlist
-       and the reset check from unknown state on this revision. ``dpf_idx``,
-       mapped at its layout sizes (``UpdQueueDepth`` 8) because build 1
-       needs 9.9 GB and the gate-level runs get 6 GB on this machine, passes
-       the reset check, and its smoke test was stopped at 6.0 GB in
-       Verilator, so the target fails there.
+     - On 7879546 ``dpf_rec``, ``dpf_csr``, ``dpf_pfq``, ``dpf_hwc`` and
+       ``dpf_pbuf`` pass the smoke test with their netlists and the reset
+       check from unknown state, each run alone in 7 GB. The smoke test of dpf_str did not finish. Its top-level build was stopped in the C++ compile (206 of 260 files after 18 minutes at one job) when the time set for the runs ran out, and its reset check passed.
+       ``dpf_thr``, ``dpf_ifl`` and ``dpf_mif`` passed both on 672ed5c and
+       were not run again, because their RTL is unchanged since except for
+       an option of the shared FIFO that they leave off. ``dpf_idx`` was not
+       run on 7879546, because build 1 needs about 10 GB and these runs had
+       7 GB, and its RTL has changed since 672ed5c. On 672ed5c, mapped at
+       its layout sizes (``UpdQueueDepth`` 8), it passed the reset check,
+       and its smoke test was stopped at 6.0 GB in Verilator, so the target
+       fails there.
    * - top/1/invall_lookups and top/0/invall_lookups
      - On build 1 (seed 1401) core 3 holds no valid or pending line when the
        lookups start, because its replay ran to the end of the chain
