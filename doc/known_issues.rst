@@ -114,7 +114,10 @@ reason.
    * - make gls
      - On 7879546 ``dpf_rec``, ``dpf_csr``, ``dpf_pfq``, ``dpf_hwc`` and
        ``dpf_pbuf`` pass the smoke test with their netlists and the reset
-       check from unknown state, each run alone in 7 GB. The smoke test of dpf_str did not finish. Its top-level build was stopped in the C++ compile (206 of 260 files after 18 minutes at one job) when the time set for the runs ran out, and its reset check passed.
+       check from unknown state, each run alone in 7 GB. The smoke test of
+       ``dpf_str`` did not finish. Its top-level build was stopped in the
+       C++ compile (206 of 260 files after 18 minutes at one job) when the
+       time set for the runs ran out, and its reset check passed.
        ``dpf_thr``, ``dpf_ifl`` and ``dpf_mif`` passed both on 672ed5c and
        were not run again, because their RTL is unchanged since except for
        an option of the shared FIFO that they leave off. ``dpf_idx`` was not
