@@ -94,23 +94,38 @@ reason.
        clean at their lowered sizes on 672ed5c, on 2 cores each beside a
        second layout and test builds (``make pnr``): ``dpf_mif`` (16 and 8
        IDs, 44 min, 6.9 GB), ``dpf_ifl`` (4 entries, 40 min, 6.0 GB) and
-       ``dpf_idx_updq`` (8 entries, 71 min, 6.2 GB), and ``dpf_str_ctx`` at
-       build 1 (113 min, 5.2 GB). ``dpf_pfq_issue`` was routed clean after
-       the arbiter's head queries changed (19 min, 3.7 GB). Not passed:
-       ``dpf_hwc_wq`` at 40 lines and ``dpf_hwc_rd`` at answer depth 2
-       stopped at the 10 GB limit in detailed routing, ``dpf_pfq_filter`` at
-       32 sets stopped at the 6 GB limit of a second layout in detailed
-       routing, ``dpf_idx_array_data`` failed in detailed routing at 7.2 GB,
-       and ``dpf_str_core`` failed pin placement at 40% utilization.
-       ``dpf_pbuf`` and ``dpf_pfq_inflight`` were stopped in their first
-       steps at the end of the runs' time. On this revision,
+       ``dpf_idx_updq`` (8 entries, 71 min, 6.2 GB). On 7879546
+       ``dpf_rec`` (26 min, 2.1 GB) and ``dpf_pfq_sel`` (23 min, 2.2 GB)
+       were routed clean beside a second layout, gate-level runs and test
+       builds, and ``dpf_pfq_sel`` has changed since (design review,
+       finding X7). ``dpf_pfq_filter`` at 32 sets is listed as a miss after
+       two attempts. The first stopped at the 6 GB limit of a second layout
+       and the second, on 7879546 with 10 GB, was stopped after 106 minutes
+       in detailed routing, with 12,235 violations after the first pass and
+       9,852 at 30% of the first optimization pass, at 6.9 GB. On the same
+       revision ``dpf_csr`` was killed in detailed routing at 7.0 GB, with
+       3,427 violations at 30% of the first optimization pass, when a CI
+       run started beside it and the machine ran short of memory (it routed
+       clean on an earlier revision in 76 minutes at 6.9 GB), and
+       ``dpf_hwc_wq`` at 24 lines was stopped in global placement to leave
+       memory for CI. ``dpf_hwc_rd`` at answer depth 2 is listed as a miss
+       after two attempts that stopped at the 10 GB limit in detailed
+       routing, ``dpf_hwc_wq`` at 40 lines stopped there too, and
+       ``dpf_idx_array_data`` failed in detailed routing at 7.2 GB.
        ``dpf_str_core`` at 22%, ``dpf_pbuf``, ``dpf_hwc_wq`` (24 lines) and
        ``dpf_pfq_inflight`` at 40% and ``dpf_idx_array_data`` at 10% pass
-       the flow's I/O placement step (``3_2_place_iop``), in runs that
-       stopped there. RTL changed after some of these layouts:
-       ``dpf_str_ctx``, ``dpf_idx_updq``, ``dpf_csr``, ``dpf_rec``,
-       ``dpf_pfq_sel``, ``dpf_pbuf`` and ``dpf_hwc_wq`` need new layouts. The own logic of the split units and of the top level
-       and the wires between units are not laid out.
+       the flow's I/O placement step (``3_2_place_iop``) on 2fae853, in runs
+       that stopped there. ``dpf_pbuf``, ``dpf_pfq_inflight``,
+       ``dpf_str_core`` and ``dpf_hwc_wq`` have not been routed at their
+       present sizes. RTL changed after some of the layouts, so
+       ``dpf_idx_updq``, ``dpf_csr``, ``dpf_pfq_sel``, ``dpf_pfq_issue``,
+       ``dpf_mif`` and ``dpf_str_hist`` (through the arbiter ``dpf_rr_arb``,
+       rewritten with the same function) need new layouts. ``dpf_str_ctx``, routed clean at build 1 on 672ed5c
+       (113 min, 5.2 GB) and changed since for the invalidate-all fixes,
+       stopped at the 6 GB limit of its second layout on 7879546 after 115
+       minutes in detailed routing with 2 violations left, so it needs a
+       run with more memory. The own logic of the split units and of the top level and the wires
+       between units are not laid out.
    * - make gls
      - On 7879546 ``dpf_rec``, ``dpf_csr``, ``dpf_pfq``, ``dpf_hwc`` and
        ``dpf_pbuf`` pass the smoke test with their netlists and the reset
