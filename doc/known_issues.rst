@@ -158,8 +158,14 @@ reason.
        7.2 together. ``top-b1``, now verilated with ``-fno-dfg``, took 12.0
        to build and 5.4 for its tests, against 10.3 and 5.3 in the log. From
        these figures ``.ci/run`` takes about 103 to 106 CPU minutes, so about
-       52 minutes or more on two cores, over the 30 aimed at. It has not been
-       run again. No test length was cut.
+       52 minutes or more on two cores, over the 30 aimed at. A later
+       clean-clone run (empty HOME, 8 jobs, beside a layout, a gate-level
+       build and test builds at a load average of 8 to 10) took 26 minutes
+       wall and 188 CPU minutes, which would be about 94 minutes on two
+       cores, within the 120-minute limit of CI but over the hour it must
+       fit. How much of the rise comes from the load beside it and how much
+       from the tests added since was not measured. No test length was
+       cut.
 
 2 Sign-off not complete
 =======================
