@@ -45,6 +45,19 @@ set_output_delay -clock clk -reference_pin $clock_ref -max $output_delay_max [al
 set_output_delay -clock clk -reference_pin $clock_ref -min $output_delay_min [all_outputs]
 
 # ----------------------------------------------------------------------------
+# Port drive and load
+# ----------------------------------------------------------------------------
+
+# Every data input is driven by a neighbour's two-drive buffer, and every
+# output drives the wire and inputs of its receiver, taken as 3.898 fF as in
+# the mapping of make synth
+set port_driving_cell BUFx2_ASAP7_75t_R
+set port_load         3.898
+
+set_driving_cell -lib_cell $port_driving_cell -pin Y $data_inputs
+set_load         $port_load [all_outputs]
+
+# ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
 

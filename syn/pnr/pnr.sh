@@ -16,13 +16,13 @@ for tool in yosys openroad timeout /usr/bin/time; do
   command -v "$tool" > /dev/null || { echo "pnr: $tool not found"; exit 1; }
 done
 
-# Three cores and one flow at a time, because the machine is shared. A unit
+# Two cores and one flow at a time, because the machine is shared. A unit
 # that runs past the wall-time limit is stopped and reported at the stage it
 # reached, which fails the target. Every process of a unit's run has its
 # address space held to PNR_MEM_GB, which is never below its resident size,
 # so a step that would need more fails there and fails the unit.
-cores=${PNR_CORES:-3}
-limit=${PNR_LIMIT:-14400}
+cores=${PNR_CORES:-2}
+limit=${PNR_LIMIT:-12600}
 mem_gb=${PNR_MEM_GB:-10}
 export TMPDIR=/tmp
 
