@@ -308,8 +308,9 @@ the words below 0x1000 that section 9.1 does not list, the registers of cores
 at or above NumCores, per-core offsets outside 0x00 to 0x10 and 0x40 to 0x8C,
 and every address from 0x2000 up. A write to a
 read-only register or field is ignored without an error. ``pstrb`` applies
-byte by byte to read-write and write-one-to-clear registers and is ignored on
-reads. ``irq_o`` is registered and follows the status one cycle later. The
+byte by byte to read-write and write-one-to-clear registers and to MAINT_CMD,
+where a byte that is not strobed is taken as zero. It is ignored on reads.
+``irq_o`` is registered and follows the status one cycle later. The
 register map is in section 9.
 
 4 Data formats
@@ -369,8 +370,8 @@ settings. The tag check compares the line's tag with ``seq[31:0]``. A line
 read from memory is checked against the window again when its last beat
 returns, so a read torn by a ring wrap is stale. A line with ``seq >
 current_seq`` is not yet written, which is not stale (section 5.4). After a
-history write error on a ring, every read of that ring is stale until
-software re-enables recording of the core.
+history write error on a ring, every read of that ring is stale (section 5.4)
+until software re-enables recording of the core.
 
 4.3 Index entry and in-memory table
 -----------------------------------
@@ -527,13 +528,16 @@ is never taken by marks.
 Records enter the history line of their core in FIFO order, up to four
 records per cycle over all cores. For record n of a core, the block forms an
 index update for record n-2 with its pointer and records n-1 and n as its
-successors. Updates are sampled at 2^-s per core, where s is the sampling
+successors. Whether an update pairs records placed before a drain or a mode
+change with later ones is free. Updates are sampled at 2^-s per core, where
+s is the sampling
 exponent of the core (0 to 7), and a sampled update is written into the
 index cache. The sampling decisions come from an LFSR and are not predicted
 by the testbench.
 
 Each of the eight index arrays serves one access per cycle, and trigger
-lookups have priority. Every other access (a sampled update, a fill install,
+lookups have priority. Set s lies in array s mod 8. Every other access (a
+sampled update, a fill install,
 a maintenance walk step, or the write of a row read by one of these) waits
 a bounded time. When triggers have taken an array in 8 consecutive cycles
 while another access waits for it, the array takes no trigger in the next
@@ -562,7 +566,8 @@ prefetching of the core is active. At most two triggers are
 admitted per cycle over all cores, and at most one per core in a build with
 one stream context per core. A trigger that cannot be admitted is
 refused and counted. An admitted trigger hits the index when an entry's
-address and VMID equal the lookup's.
+address and VMID equal the lookup's. The hit makes the entry the most recent
+of its set.
 
 On an index hit a stream context of the core is allocated (unless the hit is
 refused, below), and the first successor is requested from the LLC. The LLC request for it is valid no later
@@ -1068,6 +1073,10 @@ applies.
        section 4.2 fails as its last beat returns, and an error when any beat
        carries SLVERR or DECERR.
 
+A read already passed to the AXI manager when its ring fails or is held
+still presents its AR, and is answered from memory, stale for a failed ring.
+The drain and the held ring-register write wait for its answer.
+
 The stream applies the tag check of section 4.2 to every complete line, and
 it handles each answer as section 5.2.1 states. A mark is carried in every
 answer like a line address, from the open line, the closed line, the write
@@ -1406,13 +1415,15 @@ meet on one address or resource.
    * - Maintenance command while another runs
      - The new command is rejected and ``MAINT_STATUS.rejected`` is set.
    * - Ring-register write and history reads of that ring
-     - The write is held while a read of the ring is in progress, and reads
-       that arrive meanwhile are stale (section 9.2). After it completes,
+     - The write is held while a read of the ring is in progress, and every
+       later history read that arrives meanwhile is stale (sections 5.4 and
+       9.2). After it completes,
        reads of lines written before it are stale. Software should drain the
        core first to avoid losing records.
    * - Drain and history reads of the drained ring
-     - Reads are stale from the cycle after the command's write until the
-       drain is released. drained is set only once no read of the ring is in
+     - Every later history read of the ring is stale from the cycle after the
+       command's write until the drain is released (section 5.4). drained is
+       set only once no read of the ring is in
        progress (section 11.1).
    * - Stream context reused while its old lines are outstanding
      - The old lines no longer credit or release the new stream.
@@ -1427,10 +1438,12 @@ Registers are 32 bits wide. Access types are RW (read-write), RO (read-only),
 W1C (write one to clear) and WO (write-only, reads zero). Fields not listed
 read zero. Counters are 32-bit, wrap, are RO and are cleared by reset only. An
 event is visible in its counter two cycles after it occurs, and several events
-of one counter in one cycle are all counted. A hardware set of
+of one counter in one cycle are all counted. A read returns the register as
+it stands in its first access cycle. A hardware set of
 a status bit wins over a write-one-to-clear in the same cycle.
 
-Values outside a field's range are clamped on write. TABLE_SIZE is held
+Values outside a field's range are clamped on write, after the strobed bytes
+are merged. TABLE_SIZE is held
 between log2(IndexEntries/8) and 24, RING_SIZE between 6 and 24, and
 lookahead between 1 and 16. A mode of 3 is stored as 0. A write to
 MAINT_CMD with op 0 is ignored. Op 6 or 7, a drain of a core at or above
@@ -1536,13 +1549,13 @@ The global registers are listed below.
      - [31:0]
      - RO
      - 0
-     - Error address bits [31:0].
+     - Start address of the failed transaction, bits [31:0].
    * - 0x048
      - ERR_ADDR_HI
      - [13:0]
      - RO
      - 0
-     - Error address bits [45:32].
+     - Start address of the failed transaction, bits [45:32].
    * - 0x050
      - IRQ_ENABLE
      - [0] error, [1] maint_done
@@ -1667,7 +1680,8 @@ The per-core counters are listed below.
      - Retires dropped as duplicates
    * - +0x4C
      - GATED
-     - Retires not recorded in hinted mode at depth zero
+     - Retires not recorded in hinted mode at depth zero while recording is
+       otherwise on
    * - +0x50
      - TRIGGERS
      - Triggers presented to the index
@@ -1750,8 +1764,9 @@ while a history read of core c's ring is in progress. It completes in the
 first access cycle, from the second on, that follows a cycle with no such
 read in progress, and it takes effect then like any other write. From the
 cycle after its first access cycle until the cycle after it completes, every
-history read of the ring is answered stale without an AXI read, so the reads
-in progress drain within the AXI read latency. A held write therefore never
+later history read of the ring is answered stale without an AXI read (section
+5.4), so the reads in progress drain within the AXI read latency. A held
+write therefore never
 completes with an AXI read of the ring outstanding, and every read answered
 after it uses the new ring. Reads, and writes of other registers, are never
 held.
@@ -1844,8 +1859,9 @@ maint_done. The commands are listed below.
      - Stops recording of the core, writes its open line with empty slots,
        waits for its history writes to complete and kills its streams and
        the streams reading its ring. From the cycle after the MAINT_CMD
-       write completes until the drain is released, every history read of
-       the ring is answered stale without an AXI read. CORE_STATUS.drained is
+       write completes until the drain is released, every later history read
+       of the ring is answered stale without an AXI read (section 5.4).
+       CORE_STATUS.drained is
        set once the writes are complete and no history read of the ring is
        in progress (section 9.2), so no AXI read of the ring is outstanding
        while the core is drained. The core stays drained while its ring
@@ -1867,7 +1883,8 @@ Every error case and its effect are listed below.
        The core's rec_enable is cleared, the error is logged, the interrupt
        raised.
    * - SLVERR or DECERR on a history read
-     - The reading stream is killed. Logged against the ring's core.
+     - The reading stream is killed. Logged against the ring's core, whose
+       recording is disabled.
    * - SLVERR or DECERR on a bucket read
      - Nothing is installed. Logged against the core that started the fill,
        whose recording is disabled.
@@ -1896,8 +1913,9 @@ command's done by a few cycles.
 11.3 Table walk
 ---------------
 
-The table walk visits the in-memory table of 2^TABLE_SIZE buckets in bucket
-order, with up to six buckets in progress at once. Each bucket in progress
+The table walk takes the 2^TABLE_SIZE buckets of the in-memory table in
+bucket order, with up to six in progress at once. The order in which their
+reads and writes reach AXI is free. Each bucket in progress
 holds one of the eight miss entries that fills and victim write-backs use,
 so operations on one bucket are serialized in the order they took their
 entries, whatever their kind. The walk uses the index-table AXI IDs (section
@@ -2054,8 +2072,10 @@ saturation run, bypass the L1.
 The range-scan run has each of the 16 cores make 12 scans of a B+-tree with
 one root, 32-way inner nodes and 1,024 sibling-linked leaves of one line
 each. A scan reads the root, one inner node and 10 to 100 consecutive leaves
-from a random start, as dependent loads 8 cycles apart, inside a hot-region
-hint. Every core records in hinted mode into a ring of 1,024 lines, the
+from a random start, as dependent loads inside a hot-region hint. Each load
+leaves 8 cycles after the data of the one before it returns, which an L1 hit
+returns 5 cycles after its load. Every core records in hinted mode into a
+ring of 1,024 lines, the
 sampling exponent is pinned at 2 (1/4) and the kill threshold is 4. The
 tree's leaves take 64 KB, so a core that scans leaves it read in an earlier
 scan finds part of them in its L1.
