@@ -209,8 +209,9 @@ Every request gets exactly one response on the same port, carrying the
 request's ``id``. Responses may return in any order. The block accepts one
 response per port per cycle and never stalls a response. A response with
 ``poison`` set is discarded. Ids are unique among the requests outstanding on
-both ports. A response whose id is not outstanding is counted as stray and
-dropped.
+both ports. An id is outstanding from the cycle after its request until its
+response arrives on the request's port. Any other response is stray. A stray
+response is counted and dropped.
 
 3.5 AXI4 metadata manager
 -------------------------

@@ -54,11 +54,12 @@ module dpf_pfq_inflight
   // Storage
   // ==========================================================================
 
-  logic       [   Entries-1:0] valid_q;
-  core_id_t   [   Entries-1:0] core_q;
-  pbuf_idx_t  [   Entries-1:0] line_q;
-  match_key_t [   Entries-1:0] key_q;
-  logic       [CountWidth-1:0] free_count_q;
+  logic       [    Entries-1:0]              valid_q;
+  logic       [NumLlcPorts-1:0][Entries-1:0] sent_q;
+  core_id_t   [    Entries-1:0]              core_q;
+  pbuf_idx_t  [    Entries-1:0]              line_q;
+  match_key_t [    Entries-1:0]              key_q;
+  logic       [ CountWidth-1:0]              free_count_q;
 
   assign free_count_o = free_count_q;
 
@@ -111,15 +112,14 @@ module dpf_pfq_inflight
   // Responses
   // ==========================================================================
 
-  // Port 1 answering the id that port 0 frees in the same cycle is stray
+  // A response matches only an id sent on its own port in an earlier cycle.
+  // The valid bit is set at allocation, a cycle before the request, and does
+  // not decide a response.
   always_comb begin
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-      rsp_hit_o[p]  = rsp_valid_i[p] && (32'(rsp_idx_i[p]) < Entries) && valid_q[rsp_idx_i[p]];
+      rsp_hit_o[p]  = rsp_valid_i[p] && (32'(rsp_idx_i[p]) < Entries) && sent_q[p][rsp_idx_i[p]];
       rsp_core_o[p] = core_q[rsp_idx_i[p]];
       rsp_line_o[p] = line_q[rsp_idx_i[p]];
-    end
-    if (rsp_hit_o[0] && (rsp_idx_i[1] == rsp_idx_i[0])) begin
-      rsp_hit_o[1] = 1'b0;
     end
   end
 
@@ -133,17 +133,24 @@ module dpf_pfq_inflight
   assign alloc_count = 2'(alloc_valid_i[0]) + 2'(alloc_valid_i[1]);
   assign free_count  = 2'(rsp_hit_o[0]) + 2'(rsp_hit_o[1]);
 
+  // The buffer line is written in the request's cycle, which also marks the
+  // entry sent on that port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q      <= '0;
+      sent_q       <= '0;
       free_count_q <= CountWidth'(Entries);
     end else begin
       for (int unsigned p = 0; p < NumLlcPorts; p++) begin
         if (rsp_hit_o[p]) begin
-          valid_q[rsp_idx_i[p]] <= 1'b0;
+          valid_q[rsp_idx_i[p]]   <= 1'b0;
+          sent_q[p][rsp_idx_i[p]] <= 1'b0;
         end
         if (alloc_valid_i[p]) begin
           valid_q[free_idx_o[p]] <= 1'b1;
+        end
+        if (line_valid_i[p]) begin
+          sent_q[p][line_idx_i[p]] <= 1'b1;
         end
       end
       free_count_q <= free_count_q - CountWidth'(alloc_count) + CountWidth'(free_count);
@@ -208,11 +215,23 @@ module dpf_pfq_inflight
   a_count_track: assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(free_count_q) == Entries - $countones(valid_q))
     else $error("dpf_pfq_inflight: free count differs from the valid entries");
+  a_sent_valid: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((sent_q[0] | sent_q[1]) & ~valid_q) == '0)
+    else $error("dpf_pfq_inflight: entry sent without being valid");
+  a_sent_one_port: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sent_q[0] & sent_q[1]) == '0)
+    else $error("dpf_pfq_inflight: entry sent on both ports");
+  a_rsp_apart: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_hit_o[0] && rsp_hit_o[1] |-> rsp_idx_i[0] != rsp_idx_i[1])
+    else $error("dpf_pfq_inflight: one entry answered on both ports");
 
   for (genvar p = 0; p < NumLlcPorts; p++) begin : g_port_checks
     a_line_write: assert property (@(posedge clk_i) disable iff (!rst_ni)
       line_valid_i[p] |-> valid_q[line_idx_i[p]])
       else $error("dpf_pfq_inflight: buffer line written to a free entry");
+    a_send_once: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      line_valid_i[p] |-> !sent_q[0][line_idx_i[p]] && !sent_q[1][line_idx_i[p]])
+      else $error("dpf_pfq_inflight: entry sent twice");
     a_rsp_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_hit_o[p] |-> !(alloc_valid_i[0] && free_idx_o[0] == rsp_idx_i[p]) &&
                        !(alloc_valid_i[1] && free_idx_o[1] == rsp_idx_i[p]))

@@ -325,6 +325,8 @@ module tb_pfq_env
   int         m_rsv_lane    [       2];
   int         m_rsv_bank    [NumCores] [          2];
   bit         m_if_valid    [ Entries];
+  bit         m_if_sent     [ Entries];
+  int         m_if_port     [ Entries];
   int         m_if_core     [ Entries];
   int         m_if_line     [ Entries];
   line_addr_t m_if_addr     [ Entries];
@@ -515,6 +517,7 @@ module tb_pfq_env
     end
     for (int e = 0; e < Entries; e++) begin
       m_if_valid[e] = 0;
+      m_if_sent[e]  = 0;
     end
     for (int s = 0; s < FltSets; s++) begin
       m_flt_next[s] = 0;
@@ -769,12 +772,13 @@ module tb_pfq_env
       end
     end
 
-    // Responses before allocations
+    // Responses before allocations. An id is outstanding from the cycle
+    // after its request, and only on the port of its request.
     for (int p = 0; p < 2; p++) begin
       int id;
       id = int'(llc_rsp[p].id);
-      rsp_hit[p] = llc_rsp[p].valid && id < Entries && m_if_valid[id] &&
-                   !(p == 1 && rsp_hit[0] && int'(llc_rsp[0].id) == id);
+      rsp_hit[p] = llc_rsp[p].valid && id < Entries && m_if_valid[id] && m_if_sent[id] &&
+                   m_if_port[id] == p;
     end
     m_stray = 0;
     for (int p = 0; p < 2; p++) begin
@@ -792,15 +796,18 @@ module tb_pfq_env
       end
     end
 
-    // Buffer lines of requests
+    // Buffer lines and ports of requests
     for (int p = 0; p < 2; p++) begin
       if (m_iss_valid[p]) begin
         m_if_line[m_iss_id[p]] = int'(alloc_line[m_iss_core[p]][p]);
+        m_if_sent[m_iss_id[p]] = 1;
+        m_if_port[m_iss_id[p]] = p;
       end
     end
     for (int p = 0; p < 2; p++) begin
       if (rsp_hit[p]) begin
         m_if_valid[int'(llc_rsp[p].id)] = 0;
+        m_if_sent[int'(llc_rsp[p].id)]  = 0;
       end
     end
 
@@ -875,6 +882,7 @@ module tb_pfq_env
         m_iss_gen[p]    = iss_gen[p];
         m_iss_head[p]   = iss_head[p];
         m_if_valid[id]  = 1;
+        m_if_sent[id]   = 0;
         m_if_core[id]   = iss_core[p];
         m_if_addr[id]   = iss_addr[p];
       end
@@ -2556,6 +2564,78 @@ module tb_pfq_env
     expect_true(m_free_count() == Entries, "stray responses free nothing");
   endtask
 
+  // A response with the id of a request in the request's own cycle, on
+  // either port, and one on the other port while the id is outstanding, are
+  // stray. The id stays allocated until its response on its own port.
+  task automatic test_stray_request_cycle();
+    int c0;
+    int c1;
+    c0          = 0;
+    c1          = 1;
+    llc_lat_min = 40;
+    llc_lat_max = 60;
+    for (int k = 0; k < 3; k++) begin
+      line_addr_t addr;
+      int         strays;
+      int         fills;
+      int         port;
+      int         id;
+      int         guard;
+      int         t;
+      string      what;
+      bit         installed;
+      addr   = 40'hC000 + line_addr_t'(k * 16);
+      what   = (k == 0) ? "same port in the request cycle" :
+               (k == 1) ? "other port in the request cycle" : "other port while outstanding";
+      strays = n_stray;
+      fills  = n_fill;
+      t      = cyc;
+
+      // Request of core c0, id known the cycle before it is valid
+      offer(c0, addr, 40 + k);
+      guard = 0;
+      while (!m_iss_valid[0] && !m_iss_valid[1] && guard < 20) begin
+        run(1);
+        guard++;
+      end
+      expect_true(m_iss_valid[0] || m_iss_valid[1], $sformatf("%s: request made", what));
+      port = m_iss_valid[0] ? 0 : 1;
+      id   = m_iss_id[port];
+      if (k == 2) begin
+        run(10);
+      end
+      stray_now[(k == 0) ? port : 1 - port] = id;
+      run(4);
+      expect_true(n_stray == strays + 1, $sformatf("%s: response counted stray", what));
+      expect_true(n_fill == fills, $sformatf("%s: nothing installed", what));
+      expect_true(32'(u_dut.inflight_free) == Entries - 1,
+                  $sformatf("%s: id %0d stays allocated", what, id));
+
+      // Line still in flight for another core
+      mark_filt();
+      offer(c1, addr, 50 + k);
+      run(8);
+      expect_true(count_issued(c1, addr, t) == 0 && count_dropped(0, c1, 50 + k, t) == 1,
+                  $sformatf("%s: line of id %0d dropped for another core", what, id));
+      expect_true(filt_moved(c1, FiltInflight, 1), $sformatf("%s: drop counted in flight", what));
+      expect_true(32'(u_dut.inflight_free) == Entries - 1,
+                  $sformatf("%s: id %0d allocated until its response", what, id));
+
+      // Real response on the request's port
+      settle();
+      installed = 0;
+      for (int i = port * BankLines; i < (port + 1) * BankLines; i++) begin
+        installed |= pb_state[c0][i] == LineValid && pb_addr[c0][i] == addr;
+      end
+      expect_true(n_fill == fills + 1 && installed,
+                  $sformatf("%s: real response installed in bank %0d", what, port));
+      expect_true(n_stray == strays + 1, $sformatf("%s: real response not stray", what));
+      expect_true(count_issued(c0, addr, t) == 1, $sformatf("%s: one request", what));
+      expect_true(32'(u_dut.inflight_free) == Entries,
+                  $sformatf("%s: id %0d freed by its response", what, id));
+    end
+  endtask
+
   // Fills reach owner's bank
   task automatic test_fill_routing();
     pool_size      = 4096;
@@ -3107,6 +3187,7 @@ module tb_pfq_env
         "late_issue":           test_late_issue();
         "credit_return":        test_credit_return();
         "stray":                test_stray();
+        "stray_request_cycle":  test_stray_request_cycle();
         "fill_routing":         test_fill_routing();
         "random":               test_random();
         "random_small":         test_random();
