@@ -233,6 +233,7 @@ module dpf_str
   logic [Lanes-1:0][  NumCores-1:0] lane_core_sel;
   logic [Lanes-1:0]                 lane_first;
   logic [Lanes-1:0][NumStreams-1:0] lane_target;
+  logic [Lanes-1:0]                 lane_refused;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     logic     flushed;
@@ -263,6 +264,14 @@ module dpf_str
     end
 
     assign lane_alloc[l] = lane_want[l] && lane_first[l] && |(lane_core_sel[l] & pick_any);
+
+    // A blocked index hit is refused, so that INDEX_HITS is matched by
+    // STARTED and REFUSED. A blocked start is dropped without a count.
+    if (l < StartLane) begin : g_hit_refused
+      assign lane_refused[l] = lane_valid[l] && !lane_alloc[l];
+    end else begin : g_start_refused
+      assign lane_refused[l] = lane_want[l] && !lane_alloc[l];
+    end
     assign lane_local[l] = pick_local[lane_core[l]];
     assign lane_gen[l]   = pick_gen[lane_core[l]] + 1'b1;
 
@@ -816,7 +825,7 @@ module dpf_str
         if (lane_alloc[l] && (32'(lane_core[l]) == c)) begin
           started_now = started_now + 1'b1;
         end
-        if (lane_want[l] && !lane_alloc[l] && (32'(lane_core[l]) == c)) begin
+        if (lane_refused[l] && (32'(lane_core[l]) == c)) begin
           refused_now = refused_now + 1'b1;
         end
       end
@@ -853,6 +862,11 @@ module dpf_str
 `ifndef SYNTHESIS
   if ((Spc < 1) || (Spc * NumCores != NumStreams)) begin : g_spc_check
     $error("dpf_str: NumStreams must be a multiple of NumCores");
+  end
+
+  // Every lane of one core can be refused in one cycle
+  if (Lanes >= 2 ** $bits(refused_q[0])) begin : g_refused_width
+    $error("dpf_str: refused count too narrow for %0d lanes", Lanes);
   end
 
   // verilog_format: off

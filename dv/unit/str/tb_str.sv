@@ -1006,6 +1006,7 @@ module tb_str;
       "offer_take_realloc":     test_offer_take_realloc();
       "offer_take_kill":        test_offer_take_kill();
       "mark_end_kill":          test_mark_end_kill();
+      "hit_blocked":            test_hit_blocked();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
         else err({"unknown test ", test_name});

@@ -732,6 +732,11 @@ module tb_str_model
         if (realloc_o[l].valid) fail($sformatf("lane %0d allocated without cause", l));
         if (!is_start && head_o[l].valid && head_o[l].issue)
           fail($sformatf("lane %0d head issued without allocation", l));
+        // A blocked index hit is refused, a blocked start dropped uncounted
+        if (!is_start && valid && c < NumCores) begin
+          refused_now[c]++;
+          n_refused++;
+        end
         continue;
       end
 

@@ -2689,3 +2689,139 @@ task automatic test_mark_end_kill();
     release_and_drain(300);
   end
 endtask
+
+// ==========================================================================
+// Index hits meeting maintenance
+// ==========================================================================
+
+typedef enum int {
+  BlockDrainCore,
+  BlockDrainRing,
+  BlockInvAll,
+  BlockFlush,
+  BlockPfOff,
+  BlockDrainTwo
+} block_e;
+
+// Blocker placed for one cycle of the window around the hit. A drain rises
+// and stays, so it starts in cycle first, as the invalidate-all pulse does.
+// A flush and prefetching off are levels from cycle first on.
+task automatic block_apply(block_e kind, int c, int ring, idx_entry_t e, int at, int first);
+  unique case (kind)
+    BlockDrainCore, BlockDrainTwo: mt.drain[c] = (at >= first);
+    BlockDrainRing:                mt.drain[ring] = (at >= first);
+    BlockInvAll:                   inv_all_req = (at == first);
+    BlockFlush: begin
+      mt.flush_use_asid = 1'b1;
+      mt.flush_asid     = e.asid;
+      mt.flush          = (at >= first);
+      flush_start_req   = (at == first);
+    end
+    BlockPfOff:                    pf_active[c] = (at < first);
+    default:                       err("unknown blocker");
+  endcase
+endtask
+
+task automatic block_hit(block_e kind, int first, int run);
+  line_addr_t chain         [2] [$];
+  idx_entry_t e             [2];
+  trig_rsp_t  r;
+  int         c;
+  int         ring;
+  int         hits;
+  bit         blocked;
+  int         started;
+  int         refused;
+  int         heads;
+  int         allocs;
+  int         logged;
+  int         started_delta;
+  int         refused_delta;
+  longint     hit_cycle;
+  string      what;
+
+  c    = run % NumCores;
+  ring = (c + 1) % NumCores;
+  hits = (kind == BlockDrainTwo) ? 2 : 1;
+  what = $sformatf("%s at %0d on core %0d", kind.name(), first, c);
+  for (int h = 0; h < hits; h++) begin
+    run_addrs(500 + 2 * run + h, 36, chain[h]);
+    record_run(ring, seq_t'(5000 + 20 * run + 10 * h), chain[h], 0, e[h]);
+  end
+
+  started   = model.d_cnt_started[c];
+  refused   = model.d_cnt_refused[c];
+  heads     = head_count;
+  allocs    = alloc_log.size();
+  logged    = issued_log.size();
+  hit_cycle = cyc + 3;
+  r         = '0;
+  r.valid   = 1'b1;
+  r.hit     = 1'b1;
+  r.core    = core_id_t'(c);
+  for (int h = 0; h < hits; h++) begin
+    r.entry = e[h];
+    idx_due[hit_cycle].push_back(r);
+  end
+
+  // Window from three cycles before the hit to three after it
+  repeat (7) begin
+    block_apply(kind, c, ring, e[0], int'(cyc - hit_cycle), first);
+    tick();
+  end
+  mt        = '0;
+  pf_active = '1;
+  tick(40);
+
+  // A blocked hit is refused. An open one is started, and a second hit of
+  // the core in its cycle is refused by the one-allocation rule.
+  blocked       = (kind == BlockFlush || kind == BlockPfOff) ? (first <= 0) : (first == 0);
+  started_delta = model.d_cnt_started[c] - started;
+  refused_delta = model.d_cnt_refused[c] - refused;
+  check(started_delta + refused_delta == hits, $sformatf(
+        "%s: STARTED +%0d and REFUSED +%0d for %0d index hits",
+        what,
+        started_delta,
+        refused_delta,
+        hits
+        ));
+  check(started_delta == (blocked ? 0 : 1), $sformatf(
+        "%s: STARTED +%0d, expected %0d", what, started_delta, blocked ? 0 : 1));
+  check(alloc_log.size() - allocs == started_delta, $sformatf(
+        "%s: %0d allocations for STARTED +%0d", what, alloc_log.size() - allocs, started_delta));
+  check(head_count - heads == started_delta, $sformatf(
+        "%s: %0d first successors for STARTED +%0d", what, head_count - heads, started_delta));
+
+  // Nothing of a refused hit's chain reaches the LLC path
+  for (int h = 0; h < hits; h++) begin
+    bit open;
+    bit head_seen;
+    open      = !blocked && (h == 0);
+    head_seen = 0;
+    for (int i = logged; i < issued_log.size(); i++) begin
+      foreach (chain[h][j]) begin
+        if (issued_log[i].addr == chain[h][j]) begin
+          if (!open) err($sformatf("%s: refused hit %0d issued %h", what, h, chain[h][j]));
+          if (issued_log[i].is_head && chain[h][j] == e[h].succ0) head_seen = 1;
+        end
+      end
+    end
+    if (open) check(head_seen, $sformatf("%s: started hit issued no first successor", what));
+  end
+endtask
+
+// Every index hit ends started or refused, whatever blocker meets it
+task automatic test_hit_blocked();
+  int run;
+
+  auto_events    = 1;
+  cand_ready_pct = 100;
+  run            = 0;
+  for (int kind = int'(BlockDrainCore); kind <= int'(BlockDrainTwo); kind++) begin
+    for (int first = -3; first <= 3; first++) begin
+      block_hit(block_e'(kind), first, run);
+      run++;
+    end
+  end
+  release_and_drain(300);
+endtask
