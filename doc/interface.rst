@@ -597,7 +597,19 @@ apply alike to index hits and to starts after a bucket fill.
    stream is refused.
 
 A refused allocation issues no first successor and is counted in REFUSED of
-its core.
+its core. An index hit is refused as well, whatever these rules give, when
+one of the following holds in its allocation cycle (cycle 4 after the
+trigger, 5 after a retry), where the MAINT_CMD write completes in cycle w:
+
+- it is cycle w+1 of an invalidate-all, or of a drain of the hit's core or of
+  the core whose ring the entry points into;
+- the entry's ASID or VMID matches a running flush (from cycle w+1 until the
+  command completes);
+- prefetching of the core is off.
+
+Every index hit therefore adds one to exactly one of STARTED and REFUSED. A
+hit that meets a drain in any other cycle is placed by the rules above, and
+its stream then meets the drain like any other (section 11.1).
 
 A stream is confirmed when a lookup of its core matches one of its addresses
 (a late advance, or a lookup that hits or finds pending a line it issued). A
@@ -1673,8 +1685,10 @@ The per-core counters are listed below.
      - Triggers presented to the index
    * - +0x54
      - REFUSED
-     - Triggers refused, plus bucket-fill starts dropped beside an index hit
-       of the core (section 5.2)
+     - Triggers refused at admission, index hits and bucket-fill starts
+       refused by the stream engine, including hits that meet a drain, a
+       flush, an invalidate-all or the end of prefetching, and bucket-fill
+       starts dropped beside an index hit of the core (section 5.2)
    * - +0x58
      - INDEX_HITS
      - Triggers that hit the on-chip index
