@@ -50,6 +50,22 @@ module tb_llc
   snoop_op_t       race_op;
   longint unsigned race_fills = 0;
 
+  // Stray response in the cycle of a request, carrying the request's id on its port or on the
+  // other one. It is chosen on the falling edge, when the request of the cycle is stable, and
+  // only where the model lands no response of its own on that port.
+  typedef llc_rsp_t [NumLlcPorts-1:0] port_rsp_t;
+
+  port_rsp_t       rsp_q;
+  port_rsp_t       stray_drive;
+  bit              stray_armed = 1'b0;
+  bit              stray_cross = 1'b0;
+  int              stray_req_port;
+  int              stray_rsp_port;
+  inflight_idx_t   stray_id;
+  core_id_t        stray_core;
+  line_addr_t      stray_addr;
+  longint unsigned stray_sent = 0;
+
   // ==========================================================================
   // Read ports
   // ==========================================================================
@@ -65,7 +81,7 @@ module tb_llc
       for (int i = 0; i < MaxInflight; i++) id_busy[i] = 1'b0;
       write_pending.delete();
       ack_q.delete();
-      llc_rsp_o   <= '0;
+      rsp_q       <= '0;
       snoop_req_o <= '0;
     end else begin
       llc_rsp_t   [NumLlcPorts-1:0] next;
@@ -74,7 +90,7 @@ module tb_llc
       race_fire = 1'b0;
       for (int p = 0; p < NumLlcPorts; p++) begin
         // Returned credit and landed response of the last cycle
-        if (llc_rsp_o[p].credit) outstanding[p]--;
+        if (rsp_q[p].credit) outstanding[p]--;
 
         // New request
         if ($isunknown(llc_req_i[p].valid)) tb_error($sformatf("LLC port %0d valid unknown", p));
@@ -154,7 +170,7 @@ module tb_llc
           credits_owed[p]--;
         end
       end
-      llc_rsp_o <= next;
+      rsp_q <= next;
       for (int p = 0; p < NumLlcPorts; p++) llc_spent[p] = outstanding[p];
 
       // ======================================================================
@@ -216,6 +232,49 @@ module tb_llc
         snoop_next.core_mask = snoop_cur.mask;
       end
       snoop_req_o <= snoop_next;
+    end
+  end
+
+  // ==========================================================================
+  // Stray injection
+  // ==========================================================================
+
+  always @(negedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_drive = '0;
+      stray_armed = 1'b0;
+    end else begin
+      stray_drive = '0;
+      for (int p = 0; p < NumLlcPorts; p++) begin
+        int q;
+        q = stray_cross ? NumLlcPorts - 1 - p : p;
+        if (stray_armed && llc_req_i[p].valid === 1'b1 && rsp_q[q].valid !== 1'b1) begin
+          stray_drive[q].valid  = 1'b1;
+          stray_drive[q].id     = llc_req_i[p].id;
+          stray_drive[q].poison = 1'b0;
+          stray_drive[q].data   = data_random();
+          stray_req_port        = p;
+          stray_rsp_port        = q;
+          stray_id              = llc_req_i[p].id;
+          stray_core            = llc_req_i[p].core;
+          stray_addr            = llc_req_i[p].addr;
+          stray_armed           = 1'b0;
+          stray_sent++;
+          llc_strays++;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    llc_rsp_o = rsp_q;
+    for (int p = 0; p < NumLlcPorts; p++) begin
+      if (stray_drive[p].valid) begin
+        llc_rsp_o[p].valid  = 1'b1;
+        llc_rsp_o[p].id     = stray_drive[p].id;
+        llc_rsp_o[p].poison = 1'b0;
+        llc_rsp_o[p].data   = stray_drive[p].data;
+      end
     end
   end
 

@@ -623,9 +623,12 @@ module tb_score
       // ----------------------------------------------------------------------
       // Fills
       // ----------------------------------------------------------------------
+      // An id is outstanding from the cycle after its request, so a response carrying the id
+      // of a request of this cycle is stray and ends nothing
       poisoned_now.delete();
       for (int p = 0; p < NumLlcPorts; p++) begin
-        if (llc_rsp_i[p].valid && flights.exists(llc_rsp_i[p].id)) begin
+        if (llc_rsp_i[p].valid && flights.exists(llc_rsp_i[p].id) &&
+            flights[llc_rsp_i[p].id].req_cycle != cycle) begin
           flight_t fl;
           key_t    key;
           fl = flights[llc_rsp_i[p].id];

@@ -2163,6 +2163,7 @@ module tb_top
   `include "tb_top_audit.svh"
   `include "tb_top_reset.svh"
   `include "tb_top_invall.svh"
+  `include "tb_top_stray.svh"
 
   // ==========================================================================
   // Main
@@ -2273,6 +2274,8 @@ module tb_top
       "first_successor_pair":  fork test_first_successor_pair(); join
       "drain_release":         fork test_drain_release(); join
       "drain_kills_readers":   fork test_drain_kills_readers(); join
+      "drain_hit_race":        fork test_drain_hit_race(); join
+      "stray_same_cycle":      fork test_stray_same_cycle(); join
       "reset_apb_setup":       fork test_reset_apb_setup(); join
       "reset_lookup_flight":   fork test_reset_lookup_flight(); join
       "w1_first_successor":    fork test_w1_first_successor(); join
