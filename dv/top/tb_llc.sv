@@ -25,6 +25,7 @@ module tb_llc
     longint unsigned serve;
     longint unsigned land;
     bit              served;
+    bit              early_credit;
     bit              poison;
     line_data_t      data;
   } llc_entry_t;
@@ -36,6 +37,7 @@ module tb_llc
 
   llc_entry_t      port_q            [NumLlcPorts] [$];
   int unsigned     credits_owed      [NumLlcPorts];
+  longint unsigned credit_due        [NumLlcPorts] [$];
   int unsigned     outstanding       [NumLlcPorts];
   bit              id_busy           [MaxInflight];
   ack_entry_t      ack_q             [          $];
@@ -58,6 +60,7 @@ module tb_llc
     if (!rst_ni) begin
       for (int p = 0; p < NumLlcPorts; p++) begin
         port_q[p].delete();
+        credit_due[p].delete();
         credits_owed[p] = 0;
         outstanding[p]  = 0;
         llc_spent[p]    = 0;
@@ -97,9 +100,12 @@ module tb_llc
           entry.land   = cycle + rand_range(llc_lat_min, llc_lat_max);
           entry.serve  = entry.land - rand_range(llc_serve_lead_min, llc_serve_lead_max);
           entry.served = 1'b0;
+          entry.early_credit = llc_credit_lag_max != 0;
           entry.poison = 1'b0;
           entry.data   = '0;
           port_q[p].push_back(entry);
+          if (entry.early_credit)
+            credit_due[p].push_back(cycle + rand_range(llc_credit_lag_min, llc_credit_lag_max));
           if (!sharers.exists(entry.addr)) sharers[entry.addr] = '0;
           sharers[entry.addr][entry.core] = 1'b1;
         end
@@ -115,8 +121,16 @@ module tb_llc
               port_q[p][i].served = 1'b1;
               port_q[p][i].data   = data_read(port_q[p][i].addr);
               port_q[p][i].poison = chance(llc_poison_pct);
-              credits_owed[p]++;
+              if (!port_q[p][i].early_credit) credits_owed[p]++;
             end
+          end
+        end
+
+        // Credits owed after their lag
+        for (int i = credit_due[p].size() - 1; i >= 0; i--) begin
+          if (credit_due[p][i] <= cycle) begin
+            credits_owed[p]++;
+            credit_due[p].delete(i);
           end
         end
 

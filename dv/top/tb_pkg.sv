@@ -152,6 +152,9 @@ package tb_pkg;
   int unsigned llc_serve_lead_min = 0;
   int unsigned llc_serve_lead_max = 3;
   int unsigned llc_credit_pct = 100;  // chance an owed credit returns this cycle
+  // A nonzero maximum owes each credit this many cycles after its request, not when it is served
+  int unsigned llc_credit_lag_min = 0;
+  int unsigned llc_credit_lag_max = 0;
   int unsigned llc_poison_pct = 0;
 
   // Core demand path, a buffer miss fetches the line itself

@@ -2152,6 +2152,7 @@ module tb_top
   `include "tb_top_maint.svh"
   `include "tb_top_race.svh"
   `include "tb_top_sat.svh"
+  `include "tb_top_pfrate.svh"
   // The supply accounting reads the stream engine, combiner and manager
   // inside, so the gate-level build leaves it out
 `ifndef DPF_GATE_LEVEL
@@ -2277,6 +2278,9 @@ module tb_top
       "reset_lookup_flight":   fork test_reset_lookup_flight(); join
       "w1_first_successor":    fork test_w1_first_successor(); join
       "w2_fast_core":          fork test_w2_fast_core(1000, 800); join
+      "pf_rate_chain":         fork test_pf_rate_chain(4); join
+      "pf_rate_chain_g6":      fork test_pf_rate_chain(6); join
+      "pf_rate_chain_g8":      fork test_pf_rate_chain(8); join
       "region_end_short":      fork test_region_scan(20); join
       "region_end_long":       fork test_region_scan(60); join
       "region_end_saturation": fork test_region_saturation(2000); join
