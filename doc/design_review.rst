@@ -1235,7 +1235,7 @@ W1 states.
      - Major
      - A stream keeps its first successor and its last four chosen or
        skipped addresses matchable, so a lookup on them is a late match. A
-       stream whose core waited in the arbiter skips ahead by a distance
+       stream whose core is in turn mode skips ahead by a distance
        derived from the core count (3 at 16 cores) after a late match
        (interface specification, section 5.2).
      - unit/str/first_succ_cycle4, unit/str/p9_taken_lookup,
@@ -1312,8 +1312,9 @@ contract and the invalidate-all rules (X7 to X14).
        the core's lookups become triggers and the R5 walks lose their
        streams.
      - Major
-     - A stream skips only after a late match that follows a cycle in which
-       its core's candidate waited in the arbiter.
+     - A stream skips only after a late match made while its core is in
+       turn mode, which the arbiter enters when the core's candidates wait
+       for port turns (interface specification, section 5.2.2).
      - unit/str16/level_skip, top/0/r5_latency
    * - X2
      - Two index hits of one core in one cycle both allocate, and the

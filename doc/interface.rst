@@ -611,7 +611,9 @@ address leaves the queue in the cycle it is chosen as the stream's
 candidate, and is kept matchable from then on (below). Each core offers one
 candidate at a time. When it is taken in cycle o, the core chooses its next
 candidate in cycle o and offers it from cycle o+1, so a core can be taken in
-every cycle and one stream can supply every take. A stream never offers an
+every cycle and one stream can supply every take. In turn mode (section
+5.2.2) the core instead chooses only in a cycle in which it offers nothing and
+the arbiter is ready, and the candidate is taken in the next cycle. A stream never offers an
 address of its current generation that has been taken. The boundary thus
 never limits a core. The LLC ports do, with two requests per cycle and one
 per core, so at saturation a core is taken once per NumCores / 2 cycles (8
@@ -735,24 +737,28 @@ match (section 5.2.1) each clear that stream's count, and they outweigh an
 unmatched miss in the same cycle.
 
 After a late advance, or a lookup that finds a requested kept address
-pending, in a cycle that follows one in which the core's candidate waited in
-the arbiter (it was offered and not taken), the stream skips ahead of its
-core. The next address it chooses lies more than D
+pending, in a cycle in which its core is in turn mode, the stream skips ahead
+of its core. The next address it chooses lies more than D
 addresses past the one matched, where D counts the addresses already chosen
-or skipped after the matched one. When the candidates of the core are taken
-at once, the next address is requested within four cycles of the match, so
-the stream does not skip. Skipped
+or skipped after the matched one. Outside turn mode the candidates of the
+core are selected at once, the next address is requested within four cycles
+of the match, and the stream does not skip. Skipped
 addresses leave the queue one per cycle, when nothing else leaves it, and are
 kept like chosen ones. A stream that is ahead of its core by more than D
 addresses is not affected. D is set so that an address chosen right after a
 late advance is valid at the LLC before its core looks it up. At saturation a
-core looks up a line every 4 cycles, and the arbiter takes one candidate of
-each core per W = NumCores / 2 cycles. The match is seen in cycle t, the D
-skips take cycles t+1 to t+D, the choice is made in cycle t+D+1, it is taken
-by cycle t+D+W+1 and requested by cycle t+D+W+4. The core looks up the chosen
-address, D+1 lines after the matched one, in cycle t-1+4(D+1). The request is
-valid first when 3D >= W+1, so D = ceil((NumCores/2 + 1) / 3), which is 3 at
-16 cores, 2 at 8 and 1 at 4.
+core looks up a line every 4 cycles, the arbiter selects one candidate of
+each core per W = NumCores / 2 cycles, and the core is in turn mode. An
+address chosen in cycle c is then taken in cycle c+1, enters the input
+register in cycle c+2 and is selected at the core's next turn, so its request
+is valid by cycle c+W+3. The match is seen in cycle t, the D skips take cycles
+t+1 to t+D, and an address chosen in cycle t+D+1 is requested by cycle
+t+D+W+4. The core looks up that address, D+1 lines after the matched one, in
+cycle t-1+4(D+1). The request is valid first when 3D >= W+1, so D =
+ceil((NumCores/2 + 1) / 3), which is 3 at 16 cores, 2 at 8 and 1 at 4. A
+choice made later, while the input register still holds the core's previous
+candidate, lies more than D lines past the last lookup matched before it, and
+has at least as much time.
 
 When one lookup matches addresses of two or more streams of its core, every
 stream except the one allocated first is killed, so two starts on one walk
@@ -935,6 +941,17 @@ core is selected for neither port, so no selection is cancelled by a hold. A
 slot counts as held here whenever such a first successor is checked, even
 when the slot's candidate is withdrawn in cycle s, which keeps the late
 withdrawal out of the port choice.
+
+A core's input register holds up to two candidates. A core enters turn mode
+in a cycle in which its oldest candidate there is not selected, and leaves it
+when a candidate is selected in its first cycle there. The mode is
+registered and shown to the core's streams. In turn mode the register is
+ready only while it will hold no candidate in the next cycle, and the core
+chooses a candidate only while the register is ready and it offers none
+(section 5.2). Once a core is in turn mode, each of its candidates waits in
+the register for one turn of the core at most, and the core is taken at most
+once in three cycles. A core that meets no contention stays out of turn mode
+and is taken in every cycle.
 
 The port is chosen in each cycle s as follows, and port p fills bank p of the
 owner's buffer.
@@ -1307,9 +1324,10 @@ meet on one address or resource.
      - Lane 0 before lane 1 before the start lane. The first is made, and the
        others are refused and counted in REFUSED.
    * - Take of a candidate and the choice of the core's next candidate
-     - Both happen in the take's cycle. The next candidate is the following
-       address of the same stream or an address of another stream, never
-       the taken one (section 5.2).
+     - Both happen in the take's cycle, except in turn mode, where the next
+       choice waits until the arbiter is ready and the core offers nothing.
+       The next candidate is the following address of the same stream or an
+       address of another stream, never the taken one (section 5.2).
    * - Catch-up match and a choice of the same stream in one cycle
      - The chosen address is offered and issued as usual. The queue is
        replaced by the line's addresses after the match, and the kept

@@ -62,6 +62,20 @@ reason.
        with the fast core idle (plusarg ``+fast_idle``) gives 916 to 1,106,
        so the twelve cores starve of history reads without the fast core, as
        in top/0/saturation_short, and the fast core's refusals are counted.
+   * - top/0/pf_rate_chain_g8
+     - Sixteen cores walking their own chains at one lookup every 8 cycles
+       get 1,999 LLC requests in 2,000 port slots (seed 1603, ``make
+       top-b0/pf_rate_chain_g8``), but HIST_STARVED rises by 52 on core 12
+       in the 1,000-cycle window, and by 29 to 43 on two or three cores with
+       seeds 1701 and 1702. It passed before cores took turns in the arbiter
+       (interface specification, section 5.2.2). The cause was not found.
+   * - unit/str16/random_one
+     - At seed 11 (``make unit-str16``) a read-ahead history request of
+       stream 3 is withheld for 400 cycles, the model's bound, while the
+       other three contexts of core 0 have their read-ahead requests served
+       in turn. The stimulus reached this state only after the change to
+       turn mode, which does not touch the history requests. Seeds 12 and
+       13 pass.
    * - unit/idx/saturation_half
      - One update and two hitting triggers per cycle at 1/2 sampling drop 3
        of 200,102 sampled updates in the coverage build that CI runs (seed

@@ -11,6 +11,7 @@ module dpf_pfq_sel
   input  logic                                                    rst_ni,
   input  pf_cand_t        [    Cfg.NumCores-1:0]                  cand_i,
   output logic            [    Cfg.NumCores-1:0]                  cand_ready_o,
+  output logic            [    Cfg.NumCores-1:0]                  cand_turn_o,
   input  stream_realloc_t [StreamAllocLanes-1:0]                  realloc_i,
   input  logic            [  Cfg.NumStreams-1:0]                  kill_i,
   input  logic            [    Cfg.NumCores-1:0][NumLlcPorts-1:0] bank_room_i,
@@ -55,6 +56,8 @@ module dpf_pfq_sel
   pf_cand_t  [        NumCores-1:0] skid_q;
   core_vec_t                        skid_seen_q;
   core_vec_t                        ready_q;
+  core_vec_t                        main_new_q;
+  core_vec_t                        turn_q;
   core_vec_t [     NumLlcPorts-1:0] rr_mask_q;
   core_vec_t                        next_port_q;
   logic      [     NumLlcPorts-1:0] slot_valid_q;
@@ -264,39 +267,63 @@ module dpf_pfq_sel
   // ==========================================================================
 
   // Two entries per core, so a registered ready keeps one candidate per core
-  // per cycle
+  // per cycle. A core whose last candidate waited for its port turn is taken
+  // one candidate at a time, and chooses each one only when the input stage
+  // is empty, so that an address waits one turn between choice and request.
   core_vec_t leave;
   core_vec_t accept;
   core_vec_t keep;
+  core_vec_t main_next;
+  core_vec_t skid_next;
+  core_vec_t turn_next;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
       leave[c]  = taken[c] || (main_valid_q[c] && main_kill[c]);
       accept[c] = cand_i[c].valid && ready_q[c] && !take_kill[c];
       keep[c]   = skid_valid_q[c] && !skid_kill[c];
+      if (!main_valid_q[c] || leave[c]) begin
+        main_next[c] = keep[c] || accept[c];
+        skid_next[c] = 1'b0;
+      end else begin
+        main_next[c] = 1'b1;
+        skid_next[c] = keep[c] || accept[c];
+      end
+
+      // Turn mode follows the last candidate that left main or stayed there
+      if (taken[c]) begin
+        turn_next[c] = !main_new_q[c];
+      end else if (main_valid_q[c] && !main_kill[c]) begin
+        turn_next[c] = 1'b1;
+      end else begin
+        turn_next[c] = turn_q[c];
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       main_valid_q <= '0;
+      main_new_q   <= '0;
       main_seen_q  <= '0;
       skid_valid_q <= '0;
       skid_seen_q  <= '0;
       ready_q      <= '0;
+      turn_q       <= '0;
     end else begin
       for (int unsigned c = 0; c < NumCores; c++) begin
         if (!main_valid_q[c] || leave[c]) begin
-          main_valid_q[c] <= keep[c] || accept[c];
-          main_seen_q[c]  <= keep[c] && (skid_seen_q[c] || skid_miss[c]);
-          skid_valid_q[c] <= 1'b0;
-          ready_q[c]      <= 1'b1;
+          main_new_q[c]  <= keep[c] || accept[c];
+          main_seen_q[c] <= keep[c] && (skid_seen_q[c] || skid_miss[c]);
         end else begin
-          main_seen_q[c]  <= main_seen_q[c] || main_miss[c];
-          skid_valid_q[c] <= keep[c] || accept[c];
-          skid_seen_q[c]  <= keep[c] && (skid_seen_q[c] || skid_miss[c]);
-          ready_q[c]      <= !(keep[c] || accept[c]);
+          main_new_q[c]  <= 1'b0;
+          main_seen_q[c] <= main_seen_q[c] || main_miss[c];
         end
+        main_valid_q[c] <= main_next[c];
+        skid_valid_q[c] <= skid_next[c];
+        skid_seen_q[c]  <= skid_next[c] && keep[c] && (skid_seen_q[c] || skid_miss[c]);
+        ready_q[c]      <= !skid_next[c] && !(main_next[c] && turn_next[c]);
+        turn_q[c]       <= turn_next[c];
       end
     end
   end
@@ -360,6 +387,7 @@ module dpf_pfq_sel
   end
 
   assign cand_ready_o = ready_q;
+  assign cand_turn_o  = turn_q;
   assign slot_valid_o = slot_valid_q;
   assign slot_o       = slot_q;
   assign slot_core_o  = slot_core_q;

@@ -74,6 +74,7 @@ module dpf_str_core
   // Ordinary candidates
   output pf_cand_t cand_o,
   input  logic     cand_ready_i,
+  input  logic     cand_turn_i,
 
   // Events that end an issued line
   input pf_event_t [PbufEventLanes-1:0] pbuf_event_i,
@@ -113,18 +114,9 @@ module dpf_str_core
   assign lookup_miss = lookup_i.valid && !lookup_i.hit;
 
   // A stream skips ahead only while the arbiter makes the core's candidates
-  // wait. With the ports free the next address is requested before the core
-  // gets there, and skipping would only lose coverage.
-  logic cand_waited_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cand_waited_q <= 1'b0;
-    end else begin
-      cand_waited_q <= cand_o.valid && !cand_ready_i;
-    end
-  end
-
+  // wait for their port turns. With the ports free the next address is
+  // requested before the core gets there, and skipping would only lose
+  // coverage.
   for (genvar s = 0; s < Spc; s++) begin : g_match
     for (genvar k = 0; k < StreamQueueMatch; k++) begin : g_slot
       assign addr_match[s][k] = lookup_i.valid && active_i[s] && (32'(qcount_i[s]) > k) &&
@@ -176,7 +168,7 @@ module dpf_str_core
     assign late_hit[s] = lookup_miss && (front_any[s] || live_any[s]);
     assign found_pending[s] = lookup_miss && kept_any[s] && !live_any[s];
     assign retain_clear_o[s] = kept_any[s] ? kept_clear[s] : late_hit[s] ? '1 : '0;
-    assign skip_set_o[s] = (late_hit[s] || found_pending[s]) && cand_waited_q;
+    assign skip_set_o[s] = (late_hit[s] || found_pending[s]) && cand_turn_i;
     assign skip_value_o[s] = kept_any[s] ? kept_skip[s] : SkipWidth'(SkipDistance);
   end
 
@@ -403,6 +395,7 @@ module dpf_str_core
   logic                      handshake;
   logic                      cand_kill;
   logic                      load;
+  logic                      choose;
   logic     [       Spc-1:0] eligible;
   logic     [       Spc-1:0] gnt;
   logic     [LocalWidth-1:0] gnt_idx;
@@ -414,8 +407,11 @@ module dpf_str_core
   assign handshake = cand_q.valid && cand_ready_i;
   assign cand_kill = cand_q.valid && kill_i[cand_local];
 
-  // A candidate of a stream killed in this cycle is withdrawn unless taken
-  assign load = !cand_q.valid || handshake || cand_kill;
+  // A candidate of a stream killed in this cycle is withdrawn unless taken.
+  // In turn mode the next address is chosen only when the arbiter can take it
+  // at once, so that it does not wait a turn behind the one just taken.
+  assign load   = !cand_q.valid || handshake || cand_kill;
+  assign choose = load && (!cand_turn_i || (cand_ready_i && !cand_q.valid));
   assign limit      = (lookahead_i > lookahead_t'(LookaheadMax)) ? IssueWidth'(LookaheadMax) :
                       (lookahead_i == '0)                        ? IssueWidth'(1) :
                                                                    IssueWidth'(lookahead_i);
@@ -451,7 +447,7 @@ module dpf_str_core
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .req_i    (eligible),
-    .advance_i(load),
+    .advance_i(choose),
     .gnt_o    (gnt),
     .gnt_idx_o(gnt_idx),
     .valid_o  (gnt_valid)
@@ -461,7 +457,7 @@ module dpf_str_core
     if (!rst_ni) begin
       cand_q <= '0;
     end else if (load) begin
-      cand_q.valid <= gnt_valid;
+      cand_q.valid <= gnt_valid && choose;
       if (gnt_valid) begin
         cand_q.addr   <= front_i[gnt_idx][0];
         cand_q.stream <= StreamIdWidth'(StreamBase) + StreamIdWidth'(gnt_idx);
@@ -476,7 +472,7 @@ module dpf_str_core
       choose_q <= '0;
       issue_q  <= '0;
     end else begin
-      choose_q <= load ? gnt : '0;
+      choose_q <= choose ? gnt : '0;
       issue_q  <= take & ~alloc_i;
     end
   end

@@ -152,6 +152,7 @@ module dpf_top
   head_cand_t      [       TrigLanes-1:0]                     head_cand;
   pf_cand_t        [        NumCores-1:0]                     pf_cand;
   logic            [        NumCores-1:0]                     pf_cand_ready;
+  logic            [        NumCores-1:0]                     pf_cand_turn;
   pf_event_t       [        NumCores-1:0]                     cand_drop;
   pf_event_t       [       TrigLanes-1:0]                     head_drop;
   stream_realloc_t [StreamAllocLanes-1:0]                     realloc;
@@ -391,6 +392,7 @@ module dpf_top
     .head_o          (head_cand),
     .cand_o          (pf_cand),
     .cand_ready_i    (pf_cand_ready),
+    .cand_turn_i     (pf_cand_turn),
     .cand_drop_i     (cand_drop),
     .head_drop_i     (head_drop),
     .pbuf_event_i    (pbuf_event),
@@ -416,6 +418,7 @@ module dpf_top
     .head_i      (head_cand),
     .cand_i      (pf_cand),
     .cand_ready_o(pf_cand_ready),
+    .cand_turn_o (pf_cand_turn),
     .cand_drop_o (cand_drop),
     .head_drop_o (head_drop),
     .rsv_req_i   (rsv_req),

@@ -51,6 +51,7 @@ module tb_pfq_env
   head_cand_t      [       TrigLanes-1:0]                  head;
   pf_cand_t        [        NumCores-1:0]                  cand;
   logic            [        NumCores-1:0]                  cand_ready;
+  logic            [        NumCores-1:0]                  cand_turn;
   pf_event_t       [        NumCores-1:0]                  cand_drop;
   pf_event_t       [       TrigLanes-1:0]                  head_drop;
   rsv_req_t        [       TrigLanes-1:0]                  rsv_req;
@@ -82,6 +83,7 @@ module tb_pfq_env
     .head_i      (head),
     .cand_i      (cand),
     .cand_ready_o(cand_ready),
+    .cand_turn_o (cand_turn),
     .cand_drop_o (cand_drop),
     .head_drop_o (head_drop),
     .rsv_req_i   (rsv_req),
@@ -338,6 +340,8 @@ module tb_pfq_env
   pf_cand_t   m_skid        [NumCores];
   int         m_skid_take   [NumCores];
   bit         m_ready       [NumCores];
+  bit         m_main_new    [NumCores];
+  bit         m_turn        [NumCores];
   bit         m_slot_valid  [       2];
   pf_cand_t   m_slot        [       2];
   int         m_slot_core   [       2];
@@ -508,6 +512,8 @@ module tb_pfq_env
       m_main_valid[c]  = 0;
       m_skid_valid[c]  = 0;
       m_ready[c]       = 0;
+      m_main_new[c]    = 0;
+      m_turn[c]        = 0;
       m_miss_valid[c]  = 0;
       m_cdrop_valid[c] = 0;
       m_miss_log[c].delete();
@@ -601,6 +607,7 @@ module tb_pfq_env
     int         free_now;
     int         held;
     bit         leave          [NumCores];
+    bit         selected       [NumCores];
     bit         rsp_hit        [       2];
     bit         next_slot_valid[       2];
     pf_cand_t   next_slot      [       2];
@@ -845,6 +852,7 @@ module tb_pfq_env
     for (int c = 0; c < NumCores; c++) begin
       m_cdrop_valid[c] = 0;
       leave[c]         = m_main_valid[c] && m_realloc(m_main[c].stream);
+      selected[c]      = 0;
     end
     for (int p = 0; p < 2; p++) begin
       if (slot_drop[p]) begin
@@ -853,7 +861,8 @@ module tb_pfq_env
         m_cdrop_gen[m_slot_core[p]]    = int'(m_slot[p].gen);
       end
       if (take[p]) begin
-        leave[win[p]] = 1;
+        leave[win[p]]    = 1;
+        selected[win[p]] = 1;
       end
     end
     for (int l = 0; l < 2; l++) begin
@@ -898,6 +907,11 @@ module tb_pfq_env
       bit keep;
       accept = cand[c].valid && m_ready[c] && !m_realloc(cand[c].stream);
       keep   = m_skid_valid[c] && !m_realloc(m_skid[c].stream);
+      // Turn mode: the oldest candidate was passed over, until one is
+      // selected in its first cycle
+      if (selected[c]) m_turn[c] = !m_main_new[c];
+      else if (m_main_valid[c] && !leave[c]) m_turn[c] = 1;
+      m_main_new[c] = (!m_main_valid[c] || leave[c]) && (keep || accept);
       if (!m_main_valid[c] || leave[c]) begin
         if (keep) begin
           m_main[c]       = m_skid[c];
@@ -916,7 +930,7 @@ module tb_pfq_env
         end
         m_skid_valid[c] = keep || accept;
       end
-      m_ready[c] = !m_skid_valid[c];
+      m_ready[c] = !m_skid_valid[c] && !(m_main_valid[c] && m_turn[c]);
     end
 
     for (int p = 0; p < 2; p++) begin
@@ -980,6 +994,9 @@ module tb_pfq_env
       end
       if (cand_ready[c] !== m_ready[c]) begin
         fail($sformatf("cand_ready[%0d] %0b, model %0b", c, cand_ready[c], m_ready[c]));
+      end
+      if (cand_turn[c] !== m_turn[c]) begin
+        fail($sformatf("cand_turn[%0d] %0b, model %0b", c, cand_turn[c], m_turn[c]));
       end
       if (cand_drop[c].valid !== m_cdrop_valid[c]) begin
         fail($sformatf(

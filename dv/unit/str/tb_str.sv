@@ -43,6 +43,7 @@ module tb_str;
   head_cand_t      [       TrigLanes-1:0]                     head;
   pf_cand_t        [        NumCores-1:0]                     cand;
   logic            [        NumCores-1:0]                     cand_ready;
+  logic            [        NumCores-1:0]                     cand_turn;
   pf_event_t       [        NumCores-1:0]                     cand_drop;
   pf_event_t       [       TrigLanes-1:0]                     head_drop;
   pf_event_t       [       TrigLanes-1:0]                     head_drop_late;
@@ -71,6 +72,7 @@ module tb_str;
     .head_o          (head),
     .cand_o          (cand),
     .cand_ready_i    (cand_ready),
+    .cand_turn_i     (cand_turn),
     .cand_drop_i     (cand_drop),
     .head_drop_i     (head_drop),
     .pbuf_event_i    (pbuf_event),
@@ -99,6 +101,7 @@ module tb_str;
     .head_o          (head),
     .cand_o          (cand),
     .cand_ready_i    (cand_ready),
+    .cand_turn_i     (cand_turn),
     .cand_drop_i     (cand_drop),
     .head_drop_i     (head_drop),
     .pbuf_event_i    (pbuf_event),
@@ -206,6 +209,18 @@ module tb_str;
   int            llc_latency;
   int            ev_delivered    [ NumStreams];
   bit            watch_offers;
+
+  // Arbiter input stage at one port turn per core every turn_period cycles
+  // (0 leaves the take to cand_ready_pct)
+  int            turn_period;
+  bit            offer_waited    [   NumCores];
+  bit            offer_taken     [   NumCores];
+  bit            arb_main        [   NumCores];
+  bit            arb_new         [   NumCores];
+  bit            arb_turn        [   NumCores];
+  bit            arb_select      [   NumCores];
+  longint        turn_request    [line_addr_t];
+  bit            turn_take       [   NumCores] [longint];
 
   // One-cycle test requests
   pbuf_lookup_t  lk_req          [   NumCores];
@@ -317,6 +332,12 @@ module tb_str;
           line_issued(int'(head[l].core), head[l].addr, int'(head[l].stream), head[l].gen, 1'b1, l);
         end
       end
+      for (int c = 0; c < NumCores; c++) begin
+        offer_waited[c] = cand[c].valid && !cand_ready[c];
+        offer_taken[c]  = cand[c].valid && cand_ready[c];
+        if (offer_taken[c] && cand_turn[c]) turn_take[c][cyc] = 1'b1;
+      end
+
       // A taken address of a stream generation is never offered again
       for (int c = 0; c < NumCores; c++) begin
         if (watch_offers && cand[c].valid) begin
@@ -357,6 +378,7 @@ module tb_str;
   function automatic longint request_cycle(int c, bit is_head, int wait_cycles);
     longint ends;
     if (is_head) return cyc + 1;
+    if (turn_period != 0) return -1;
     ends = cyc + 3 + longint'(wait_cycles);
     if (ends <= core_ended[c]) ends = core_ended[c] + 1;
     core_ended[c] = ends;
@@ -581,8 +603,12 @@ module tb_str;
       cand_drop[c] <= ev_cand[c];
       for (int e = 0; e < PbufEventLanes; e++) pbuf_event[c][e] <= ev_pbuf[c][e];
       // The arbiter's input stage fills while its candidates wait
-      cand_ready[c] <= (urange(0, 99) < cand_ready_pct) && (core_ended[c] <= cyc + 3);
+      if (turn_period == 0) begin
+        cand_ready[c] <= (urange(0, 99) < cand_ready_pct) && (core_ended[c] <= cyc + 3);
+        cand_turn[c]  <= offer_waited[c];
+      end
     end
+    if (turn_period != 0) arbiter_turns();
     for (int l = 0; l < TrigLanes; l++) begin
       head_drop_late[l] <= ev_head[l];
     end
@@ -682,7 +708,8 @@ module tb_str;
         pfq_t      p;
         pf_event_t ev;
         p = pfq_pending[i];
-        if (p.due > cyc) begin
+        if (p.due < 0 && turn_period == 0) p.due = cyc;
+        if (p.due < 0 || p.due > cyc) begin
           keep.push_back(p);
           continue;
         end
@@ -712,6 +739,38 @@ module tb_str;
       pfq_pending = keep;
     end
   endfunction
+
+  // One input register per core as in dpf_pfq_sel, without the skid, and a
+  // selection of the core in every turn_period cycles, core c in cycle c mod
+  // turn_period. The oldest waiting candidate of a selected core is requested
+  // two cycles later.
+  task automatic arbiter_turns();
+    for (int c = 0; c < NumCores; c++) begin
+      bit main_next;
+      bit turn_next;
+      if (arb_select[c]) turn_next = !arb_new[c];
+      else if (arb_main[c]) turn_next = 1'b1;
+      else turn_next = arb_turn[c];
+      if (arb_main[c] && !arb_select[c] && offer_taken[c])
+        err($sformatf("core %0d: candidate taken behind a waiting one, no skid modelled", c));
+      main_next     = (arb_main[c] && !arb_select[c]) || offer_taken[c];
+      arb_new[c]    = offer_taken[c];
+      arb_main[c]   = main_next;
+      arb_turn[c]   = turn_next;
+      arb_select[c] = arb_main[c] && ((cyc % longint'(turn_period)) == longint'(c % turn_period));
+      cand_ready[c] <= !(main_next && turn_next);
+      cand_turn[c]  <= turn_next;
+      if (arb_select[c]) begin
+        foreach (pfq_pending[i]) begin
+          if (pfq_pending[i].core == c && !pfq_pending[i].is_head && pfq_pending[i].due < 0) begin
+            pfq_pending[i].due = cyc + 2;
+            turn_request[pfq_pending[i].addr] = cyc + 2;
+            break;
+          end
+        end
+      end
+    end
+  endtask
 
   // Evict held lines
   task automatic pbuf_flush_all();
@@ -929,6 +988,7 @@ module tb_str;
     ev_lat_min      = 5;
     ev_lat_max      = 40;
     watch_offers    = 0;
+    turn_period     = 0;
     llc_latency     = 60;
     start_set       = 0;
     start_req       = '0;
@@ -994,6 +1054,7 @@ module tb_str;
       "p12_out_of_order":       test_p12_out_of_order();
       "first_succ_cycle4":      test_first_succ_cycle4();
       "level_skip":             test_level_skip();
+      "level_turn":             test_level_turn();
       "catch_two_lines":        test_catch_two_lines();
       "catch_no_match":         test_catch_no_match();
       "one_first_line":         test_one_first_line();

@@ -35,6 +35,7 @@ module tb_str_model
   input head_cand_t      [       TrigLanes-1:0]                       head_o,
   input pf_cand_t        [        NumCores-1:0]                       cand_o,
   input logic            [        NumCores-1:0]                       cand_ready_i,
+  input logic            [        NumCores-1:0]                       cand_turn_i,
   input pf_event_t       [        NumCores-1:0]                       cand_drop_i,
   input pf_event_t       [       TrigLanes-1:0]                       head_drop_i,
   input pf_event_t       [        NumCores-1:0][  PbufEventLanes-1:0] pbuf_event_i,
@@ -98,7 +99,6 @@ module tb_str_model
   bit         m_catching   [NumStreams];
   bit         m_compared   [NumStreams];
   bit         m_caught     [NumStreams];
-  bit         m_cand_waited[  NumCores];
   bit         m_chosen_hist[NumStreams];
   bit         m_first_out  [NumStreams];
   int         m_first_slot [NumStreams];
@@ -144,6 +144,7 @@ module tb_str_model
   pf_cand_t                 cand_exp_prev    [NumCores] [NumStreams];
   int                       cand_id_prev     [NumCores] [NumStreams];
   bit                       cand_must_prev   [NumCores];
+  bit                       cand_clear_prev  [NumCores];
   hist_rsp_t                rsp_pipe;
   logic      [MaxCores-1:0] drain_prev;
 
@@ -297,12 +298,12 @@ module tb_str_model
     end
     m_lk_snap.delete();
     for (int c = 0; c < NumCores; c++) begin
-      m_cand_waited[c] = 0;
       m_lk[c].delete();
       m_staged[c]       = -1;
       exp_trig[c]       = '0;
       cand_load_prev[c] = 0;
       cand_must_prev[c] = 0;
+      cand_clear_prev[c] = 0;
       for (int s = 0; s < NumStreams; s++) cand_ok_prev[c][s] = 0;
     end
     hist_load_prev = 1;
@@ -420,6 +421,10 @@ module tb_str_model
     // ------------------------------------------------------------------------
     // New candidates
     for (int c = 0; c < NumCores; c++) begin
+      if (cand_clear_prev[c]) begin
+        m_staged[c] = -1;
+        if (cand_o[c].valid) fail($sformatf("core %0d chose a candidate in turn mode", c));
+      end
       if (cand_load_prev[c]) begin
         if (cand_o[c].valid) begin
           int s;
@@ -625,12 +630,12 @@ module tb_str_model
           end
           any_match[s] = addr_hit[s];
           // Late in the buffer alone, and a skip as after a late advance
-          if (!lookup_i[c].hit && addr_hit[s] && !live_hit && m_cand_waited[c])
+          if (!lookup_i[c].hit && addr_hit[s] && !live_hit && cand_turn_i[c])
             skip_new[s] = (kept_cut[s] >= SkipDist) ? 0 : SkipDist - kept_cut[s];
           if (!lookup_i[c].hit && live_hit) begin
             adv[s] = 1;
-            // Skipping only while the core's candidate waits in the arbiter
-            if (m_cand_waited[c])
+            // Skipping only while the core's candidates wait for port turns
+            if (cand_turn_i[c])
               skip_new[s] = (kept_cut[s] >= 0) ? ((kept_cut[s] >= SkipDist) ? 0 : SkipDist - kept_cut[s]) :
                                                SkipDist;
             if (kept_cut[s] >= 0) n_kept_late++;
@@ -1042,6 +1047,13 @@ module tb_str_model
       staged_killed     = cand_o[c].valid && int'(cand_o[c].stream) < NumStreams &&
                           counted_now[int'(cand_o[c].stream)];
       load = !cand_o[c].valid || cand_ready_i[c] || staged_killed;
+      // In turn mode a choice waits until the arbiter can take it at once
+      if (cand_turn_i[c] && !(cand_ready_i[c] && !cand_o[c].valid)) begin
+        cand_clear_prev[c] = load;
+        load               = 0;
+      end else begin
+        cand_clear_prev[c] = 0;
+      end
       cand_load_prev[c] = load;
       cand_must_prev[c] = 0;
       for (int i = 0; i < Spc; i++) begin
@@ -1369,7 +1381,6 @@ module tb_str_model
       end
     end
 
-    for (int c = 0; c < NumCores; c++) m_cand_waited[c] = cand_o[c].valid && !cand_ready_i[c];
     rsp_pipe   = hist_rsp_i;
     drain_prev = maint_i.drain;
   endtask

@@ -2113,6 +2113,83 @@ task automatic test_level_skip();
   wait_quiet();
 endtask
 
+// A core walks a recorded run, first slowly so that its stream is confirmed
+// and runs ahead, then at one lookup every four cycles, while the arbiter
+// gives the core one port turn every NumCores/2 cycles. The stream falls level
+// with the walk and skips ahead. Every address it has taken must then be
+// requested before the core's lookup of it is handshaked, because the demand
+// rule drops a request that comes later.
+task automatic test_level_turn();
+  line_addr_t q       [          $];
+  idx_entry_t e;
+  longint     seen    [line_addr_t];
+  int         grant;
+  int         s;
+  int         first;
+  int         takes;
+  int         late;
+  int         trigs;
+  longint     settled;
+  longint     finish;
+
+  grant         = int'(NumCores) / int'(NumLlcPorts);
+  coherent_pbuf = 1;
+  llc_latency   = 40;
+  lookahead[1]  = 5'd8;
+  turn_period   = grant;
+  turn_request.delete();
+  run_addrs(350, 240, q);
+  record_run(2, 3500, q, 0, e);
+  trigger_stream(1, e, s);
+  first   = issued_log.size();
+  trigs   = 0;
+  settled = 0;
+  for (int i = 1; i < 230; i++) begin
+    do_lookup(1, q[i]);
+    for (int k = 0; k < ((i < 20) ? 40 : 4); k++) begin
+      tick();
+      if (lookup[1].valid) seen[lookup[1].addr] = cyc;
+      if (settled != 0 && trig[1].valid) trigs++;
+    end
+    if (i == 50) settled = cyc;
+  end
+  finish = cyc;
+  takes  = 0;
+  late   = 0;
+  for (int i = first; i < issued_log.size(); i++) begin
+    issue_t t;
+    t = issued_log[i];
+    if (t.is_head || t.stream != s || t.cycle < settled || !seen.exists(t.addr)) continue;
+    if (!turn_request.exists(t.addr)) begin
+      err($sformatf("address %h taken in cycle %0d has no request", t.addr, t.cycle));
+      continue;
+    end
+    takes++;
+    // The lookup was handshaked two cycles before the stream saw its match
+    if (seen[t.addr] - 2 < turn_request[t.addr]) begin
+      late++;
+      if (late <= 4)
+        $display("address %h taken in cycle %0d, requested in cycle %0d, looked up in cycle %0d",
+                 t.addr, t.cycle, turn_request[t.addr], seen[t.addr] - 2);
+    end
+  end
+  $display("turns every %0d cycles: %0d takes from cycle %0d to %0d, %0d requested after the lookup, skip distance %0d",
+           grant, takes, settled, finish, late, SkipDist);
+  check(dut.active[s], "stream of the walk was killed");
+  check(trigs == 0, $sformatf("%0d triggers from the walk after it settled", trigs));
+  check(takes * grant * 10 >= int'(finish - settled) * 9, $sformatf(
+        "%0d takes in %0d cycles at one turn every %0d cycles", takes, finish - settled, grant));
+  check(late == 0, $sformatf("%0d of %0d taken addresses requested after their lookup", late, takes));
+  turn_period = 0;
+  release_and_drain(300);
+  for (int round = 0; round < 100 && held_lines(1, s) != 0; round++) begin
+    pbuf_flush_all();
+    tick(30);
+  end
+  coherent_pbuf = 0;
+  wait_quiet();
+endtask
+
 // The history reads wait until the core has walked past the successors and
 // into the second line. The first line that arrives is compared with the last
 // eight lookups, the queue advances past the most recent one found, and the
@@ -2485,7 +2562,9 @@ task automatic fast_credits();
 endtask
 
 // A stream taken in every cycle, or in short bursts after waits, offers
-// each address of its walk once and in order
+// each address of its walk once and in order. The first take after a wait is
+// made in turn mode, so no take follows it in the next cycle, and a burst of
+// four ready cycles holds a take in the cycle after a take.
 task automatic test_offer_takes(bit waits);
   line_addr_t q    [$];
   line_addr_t want [$];
@@ -2516,7 +2595,20 @@ task automatic test_offer_takes(bit waits);
   for (int i = 1; i < q.size(); i++) want.push_back(q[i]);
   expect_list("taken addresses", cand_log[s], want);
   pairs = back_to_back(s, from);
-  check(pairs >= 16, $sformatf("%0d takes in the cycle after a take, expected at least 16", pairs));
+  check(pairs >= (waits ? 1 : 16), $sformatf("%0d takes in the cycle after a take, expected at least %0d",
+                                              pairs, waits ? 1 : 16));
+  begin
+    longint last;
+    int     after_turn;
+    last       = -2;
+    after_turn = 0;
+    foreach (issued_log[i]) begin
+      if (issued_log[i].is_head || issued_log[i].stream != s || issued_log[i].cycle < from) continue;
+      if (issued_log[i].cycle == last + 1 && turn_take[0].exists(last)) after_turn++;
+      last = issued_log[i].cycle;
+    end
+    check(after_turn == 0, $sformatf("%0d takes in the cycle after a take in turn mode", after_turn));
+  end
   release_and_drain(300);
 endtask
 
