@@ -612,10 +612,10 @@ candidate, and is kept matchable from then on (below). Each core offers one
 candidate at a time. When it is taken in cycle o, the core chooses its next
 candidate in cycle o and offers it from cycle o+1, so a core can be taken in
 every cycle and one stream can supply every take. In turn mode (section
-5.2.2) the core instead chooses only in a cycle in which it offers nothing and
-the arbiter is ready, and the candidate is taken in the next cycle. A stream never offers an
-address of its current generation that has been taken. The boundary thus
-never limits a core. The LLC ports do, with two requests per cycle and one
+5.2.2) the core instead chooses only in a cycle in which it offers nothing
+and the arbiter is ready, and the candidate is taken in the next cycle. A
+stream never offers an address of its current generation that has been
+taken. The boundary thus never limits a core. The LLC ports do, with two requests per cycle and one
 per core, so at saturation a core is taken once per NumCores / 2 cycles (8
 at 16 cores, 2 at 4 cores). A stream
 keeps a run-ahead count and a depth, which change only as the table below
@@ -740,9 +740,9 @@ After a late advance, or a lookup that finds a requested kept address
 pending, in a cycle in which its core is in turn mode, the stream skips ahead
 of its core. The next address it chooses lies more than D
 addresses past the one matched, where D counts the addresses already chosen
-or skipped after the matched one. Outside turn mode the candidates of the
-core are selected at once, the next address is requested within four cycles
-of the match, and the stream does not skip. Skipped
+or skipped after the matched one. Outside turn mode the core's candidates
+wait one cycle at most for a port, the next address is requested before the
+core reaches it, and the stream does not skip. Skipped
 addresses leave the queue one per cycle, when nothing else leaves it, and are
 kept like chosen ones. A stream that is ahead of its core by more than D
 addresses is not affected. D is set so that an address chosen right after a
@@ -943,15 +943,16 @@ when the slot's candidate is withdrawn in cycle s, which keeps the late
 withdrawal out of the port choice.
 
 A core's input register holds up to two candidates. A core enters turn mode
-in a cycle in which its oldest candidate there is not selected, and leaves it
-when a candidate is selected in its first cycle there. The mode is
-registered and shown to the core's streams. In turn mode the register is
+in a cycle in which its oldest candidate there is not selected for the second
+cycle in a row, and leaves it when a candidate is selected in its first cycle
+there. The mode is registered and shown to the core's streams. In turn mode the register is
 ready only while it will hold no candidate in the next cycle, and the core
 chooses a candidate only while the register is ready and it offers none
 (section 5.2). Once a core is in turn mode, each of its candidates waits in
 the register for one turn of the core at most, and the core is taken at most
-once in three cycles. A core that meets no contention stays out of turn mode
-and is taken in every cycle.
+once in three cycles, which is no loss to a core whose turns come that far
+apart. A core whose candidates wait one cycle at most stays out of turn mode
+and can be taken in every cycle.
 
 The port is chosen in each cycle s as follows, and port p fills bank p of the
 owner's buffer.

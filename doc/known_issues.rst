@@ -64,11 +64,11 @@ reason.
        in top/0/saturation_short, and the fast core's refusals are counted.
    * - top/0/pf_rate_chain_g8
      - Sixteen cores walking their own chains at one lookup every 8 cycles
-       get 1,999 LLC requests in 2,000 port slots (seed 1603, ``make
-       top-b0/pf_rate_chain_g8``), but HIST_STARVED rises by 52 on core 12
-       in the 1,000-cycle window, and by 29 to 43 on two or three cores with
-       seeds 1701 and 1702. It passed before cores took turns in the arbiter
-       (interface specification, section 5.2.2). The cause was not found.
+       get 1,998 LLC requests in 2,000 port slots (seed 1603, ``make
+       top-b0/pf_rate_chain_g8``), but HIST_STARVED rises by 31 on core 1
+       and by 1 on core 11 in the 1,000-cycle window. It passed before cores
+       took turns in the arbiter (interface specification, section 5.2.2).
+       The cause was not found.
    * - unit/str16/random_one
      - At seed 11 (``make unit-str16``) a read-ahead history request of
        stream 3 is withheld for 400 cycles, the model's bound, while the

@@ -267,9 +267,11 @@ module dpf_pfq_sel
   // ==========================================================================
 
   // Two entries per core, so a registered ready keeps one candidate per core
-  // per cycle. A core whose last candidate waited for its port turn is taken
-  // one candidate at a time, and chooses each one only when the input stage
-  // is empty, so that an address waits one turn between choice and request.
+  // per cycle. A core whose candidate waits two cycles for its port turn is
+  // taken one candidate at a time, and chooses each one only when the input
+  // stage is empty, so that an address waits one turn between choice and
+  // request. A wait of one cycle leaves the mode as it was, because a core
+  // with a turn in every third cycle or more often would lose takes in it.
   core_vec_t leave;
   core_vec_t accept;
   core_vec_t keep;
@@ -290,11 +292,12 @@ module dpf_pfq_sel
         skid_next[c] = keep[c] || accept[c];
       end
 
-      // Turn mode follows the last candidate that left main or stayed there
+      // Turn mode starts on a second cycle of waiting and ends on a selection
+      // in the first cycle
       if (taken[c]) begin
-        turn_next[c] = !main_new_q[c];
+        turn_next[c] = turn_q[c] && !main_new_q[c];
       end else if (main_valid_q[c] && !main_kill[c]) begin
-        turn_next[c] = 1'b1;
+        turn_next[c] = turn_q[c] || !main_new_q[c];
       end else begin
         turn_next[c] = turn_q[c];
       end

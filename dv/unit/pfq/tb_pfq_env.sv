@@ -907,10 +907,10 @@ module tb_pfq_env
       bit keep;
       accept = cand[c].valid && m_ready[c] && !m_realloc(cand[c].stream);
       keep   = m_skid_valid[c] && !m_realloc(m_skid[c].stream);
-      // Turn mode: the oldest candidate was passed over, until one is
+      // Turn mode: the oldest candidate waits a second cycle, until one is
       // selected in its first cycle
-      if (selected[c]) m_turn[c] = !m_main_new[c];
-      else if (m_main_valid[c] && !leave[c]) m_turn[c] = 1;
+      if (selected[c]) m_turn[c] = m_turn[c] && !m_main_new[c];
+      else if (m_main_valid[c] && !leave[c]) m_turn[c] = m_turn[c] || !m_main_new[c];
       m_main_new[c] = (!m_main_valid[c] || leave[c]) && (keep || accept);
       if (!m_main_valid[c] || leave[c]) begin
         if (keep) begin

@@ -216,6 +216,7 @@ module tb_str;
   bit            offer_waited    [   NumCores];
   bit            offer_taken     [   NumCores];
   bit            arb_main        [   NumCores];
+  bit            arb_skid        [   NumCores];
   bit            arb_new         [   NumCores];
   bit            arb_turn        [   NumCores];
   bit            arb_select      [   NumCores];
@@ -740,25 +741,32 @@ module tb_str;
     end
   endfunction
 
-  // One input register per core as in dpf_pfq_sel, without the skid, and a
-  // selection of the core in every turn_period cycles, core c in cycle c mod
-  // turn_period. The oldest waiting candidate of a selected core is requested
-  // two cycles later.
+  // The input register of a core as in dpf_pfq_sel, with a selection of the
+  // core in every turn_period cycles, core c in cycle c mod turn_period. The
+  // oldest waiting candidate of a selected core is requested two cycles
+  // later.
   task automatic arbiter_turns();
     for (int c = 0; c < NumCores; c++) begin
       bit main_next;
+      bit skid_next;
       bit turn_next;
-      if (arb_select[c]) turn_next = !arb_new[c];
-      else if (arb_main[c]) turn_next = 1'b1;
+      if (arb_select[c]) turn_next = arb_turn[c] && !arb_new[c];
+      else if (arb_main[c]) turn_next = arb_turn[c] || !arb_new[c];
       else turn_next = arb_turn[c];
-      if (arb_main[c] && !arb_select[c] && offer_taken[c])
-        err($sformatf("core %0d: candidate taken behind a waiting one, no skid modelled", c));
-      main_next     = (arb_main[c] && !arb_select[c]) || offer_taken[c];
-      arb_new[c]    = offer_taken[c];
+      if (!arb_main[c] || arb_select[c]) begin
+        main_next = arb_skid[c] || offer_taken[c];
+        skid_next = 1'b0;
+        arb_new[c] = main_next;
+      end else begin
+        main_next = 1'b1;
+        skid_next = arb_skid[c] || offer_taken[c];
+        arb_new[c] = 1'b0;
+      end
       arb_main[c]   = main_next;
+      arb_skid[c]   = skid_next;
       arb_turn[c]   = turn_next;
       arb_select[c] = arb_main[c] && ((cyc % longint'(turn_period)) == longint'(c % turn_period));
-      cand_ready[c] <= !(main_next && turn_next);
+      cand_ready[c] <= !skid_next && !(main_next && turn_next);
       cand_turn[c]  <= turn_next;
       if (arb_select[c]) begin
         foreach (pfq_pending[i]) begin
