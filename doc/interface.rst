@@ -922,9 +922,12 @@ The first line of a new stream is requested ahead of every read-ahead line:
 each core offers one request per cycle, a first line before read-ahead, and
 the cores are served round robin, first lines before read-ahead. A read-ahead
 request that has been its core's offer for 32 cycles is served with the first
-lines, and a first line of its core no longer replaces it. Streams that keep
-starting therefore hold back a read-ahead for at most those 32 cycles and one
-round over the cores.
+lines, and a first line of its core no longer replaces it. A read-ahead
+request that a first line replaces keeps its age and is offered again before
+the core's other read-ahead requests, once no first line is waiting or once
+its 32 cycles have passed, so it is not sent to the back of the core's round.
+Streams that keep starting therefore hold back a read-ahead for at most those
+32 cycles and one round over the cores.
 
 5.2.2 Candidates in the arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -69,13 +69,6 @@ reason.
        and by 1 on core 11 in the 1,000-cycle window. It passed before cores
        took turns in the arbiter (interface specification, section 5.2.2).
        The cause was not found.
-   * - unit/str16/random_one
-     - At seed 11 (``make unit-str16``) a read-ahead history request of
-       stream 3 is withheld for 400 cycles, the model's bound, while the
-       other three contexts of core 0 have their read-ahead requests served
-       in turn. The stimulus reached this state only after the change to
-       turn mode, which does not touch the history requests. Seeds 12 and
-       13 pass.
    * - unit/idx/saturation_half
      - One update and two hitting triggers per cycle at 1/2 sampling drop 3
        of 200,102 sampled updates in the coverage build that CI runs (seed

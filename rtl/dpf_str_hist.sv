@@ -49,6 +49,7 @@ module dpf_str_hist
   logic      [NumCores-1:0]                 stage_taken;
   logic      [NumCores-1:0]                 stage_first_live;
   logic      [NumCores-1:0]                 stage_aged;
+  logic      [NumCores-1:0]                 stage_held;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_core
     localparam int unsigned Lo = c * Spc;
@@ -62,6 +63,13 @@ module dpf_str_hist
     logic                       any_first;
     logic                       preempt;
     logic                       load;
+    logic                       held_q;
+    logic      [LocalWidth-1:0] held_idx_q;
+    logic                       held_want;
+    logic                       held_aged;
+    logic                       held_pick;
+    logic      [LocalWidth-1:0] pick_idx;
+    logic      [       Spc-1:0] pick_gnt;
     hist_req_t                  pick;
 
     assign want       = want_i[Lo+:Spc];
@@ -77,7 +85,7 @@ module dpf_str_hist
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (req),
-      .advance_i(load),
+      .advance_i(load && !held_pick),
       .gnt_o    (gnt),
       .gnt_idx_o(gnt_idx),
       .valid_o  (gnt_valid)
@@ -89,15 +97,18 @@ module dpf_str_hist
 
     // A read-ahead staged for HistAheadWait cycles ranks with first lines and
     // is no longer preempted, because first lines of other streams can
-    // otherwise hold it back for as long as streams keep starting.
+    // otherwise hold it back for as long as streams keep starting. The age
+    // runs on while a preempted read-ahead is held, so repeated preemption
+    // cannot restart it.
     logic [AgeWidth-1:0] age_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         age_q <= '0;
-      end else if (load) begin
+      end else if (load && !preempt && !held_want) begin
         age_q <= '0;
-      end else if (stage_live[c] && !stage_first_q[c] && !stage_aged[c]) begin
+      end else if (((stage_live[c] && !stage_first_q[c]) || held_q) &&
+                   (age_q != AgeWidth'(HistAheadWait))) begin
         age_q <= age_q + 1'b1;
       end
     end
@@ -110,14 +121,40 @@ module dpf_str_hist
                            !stage_aged[c];
     assign load = !stage_live[c] || stage_taken[c] || preempt;
 
+    // Preempted read-ahead keeps its turn
+    //
+    // The round robin has already moved past a preempted context, so the
+    // context is held here and staged again ahead of the core's other
+    // read-aheads, and ahead of first lines once aged. Without this, first
+    // lines arriving in step with its grants can withhold it indefinitely.
+    assign held_want = held_q && want[held_idx_q];
+    assign held_aged = held_q && (age_q == AgeWidth'(HistAheadWait));
+    assign held_pick = held_want && (!any_first || held_aged);
+    assign pick_idx = held_pick ? held_idx_q : gnt_idx;
+    assign pick_gnt = held_pick ? (Spc'(1) << held_idx_q) : (gnt_valid ? gnt : '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q     <= 1'b0;
+        held_idx_q <= '0;
+      end else if (preempt) begin
+        held_q     <= 1'b1;
+        held_idx_q <= stage_local_q[c];
+      end else if (!held_want || (load && held_pick)) begin
+        held_q <= 1'b0;
+      end
+    end
+
+    assign stage_held[c] = held_q;
+
     always_comb begin
       pick        = '0;
-      pick.valid  = gnt_valid;
-      pick.core   = ring_i[Lo+32'(gnt_idx)];
-      pick.seq    = seq_i[Lo+32'(gnt_idx)] + seq_t'(lines_out_i[Lo+32'(gnt_idx)]);
-      pick.stream = StreamIdWidth'(Lo) + StreamIdWidth'(gnt_idx);
-      pick.gen    = gen_i[Lo+32'(gnt_idx)];
-      pick.slot   = slot_i[Lo+32'(gnt_idx)];
+      pick.valid  = gnt_valid || held_pick;
+      pick.core   = ring_i[Lo+32'(pick_idx)];
+      pick.seq    = seq_i[Lo+32'(pick_idx)] + seq_t'(lines_out_i[Lo+32'(pick_idx)]);
+      pick.stream = StreamIdWidth'(Lo) + StreamIdWidth'(pick_idx);
+      pick.gen    = gen_i[Lo+32'(pick_idx)];
+      pick.slot   = slot_i[Lo+32'(pick_idx)];
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -127,8 +164,8 @@ module dpf_str_hist
         stage_local_q[c] <= '0;
       end else if (load) begin
         stage_q[c]       <= pick;
-        stage_first_q[c] <= any_first;
-        stage_local_q[c] <= gnt_idx;
+        stage_first_q[c] <= any_first && !held_pick;
+        stage_local_q[c] <= pick_idx;
       end
     end
 
@@ -136,7 +173,7 @@ module dpf_str_hist
       logic staged;
 
       assign staged        = (stage_local_q[c] == LocalWidth'(i));
-      assign grant_o[Lo+i] = load && gnt_valid && gnt[i];
+      assign grant_o[Lo+i] = load && pick_gnt[i];
       assign take_o[Lo+i]  = stage_taken[c] && staged;
       assign drop_o[Lo+i]  = preempt && staged;
     end
@@ -216,6 +253,9 @@ module dpf_str_hist
     out_load && core_gnt_valid && (stage_first_live != '0) |->
     stage_first_q[core_gnt_idx] || stage_aged[core_gnt_idx])
     else $error("dpf_str_hist: read-ahead chosen over a first line before its wait");
+  a_held_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stage_held & stage_live & ~stage_first_q) == '0)
+    else $error("dpf_str_hist: read-ahead staged while another is held");
   // verilog_format: on
 `endif
 
