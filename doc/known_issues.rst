@@ -68,7 +68,9 @@ reason.
        top-b0/pf_rate_chain_g8``), but HIST_STARVED rises by 31 on core 1
        and by 1 on core 11 in the 1,000-cycle window. It passed before cores
        took turns in the arbiter (interface specification, section 5.2.2).
-       The cause was not found.
+       The figures are the same with a preempted read-ahead holding its turn
+       in the history request choice (section 5.2.1), so the cause lies
+       elsewhere and was not found.
    * - unit/idx/saturation_half
      - One update and two hitting triggers per cycle at 1/2 sampling drop 3
        of 200,102 sampled updates in the coverage build that CI runs (seed
