@@ -266,6 +266,15 @@ writes). AW, W and AR hold ``valid`` and the payload stable until
 presented without a wait caused by the block. The subordinate may return
 responses of different IDs in any order.
 
+History bursts take the AW channel, and with it the W channel, ahead of
+index-table writes. An index-table write whose ordering lets it go counts
+the beats of the history bursts sent ahead of it and takes the next AW turn
+once they reach 32. While both wait, history therefore keeps at least 32 of
+every 40 W beats, more than the 0.67 beats per cycle of four records per
+cycle, and every index-table write is sent. Index-table writes hold their
+miss entries meanwhile, and a victim that finds no free entry is dropped and
+counted in VICTIMS_DROPPED (section 11.2).
+
 A read or a write to a 64-byte granule waits until the B response of every
 write the block has outstanding to that granule. A write does not wait for
 reads of its granule, so a history read that overlaps the write of a
@@ -1403,6 +1412,9 @@ meet on one address or resource.
        successor and ends when its first line is answered.
    * - AXI read and write to one 64-byte granule
      - The later one waits for the write's B response.
+   * - History burst and index-table write both waiting for AW
+     - The history burst is sent first, unless the index-table write has
+       already counted its limit of history beats (section 3.5).
    * - Maintenance command while another runs
      - The new command is rejected and ``MAINT_STATUS.rejected`` is set.
    * - Ring-register write and history reads of that ring

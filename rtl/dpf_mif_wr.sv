@@ -7,6 +7,8 @@ module dpf_mif_wr
 #(
   parameter  int unsigned NumWrIds   = 16,
   localparam int unsigned NumClients = 2,
+  localparam int unsigned ClientHist = 0,
+  localparam int unsigned ClientIdx  = 1,
   localparam int unsigned WrIdW      = $clog2(NumWrIds)
 ) (
   input  logic                                       clk_i,
@@ -35,9 +37,13 @@ module dpf_mif_wr
   localparam int unsigned QueueCountW = $clog2(ReqDepth + 1);
   localparam int unsigned WOrderDepth = 4;
   localparam int unsigned WBufDepth = 2;
+  localparam int unsigned AgeBeats = 32;
+  localparam int unsigned MaxBurstBeats = 8;
+  localparam int unsigned AgeW = $clog2(AgeBeats + MaxBurstBeats);
 
   typedef logic [NumWrIds-1:0] wr_vec_t;
   typedef logic [WrIdW-1:0] wr_id_t;
+  typedef logic [AgeW-1:0] age_t;
 
   typedef struct packed {
     logic     client;
@@ -78,7 +84,8 @@ module dpf_mif_wr
   logic                     aw_valid_q;
   axi_ax_t                  aw_q;
   logic                     aw_load;
-  logic                     aw_prio_q;
+  age_t                     idx_age_q;
+  logic                     idx_due;
   logic    [NumClients-1:0] cand;
   logic                     sel;
   wr_vec_t                  dep_q            [NumWrIds];
@@ -109,8 +116,12 @@ module dpf_mif_wr
     assign cand[c] = q_out_valid[c] && (dep_q[q_head[c].id[WrIdW-1:0]] == '0);
   end
 
+  // History bursts go first. An eligible index write counts the history beats
+  // loaded ahead of it and takes the next turn once they reach AgeBeats, so
+  // table-walk writes keep moving while history keeps at least 32 of 40 beats.
+  assign idx_due = (32'(idx_age_q) >= AgeBeats);
   assign aw_load = (!aw_valid_q || aw_ready_i) && (cand != '0) && worder_in_ready;
-  assign sel     = (cand == 2'b11) ? aw_prio_q : cand[1];
+  assign sel     = cand[ClientIdx] && (!cand[ClientHist] || idx_due);
 
   always_comb begin
     q_pop = '0;
@@ -122,13 +133,17 @@ module dpf_mif_wr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
-      aw_prio_q  <= 1'b0;
+      idx_age_q  <= '0;
     end else begin
       if (aw_load) begin
         aw_valid_q <= 1'b1;
-        aw_prio_q  <= !sel;
       end else if (aw_ready_i) begin
         aw_valid_q <= 1'b0;
+      end
+      if (aw_load && sel) begin
+        idx_age_q <= '0;
+      end else if (aw_load && cand[ClientIdx]) begin
+        idx_age_q <= idx_age_q + age_t'(q_head[ClientHist].len) + 1'b1;
       end
     end
   end
@@ -221,6 +236,14 @@ module dpf_mif_wr
     else $error("dpf_mif_wr: client write data last does not match its request");
   end
 
+  a_idx_age_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(idx_age_q) < AgeBeats + MaxBurstBeats)
+  else $error("dpf_mif_wr: index write passed over beyond its aging limit");
+  a_hist_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aw_load && cand[ClientHist] && !idx_due |-> (sel == 1'(ClientHist)))
+  else $error("dpf_mif_wr: index write loaded ahead of a history burst before its turn");
   a_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     aw_valid_q && !aw_ready_i |=> aw_valid_q && $stable(aw_q))

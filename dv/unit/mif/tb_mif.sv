@@ -108,6 +108,7 @@ module tb_mif;
     bit              b_seen;
     int unsigned     region;
     bit              from_script;
+    longint          due;
   } req_t;
 
   typedef struct {
@@ -121,6 +122,7 @@ module tb_mif;
     bit              is_write;
     longint unsigned addr;
     int unsigned     len;
+    longint          due;
   } script_t;
 
   req_t        reqs                 [int];
@@ -160,6 +162,10 @@ module tb_mif;
   int unsigned wr_out_now           [NumClients];
   int unsigned blocked_cycles = 0;
   longint      max_ar_wait = 0;
+  longint      max_wr_late          [NumClients];
+  longint      max_aw_wait          [NumClients];
+  int unsigned aw_sent              [NumClients];
+  int unsigned aw_beats             [NumClients];
   bit          passed = 1'b0;
   bit          w_mid_burst = 1'b0;
 
@@ -231,7 +237,8 @@ module tb_mif;
         accepted: 1'b0,
         b_seen: 1'b0,
         region: err_region(err_en, addr),
-        from_script: (script[client].size() != 0)
+        from_script: (script[client].size() != 0),
+        due: (script[client].size() != 0) ? script[client][0].due : 0
     };
     return req;
   endfunction
@@ -405,6 +412,8 @@ module tb_mif;
           s                 = cur_wr[c];
           reqs[s].accepted  = 1'b1;
           reqs[s].acc_cycle = cycle;
+          if (reqs[s].from_script && (cycle - reqs[s].due > max_wr_late[c]))
+            max_wr_late[c] = cycle - reqs[s].due;
           if (reqs[s].from_script) void'(script[c].pop_front());
           pend_aw[c].push_back(s);
           wdata_serial[c].push_back(s);
@@ -578,6 +587,9 @@ module tb_mif;
         end
         reqs[s].ax_cycle            = cycle;
         wr_id_serial[axi_req.aw.id] = s;
+        aw_sent[c]++;
+        aw_beats[c] += reqs[s].len + 1;
+        if (cycle - reqs[s].acc_cycle > max_aw_wait[c]) max_aw_wait[c] = cycle - reqs[s].acc_cycle;
         wr_out_now[c]++;
         if (wr_out_now[c] > max_wr_out[c]) max_wr_out[c] = wr_out_now[c];
       end
@@ -671,8 +683,9 @@ module tb_mif;
     u_mem.r_idle_pct   = $urandom % 30;
   endtask
 
-  task automatic push_script(int c, bit is_write, longint unsigned addr, int unsigned len);
-    script[c].push_back('{is_write: is_write, addr: addr, len: len});
+  task automatic push_script(int c, bit is_write, longint unsigned addr, int unsigned len,
+                            longint due = -1);
+    script[c].push_back('{is_write: is_write, addr: addr, len: len, due: (due < 0) ? cycle : due});
   endtask
 
   function automatic int find_req(int c, bit is_write, longint unsigned addr);
@@ -733,6 +746,116 @@ module tb_mif;
     drain("random");
   endtask
 
+  // ==========================================================================
+  // Write channel share
+  // ==========================================================================
+
+  // History bursts take the W channel ahead of index-table writes, and an
+  // eligible index-table write goes first once 32 history beats have been
+  // loaded ahead of it. History offered at four records per cycle (0.67
+  // beats per cycle) therefore keeps at least 32 of every 40 beats. Its
+  // backlog stays within a few bursts, and 128 cycles leave room for the four
+  // bursts of the W order queue, one index burst and the ID round trip. An
+  // index-table write waits for at most 40 history beats and one burst, twice
+  // when an older index write is queued ahead of it, so it is sent within 128
+  // cycles of acceptance and takes at least one burst in every 48 beats.
+  localparam longint ShareCycles = 6000;
+  localparam longint SatCycles = 3000;
+  localparam longint HistLateMax = 128;
+  localparam longint IdxWaitMax = 128;
+  localparam longint IdxPeriod = 48;
+  localparam int unsigned AgeBeats = 32;
+  localparam longint unsigned HistBase = Base + 64'h10_0000;
+  localparam longint unsigned IdxBase = Base + 64'h20_0000;
+
+  int unsigned hist_group = 0;
+  int unsigned idx_group = 0;
+
+  task automatic push_hist_burst(int unsigned lines, int unsigned line, longint due);
+    push_script(Hist, 1'b1, HistBase + 64'(hist_group % 1024) * 256 + 64'(line) * 64,
+                2 * lines - 1, due);
+    hist_group++;
+  endtask
+
+  task automatic keep_idx_busy();
+    if (script[Idx].size() < 2) begin
+      push_script(Idx, 1'b1, IdxBase + 64'(idx_group % 64) * 256, 7);
+      idx_group++;
+    end
+  endtask
+
+  task automatic test_wr_share();
+    longint      start;
+    longint      next_due;
+    longint      late_now;
+    int unsigned idx_start;
+    int unsigned idx_min;
+    int unsigned hist_beats;
+    int unsigned idx_max;
+
+    u_mem.aw_ready_pct = 100;
+    u_mem.w_ready_pct  = 100;
+    u_mem.b_lat_min    = 2;
+    u_mem.b_lat_max    = 12;
+    rd_rate_pct        = 0;
+    wr_rate_pct        = 0;
+
+    // Four records per cycle
+    start     = cycle;
+    next_due  = cycle;
+    idx_start = aw_sent[Idx];
+    while (cycle - start < ShareCycles) begin
+      if (cycle >= next_due) begin
+        int unsigned lines;
+        lines = 1 + $urandom % 4;
+        push_hist_burst(lines, $urandom % (5 - lines), next_due);
+        next_due += 3 * lines;
+      end
+      keep_idx_busy();
+      @(posedge clk);
+    end
+    late_now = (script[Hist].size() != 0) ? cycle - script[Hist][0].due : 0;
+    if (late_now > max_wr_late[Hist]) max_wr_late[Hist] = late_now;
+    idx_min = int'(ShareCycles / IdxPeriod) - 2;
+    $display("wr_share: history %0d cycles late at most, %0d index writes, %0d wait at most",
+             max_wr_late[Hist], aw_sent[Idx] - idx_start, max_aw_wait[Idx]);
+    if (max_wr_late[Hist] > HistLateMax)
+      $fatal(1, "wr_share: a history write was accepted %0d cycles late, limit %0d",
+             max_wr_late[Hist], HistLateMax);
+    if (aw_sent[Idx] - idx_start < idx_min)
+      $fatal(1, "wr_share: %0d index writes sent beside history, at least %0d",
+             aw_sent[Idx] - idx_start, idx_min);
+
+    // Both clients saturated
+    while (script[Hist].size() != 0) begin
+      keep_idx_busy();
+      @(posedge clk);
+    end
+    start      = cycle;
+    idx_start  = aw_sent[Idx];
+    hist_beats = aw_beats[Hist];
+    while (cycle - start < SatCycles) begin
+      if (script[Hist].size() < 2) push_hist_burst(4, 0, cycle);
+      keep_idx_busy();
+      @(posedge clk);
+    end
+    hist_beats = aw_beats[Hist] - hist_beats;
+    idx_min    = int'(SatCycles / IdxPeriod) - 2;
+    idx_max    = hist_beats / AgeBeats + 1;
+    $display("wr_share: saturated, %0d history beats, %0d index writes, %0d wait at most",
+             hist_beats, aw_sent[Idx] - idx_start, max_aw_wait[Idx]);
+    if (aw_sent[Idx] - idx_start > idx_max)
+      $fatal(1, "wr_share: %0d index writes beside %0d history beats, at most %0d",
+             aw_sent[Idx] - idx_start, hist_beats, idx_max);
+    if (aw_sent[Idx] - idx_start < idx_min)
+      $fatal(1, "wr_share: %0d index writes sent under saturation, at least %0d",
+             aw_sent[Idx] - idx_start, idx_min);
+    if (max_aw_wait[Idx] > IdxWaitMax)
+      $fatal(1, "wr_share: an index write waited %0d cycles for AW, limit %0d",
+             max_aw_wait[Idx], IdxWaitMax);
+    drain("wr_share");
+  endtask
+
   initial begin
     string       test;
     int unsigned seed;
@@ -741,8 +864,12 @@ module tb_mif;
     void'($urandom(seed));
     cycle = 0;
     for (int c = 0; c < NumClients; c++) begin
-      max_rd_out[c] = 0;
-      max_wr_out[c] = 0;
+      max_rd_out[c]  = 0;
+      max_wr_out[c]  = 0;
+      max_wr_late[c] = 0;
+      max_aw_wait[c] = 0;
+      aw_sent[c]     = 0;
+      aw_beats[c]    = 0;
     end
     rst_n = 1'b0;
     wait_cycles(4);
@@ -846,6 +973,9 @@ module tb_mif;
                  bound);
         if (max_ar_wait > bound)
           $fatal(1, "rd_fair: a read waited %0d cycles for AR, bound %0d", max_ar_wait, bound);
+      end
+      "wr_share": begin
+        test_wr_share();
       end
       "errors", "errors_long": begin
         int unsigned rounds;
