@@ -684,8 +684,10 @@ module tb_mif;
   endtask
 
   task automatic push_script(int c, bit is_write, longint unsigned addr, int unsigned len,
-                            longint due = -1);
-    script[c].push_back('{is_write: is_write, addr: addr, len: len, due: (due < 0) ? cycle : due});
+                             longint due = -1);
+    longint at;
+    at = (due < 0) ? cycle : due;
+    script[c].push_back('{is_write: is_write, addr: addr, len: len, due: at});
   endtask
 
   function automatic int find_req(int c, bit is_write, longint unsigned addr);
@@ -772,8 +774,8 @@ module tb_mif;
   int unsigned idx_group = 0;
 
   task automatic push_hist_burst(int unsigned lines, int unsigned line, longint due);
-    push_script(Hist, 1'b1, HistBase + 64'(hist_group % 1024) * 256 + 64'(line) * 64,
-                2 * lines - 1, due);
+    push_script(Hist, 1'b1, HistBase + 64'(hist_group % 1024) * 256 + 64'(line) * 64, 2 * lines - 1,
+                due);
     hist_group++;
   endtask
 
@@ -801,9 +803,9 @@ module tb_mif;
     wr_rate_pct        = 0;
 
     // Four records per cycle
-    start     = cycle;
-    next_due  = cycle;
-    idx_start = aw_sent[Idx];
+    start              = cycle;
+    next_due           = cycle;
+    idx_start          = aw_sent[Idx];
     while (cycle - start < ShareCycles) begin
       if (cycle >= next_due) begin
         int unsigned lines;
@@ -820,11 +822,19 @@ module tb_mif;
     $display("wr_share: history %0d cycles late at most, %0d index writes, %0d wait at most",
              max_wr_late[Hist], aw_sent[Idx] - idx_start, max_aw_wait[Idx]);
     if (max_wr_late[Hist] > HistLateMax)
-      $fatal(1, "wr_share: a history write was accepted %0d cycles late, limit %0d",
-             max_wr_late[Hist], HistLateMax);
+      $fatal(
+          1,
+          "wr_share: a history write was accepted %0d cycles late, limit %0d",
+          max_wr_late[Hist],
+          HistLateMax
+      );
     if (aw_sent[Idx] - idx_start < idx_min)
-      $fatal(1, "wr_share: %0d index writes sent beside history, at least %0d",
-             aw_sent[Idx] - idx_start, idx_min);
+      $fatal(
+          1,
+          "wr_share: %0d index writes sent beside history, at least %0d",
+          aw_sent[Idx] - idx_start,
+          idx_min
+      );
 
     // Both clients saturated
     while (script[Hist].size() != 0) begin
@@ -845,14 +855,27 @@ module tb_mif;
     $display("wr_share: saturated, %0d history beats, %0d index writes, %0d wait at most",
              hist_beats, aw_sent[Idx] - idx_start, max_aw_wait[Idx]);
     if (aw_sent[Idx] - idx_start > idx_max)
-      $fatal(1, "wr_share: %0d index writes beside %0d history beats, at most %0d",
-             aw_sent[Idx] - idx_start, hist_beats, idx_max);
+      $fatal(
+          1,
+          "wr_share: %0d index writes beside %0d history beats, at most %0d",
+          aw_sent[Idx] - idx_start,
+          hist_beats,
+          idx_max
+      );
     if (aw_sent[Idx] - idx_start < idx_min)
-      $fatal(1, "wr_share: %0d index writes sent under saturation, at least %0d",
-             aw_sent[Idx] - idx_start, idx_min);
+      $fatal(
+          1,
+          "wr_share: %0d index writes sent under saturation, at least %0d",
+          aw_sent[Idx] - idx_start,
+          idx_min
+      );
     if (max_aw_wait[Idx] > IdxWaitMax)
-      $fatal(1, "wr_share: an index write waited %0d cycles for AW, limit %0d",
-             max_aw_wait[Idx], IdxWaitMax);
+      $fatal(
+          1,
+          "wr_share: an index write waited %0d cycles for AW, limit %0d",
+          max_aw_wait[Idx],
+          IdxWaitMax
+      );
     drain("wr_share");
   endtask
 
