@@ -2152,6 +2152,7 @@ module tb_top
   `include "tb_top_maint.svh"
   `include "tb_top_race.svh"
   `include "tb_top_sat.svh"
+  `include "tb_top_rate.svh"
   // The supply accounting reads the stream engine, combiner and manager
   // inside, so the gate-level build leaves it out
 `ifndef DPF_GATE_LEVEL
@@ -2228,6 +2229,7 @@ module tb_top
       "saturation":            fork test_sat_recurring(4000, 256, 1500); join
       "saturation_short":      fork test_sat_recurring(1000, 128, 1000); join
       "saturation_overload":   fork test_sat_overload(2000); join
+      "record_rate_new":       fork test_record_rate_new(3000); join
       "v1_open_line":          fork test_v1_open_line(); join
       "v2_realloc":            fork test_v2_realloc(1'b0, 1'b0); join
       "v2_realloc_stale":      fork test_v2_realloc(1'b1, 1'b0); join
