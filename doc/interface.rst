@@ -267,13 +267,17 @@ presented without a wait caused by the block. The subordinate may return
 responses of different IDs in any order.
 
 History bursts take the AW channel, and with it the W channel, ahead of
-index-table writes. An index-table write whose ordering lets it go counts
-the beats of the history bursts sent ahead of it and takes the next AW turn
-once they reach 32. While both wait, history therefore keeps at least 32 of
-every 40 W beats, more than the 0.67 beats per cycle of four records per
-cycle, and every index-table write is sent. Index-table writes hold their
-miss entries meanwhile, and a victim that finds no free entry is dropped and
-counted in VICTIMS_DROPPED (section 11.2).
+index-table writes. The history write queue offers a formed burst once its
+first line is buffered, or while at least two W beats of earlier history
+bursts are still owed, because its first line is then read before those
+beats are sent. A history burst can thus wait at AW while the previous one
+streams. An index-table write whose ordering lets it go counts the beats of
+the history bursts sent ahead of it and takes the next AW turn once they
+reach 32. While both wait, history therefore keeps at least 32 of every 40
+W beats, more than the 0.67 beats per cycle of four records per cycle, and
+every index-table write is sent. Index-table writes hold their miss entries
+meanwhile, and a victim that finds no free entry is dropped and counted in
+VICTIMS_DROPPED (section 11.2).
 
 A read or a write to a 64-byte granule waits until the B response of every
 write the block has outstanding to that granule. A write does not wait for

@@ -54,6 +54,7 @@ module dpf_hwc_wq
   localparam int unsigned BurstReserve = 2;
   localparam int unsigned EndsFirstFree = 5;
   localparam int unsigned FormedCntW = $clog2(FormedDepth + 1);
+  localparam int unsigned LeadWidth = BurstWidth + 1;
   localparam int unsigned OrderCntWidth = $clog2(OrderDepth + 1);
   localparam int unsigned QueuedCntWidth = $clog2(QueueLines + 1);
   localparam int unsigned MarkRoomLines = QueueLines / 2;
@@ -67,6 +68,7 @@ module dpf_hwc_wq
   typedef logic [CoreSelWidth-1:0] core_sel_t;
   typedef logic [1:0] group_pos_t;
   typedef logic [AgeWidth-1:0] age_t;
+  typedef logic signed [LeadWidth-1:0] lead_t;
 
   // ==========================================================================
   // Declarations
@@ -138,7 +140,8 @@ module dpf_hwc_wq
   logic                                                formed_valid;
   mif_req_t                                            formed_head;
   logic       [    FormedCntW-1:0]                     formed_count;
-  logic       [    FormedCntW-1:0]                     first_ready_q;
+  lead_t                                               first_lead_q;
+  logic                                                offer_held_q;
   logic                                                wr_accept;
 
   // Line ages
@@ -151,6 +154,7 @@ module dpf_hwc_wq
   logic                                                pf_read;
   entry_t                                              pf_entry;
   logic                                                first_ready;
+  logic                                                owed_ahead;
 
   // RAM port
   logic                                                ram_re;
@@ -585,18 +589,31 @@ module dpf_hwc_wq
     .count_o    (formed_count)
   );
 
-  // Requests whose first line is in the line buffer and not yet accepted
+  // First lines buffered less requests accepted. Lines are read in request
+  // order, so a positive count means the head's first line is buffered, and a
+  // negative one counts requests accepted ahead of their first line.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_ready_q <= '0;
+      first_lead_q <= '0;
     end else begin
-      first_ready_q <= first_ready_q + FormedCntW'(first_ready) - FormedCntW'(wr_accept);
+      first_lead_q <= first_lead_q + lead_t'(first_ready) - lead_t'(wr_accept);
     end
   end
 
-  // A request is offered once its first line sits in the line buffer, so
-  // every W beat is ready when the manager asks for it.
-  assign wr_req_valid_o = formed_valid && (first_ready_q != '0);
+  // A request is offered once its first line sits in the line buffer, or
+  // while a whole line of earlier bursts is still owed, so the next burst
+  // waits at AW while the previous one streams. Either way every W beat is
+  // ready when the manager asks for it. An offer stays up until it is taken,
+  // because waiting longer only gives its first line more time.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_held_q <= 1'b0;
+    end else begin
+      offer_held_q <= wr_req_valid_o && !wr_req_ready_i;
+    end
+  end
+
+  assign wr_req_valid_o = formed_valid && ((first_lead_q > 0) || owed_ahead || offer_held_q);
   assign wr_req_o       = formed_head;
 
   // ==========================================================================
@@ -620,6 +637,7 @@ module dpf_hwc_wq
     .ram_entry_o  (pf_entry),
     .ram_rdata_i  (ram_rdata),
     .first_ready_o(first_ready),
+    .owed_ahead_o (owed_ahead),
     .wdata_valid_o(wdata_valid_o),
     .wdata_o      (wdata_o),
     .wdata_ready_i(wdata_ready_i)
@@ -686,8 +704,13 @@ module dpf_hwc_wq
     (free_entries & ~write_mask) != '0 |=> write_ready_o)
   else $error("dpf_hwc_wq: line refused while an entry is free");
   a_first_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(first_ready_q) <= 32'(formed_count))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    first_lead_q <= lead_t'(formed_count))
   else $error("dpf_hwc_wq: first line counted without a formed request");
+  a_first_lead_floor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    first_lead_q >= -lead_t'(BurstSlots))
+  else $error("dpf_hwc_wq: more requests accepted ahead of their first line than bursts");
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))

@@ -24,6 +24,7 @@ module dpf_hwc_wstream
   output logic       [EntryWidth-1:0]                                 ram_entry_o,
   input  line_data_t                                                  ram_rdata_i,
   output logic                                                        first_ready_o,
+  output logic                                                        owed_ahead_o,
   output logic                                                        wdata_valid_o,
   output mif_wdata_t                                                  wdata_o,
   input  logic                                                        wdata_ready_i
@@ -37,6 +38,7 @@ module dpf_hwc_wstream
   localparam int unsigned LineBufDepth = 2;
   localparam int unsigned LineBufCntW = $clog2(LineBufDepth + 1);
   localparam int unsigned OwedWidth = 8;
+  localparam int unsigned AheadBeats = 2;
 
   typedef logic [EntryWidth-1:0] entry_t;
   typedef logic [BurstWidth-1:0] burst_t;
@@ -145,6 +147,10 @@ module dpf_hwc_wstream
                                    wbuf_head.data[AxiDataWidth-1:0];
   assign wdata_o.last = wbeat_q && wbuf_head.last;
   assign wbeat_fire = wdata_valid_o && wdata_ready_i;
+
+  // With a whole line of earlier beats owed, a request accepted now has its
+  // first line read before those beats are sent
+  assign owed_ahead_o = (32'(owed_q) >= AheadBeats);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1200,7 +1200,8 @@ module tb_hwc_env
     OpExpectPending, // a mark of core a is pending when b is 1
     OpRate,          // record rate a percent on cores b to c
     OpIntake,        // a cycles at four records per cycle, AW held b of every b + c, B mean d
-    OpInvAllMark     // invalidate-all with a direct mark of core a in the same cycle
+    OpInvAllMark,    // invalidate-all with a direct mark of core a in the same cycle
+    OpAwAhead         // a cycles at four records per cycle with W held and AW open
   } op_e;
 
   typedef struct {
@@ -1481,6 +1482,37 @@ module tb_hwc_env
     if (intake_refused != 0) fail($sformatf("%0d cycles refused with room", intake_refused));
   endtask
 
+  // Bursts offered while earlier ones still owe W beats. The slave takes
+  // every AW and no W beat, so each burst formed meanwhile must still be
+  // offered and accepted. Only the 14 write tags then limit the bursts that
+  // wait, and at least half of them must be taken before W opens.
+  task automatic run_aw_ahead(input u64 cycles);
+    localparam int unsigned MinAhead = WriteTags / 2;
+    int unsigned accepted_before;
+    int unsigned accepted;
+    aw_ready_pct = 100;
+    w_ready_pct = 0;
+    accepted_before = bursts_by_lines[1] + bursts_by_lines[2] + bursts_by_lines[3]
+                    + bursts_by_lines[4];
+    for (u64 i = 0; i < cycles; i++) begin
+      for (int c = 0; c < NumCores; c++) begin
+        rec_rate[c] = ((u64'(c / UpdLanes)) == (i % u64'(NumCores / UpdLanes))) ? 100 : 0;
+      end
+      step(1);
+    end
+    for (int c = 0; c < NumCores; c++) rec_rate[c] = 0;
+    accepted = bursts_by_lines[1] + bursts_by_lines[2] + bursts_by_lines[3] + bursts_by_lines[4]
+             - accepted_before;
+    $display("aw ahead: %0d bursts accepted in %0d cycles with W held, %0d beats owed", accepted,
+             cycles, w_owed_beats);
+    if (accepted < MinAhead) begin
+      fail($sformatf("%0d bursts accepted with W held, fewer than %0d", accepted, MinAhead));
+    end
+    w_ready_pct = 100;
+    wait_sources_empty(5000);
+    wait_written(20000);
+  endtask
+
   // History lines are read at one request per cycle from memory, whose
   // answer takes a fixed latency. The rate of memory reads over the steady
   // part must carry one line per 3 cycles.
@@ -1696,6 +1728,7 @@ module tb_hwc_env
           for (int c = int'(x.b); c <= int'(x.c); c++) rec_rate[c] = int'(x.a);
         end
         OpIntake:       run_intake(x.a, int'(x.b), int'(x.c), int'(x.d));
+        OpAwAhead:      run_aw_ahead(x.a);
         OpExpectPending: begin
           if (e_pend[x.a] != x.b[0]) fail($sformatf("%s: pending %b", x.what, e_pend[x.a]));
         end
@@ -2257,8 +2290,12 @@ module tb_hwc_env
         add(OpSaturate, 30000, 60);
         add(OpDrainAll);
       end
+      "aw_ahead": begin
+        add(OpAwAhead, 400);
+        add(OpDrainAll);
+      end
       "intake_joined": begin
-        add(OpIntake, 20000, 40, 10, 60);
+        add(OpIntake, 20000, 47, 3, 60);
         add(OpDrainAll);
       end
       "saturation_b120": begin
