@@ -8,7 +8,7 @@
 
 // Chain lines are consecutive line addresses in a shuffled order, so that every index set holds
 // six or seven of them and every sampled entry stays on chip.
-localparam line_addr_t RateRegion = DataRegion + (line_addr_t'(13) << 28);
+localparam line_addr_t ChainRegion = DataRegion + (line_addr_t'(13) << 28);
 localparam int unsigned RateChain = 420;
 localparam int unsigned RateWalk = 400;
 localparam int unsigned RateRecorders = 4;
@@ -179,7 +179,7 @@ task automatic test_pf_rate_chain(input int unsigned default_gap);
   order.shuffle();
   for (int c = 0; c < NumCores; c++) begin
     for (int i = 0; i < RateChain; i++)
-    chains[c].push_back(RateRegion + line_addr_t'(order[c*RateChain+i]));
+    chains[c].push_back(ChainRegion + line_addr_t'(order[c*RateChain+i]));
   end
 
   // Recording, four cores at a time
