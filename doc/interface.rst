@@ -313,18 +313,17 @@ data. Its signals are listed below.
      - 1
      - Level interrupt, high while any enabled interrupt status bit is set.
 
-Every transfer takes two access cycles, except a held write of a ring
-register (section 9.2). ``pready`` is low in the first and high in the
-second, and ``prdata`` and ``pslverr`` are valid with it.
-``paddr[1:0]`` and ``pprot`` are ignored. An access to an unmapped address
-completes with ``pslverr`` high, has no effect and reads zero. Unmapped are
-the words below 0x1000 that section 9.1 does not list, the registers of cores
-at or above NumCores, per-core offsets outside 0x00 to 0x10 and 0x40 to 0x8C,
-and every address from 0x2000 up. A write to a
-read-only register or field is ignored without an error. ``pstrb`` applies
-byte by byte to read-write and write-one-to-clear registers and to MAINT_CMD,
-where a byte that is not strobed is taken as zero. It is ignored on reads.
-``irq_o`` is registered and follows the status one cycle later. The
+Every transfer takes two access cycles, except a held write of a ring register
+(section 9.2). ``pready`` is low in the first and high in the second, and
+``prdata`` and ``pslverr`` are valid with it. ``paddr[1:0]`` and ``pprot`` are
+ignored. An access to an unmapped address completes with ``pslverr`` high, has
+no effect and reads zero. Unmapped are the words below 0x1000 that section 9.1
+does not list, the registers of cores at or above NumCores, per-core offsets
+outside 0x00 to 0x10 and 0x40 to 0x8C, and every address from 0x2000 up. A
+write to a read-only register or field is ignored without an error. ``pstrb``
+applies byte by byte to read-write and write-one-to-clear registers and to
+MAINT_CMD, where a byte that is not strobed is taken as zero. It is ignored on
+reads. ``irq_o`` is registered and follows the status one cycle later. The
 register map is in section 9.
 
 4 Data formats
@@ -539,29 +538,27 @@ W backpressure or B latency lets the write queue reach half its lines,
 marks are dropped until it falls below, so the queue room that records need
 is never taken by marks.
 
-Records enter the history line of their core in FIFO order, up to four
-records per cycle over all cores. For record n of a core, the block forms an
-index update for record n-2 with its pointer and records n-1 and n as its
-successors. Whether an update pairs records placed before a drain or a mode
-change with later ones is free. Updates are sampled at 2^-s per core, where
-s is the sampling
-exponent of the core (0 to 7), and a sampled update is written into the
-index cache. The sampling decisions come from an LFSR and are not predicted
+Records enter the history line of their core in FIFO order, up to four records
+per cycle over all cores. For record n of a core, the block forms an index
+update for record n-2 with its pointer and records n-1 and n as its successors.
+Whether an update pairs records placed before a drain or a mode change with
+later ones is free. Updates are sampled at 2^-s per core, where s is the
+sampling exponent of the core (0 to 7), and a sampled update is written into
+the index cache. The sampling decisions come from an LFSR and are not predicted
 by the testbench.
 
-Each of the eight index arrays serves one access per cycle, and trigger
-lookups have priority. Set s lies in array s mod 8. Every other access (a
-sampled update, a fill install,
-a maintenance walk step, or the write of a row read by one of these) waits
-a bounded time. When triggers have taken an array in 8 consecutive cycles
-while another access waits for it, the array takes no trigger in the next
-cycle, and a trigger that needs the array in that cycle is refused and
-counted in REFUSED. The array therefore serves at least one waiting access
-in every 9 cycles. An update or install needs a read and a write of its
+Each of the eight index arrays serves one access per cycle, and trigger lookups
+have priority. Set s lies in array s mod 8. Every other access (a sampled
+update, a fill install, a maintenance walk step, or the write of a row read by
+one of these) waits a bounded time. When triggers have taken an array in 8
+consecutive cycles while another access waits for it, the array takes no
+trigger in the next cycle, and a trigger that needs the array in that cycle is
+refused and counted in REFUSED. The array therefore serves at least one waiting
+access in every 9 cycles. An update or install needs a read and a write of its
 row, so under a trigger in every cycle the k-th of the updates and installs
-waiting for one array is applied within 18k cycles, and a walk with no
-update waiting clears at least one row of the array in every 18 cycles.
-Admitted triggers keep the bound of section 5.2.
+waiting for one array is applied within 18k cycles, and a walk with no update
+waiting clears at least one row of the array in every 18 cycles. Admitted
+triggers keep the bound of section 5.2.
 
 Complete history lines are written in bursts of up to four lines of one
 aligned group of four. While write IDs are short, a line whose
@@ -1468,14 +1465,12 @@ meet on one address or resource.
    * - Ring-register write and history reads of that ring
      - The write is held while a read of the ring is in progress, and every
        later history read that arrives meanwhile is stale (sections 5.4 and
-       9.2). After it completes,
-       reads of lines written before it are stale. Software should drain the
-       core first to avoid losing records.
+       9.2). After it completes, reads of lines written before it are stale.
+       Software should drain the core first to avoid losing records.
    * - Drain and history reads of the drained ring
      - Every later history read of the ring is stale from the cycle after the
        command's write until the drain is released (section 5.4). drained is
-       set only once no read of the ring is in
-       progress (section 11.1).
+       set only once no read of the ring is in progress (section 11.1).
    * - Stream context reused while its old lines are outstanding
      - The old lines no longer credit or release the new stream.
    * - Stream context reused while its history reads are outstanding
@@ -1489,16 +1484,15 @@ Registers are 32 bits wide. Access types are RW (read-write), RO (read-only),
 W1C (write one to clear) and WO (write-only, reads zero). Fields not listed
 read zero. Counters are 32-bit, wrap, are RO and are cleared by reset only. An
 event is visible in its counter two cycles after it occurs, and several events
-of one counter in one cycle are all counted. A read returns the register as
-it stands in its first access cycle. A hardware set of
-a status bit wins over a write-one-to-clear in the same cycle.
+of one counter in one cycle are all counted. A read returns the register as it
+stands in its first access cycle. A hardware set of a status bit wins over a
+write-one-to-clear in the same cycle.
 
 Values outside a field's range are clamped on write, after the strobed bytes
-are merged. TABLE_SIZE is held
-between log2(IndexEntries/8) and 24, RING_SIZE between 6 and 24, and
-lookahead between 1 and 16. A mode of 3 is stored as 0. A write to
-MAINT_CMD with op 0 is ignored. Op 6 or 7, a drain of a core at or above
-NumCores, or any command while busy is rejected.
+are merged. TABLE_SIZE is held between log2(IndexEntries/8) and 24, RING_SIZE
+between 6 and 24, and lookahead between 1 and 16. A mode of 3 is stored as 0. A
+write to MAINT_CMD with op 0 is ignored. Op 6 or 7, a drain of a core at or
+above NumCores, or any command while busy is rejected.
 
 9.1 Global registers
 --------------------
@@ -1809,20 +1803,19 @@ confirmation comes before its first history line is answered is counted
 from that confirmation until the answer, and a stream that trails its core
 is counted whenever its queue runs dry before its next line is answered.
 
-A history read of a ring is in progress from the cycle the stream engine
-queues it until its answer returns to the stream, whether it waits in the
-stream engine, in the history combiner or for its AXI response. A write to
+A history read of a ring is in progress from the cycle the stream engine queues
+it until its answer returns to the stream, whether it waits in the stream
+engine, in the history combiner or for its AXI response. A write to
 RING_BASE_LO, RING_BASE_HI or RING_SIZE of core c is held with ``pready`` low
-while a history read of core c's ring is in progress. It completes in the
-first access cycle, from the second on, that follows a cycle with no such
-read in progress, and it takes effect then like any other write. From the
-cycle after its first access cycle until the cycle after it completes, every
-later history read of the ring is answered stale without an AXI read (section
-5.4), so the reads in progress drain within the AXI read latency. A held
-write therefore never
-completes with an AXI read of the ring outstanding, and every read answered
-after it uses the new ring. Reads, and writes of other registers, are never
-held.
+while a history read of core c's ring is in progress. It completes in the first
+access cycle, from the second on, that follows a cycle with no such read in
+progress, and it takes effect then like any other write. From the cycle after
+its first access cycle until the cycle after it completes, every later history
+read of the ring is answered stale without an AXI read (section 5.4), so the
+reads in progress drain within the AXI read latency. A held write therefore
+never completes with an AXI read of the ring outstanding, and every read
+answered after it uses the new ring. Reads, and writes of other registers, are
+never held.
 
 10 Throttling
 =============
@@ -1910,16 +1903,15 @@ maint_done. The commands are listed below.
        both are finished.
    * - Drain of core c
      - Stops recording of the core, writes its open line with empty slots,
-       waits for its history writes to complete and kills its streams and
-       the streams reading its ring. From the cycle after the MAINT_CMD
-       write completes until the drain is released, every later history read
-       of the ring is answered stale without an AXI read (section 5.4).
-       CORE_STATUS.drained is
-       set once the writes are complete and no history read of the ring is
-       in progress (section 9.2), so no AXI read of the ring is outstanding
-       while the core is drained. The core stays drained while its ring
-       registers are rewritten, until a write of CORE_CTRL with rec_enable
-       set releases it.
+       waits for its history writes to complete and kills its streams and the
+       streams reading its ring. From the cycle after the MAINT_CMD write
+       completes until the drain is released, every later history read of the
+       ring is answered stale without an AXI read (section 5.4).
+       CORE_STATUS.drained is set once the writes are complete and no history
+       read of the ring is in progress (section 9.2), so no AXI read of the
+       ring is outstanding while the core is drained. The core stays drained
+       while its ring registers are rewritten, until a write of CORE_CTRL with
+       rec_enable set releases it.
 
 11.2 Error cases
 ----------------
@@ -1966,13 +1958,13 @@ command's done by a few cycles.
 11.3 Table walk
 ---------------
 
-The table walk takes the 2^TABLE_SIZE buckets of the in-memory table in
-bucket order, with up to six in progress at once. The order in which their
-reads and writes reach AXI is free. Each bucket in progress
-holds one of the eight miss entries that fills and victim write-backs use,
-so operations on one bucket are serialized in the order they took their
-entries, whatever their kind. The walk uses the index-table AXI IDs (section
-3.5) and the bucket's 256-byte, 8-beat bursts.
+The table walk takes the 2^TABLE_SIZE buckets of the in-memory table in bucket
+order, with up to six in progress at once. The order in which their reads and
+writes reach AXI is free. Each bucket in progress holds one of the eight miss
+entries that fills and victim write-backs use, so operations on one bucket are
+serialized in the order they took their entries, whatever their kind. The walk
+uses the index-table AXI IDs (section 3.5) and the bucket's 256-byte, 8-beat
+bursts.
 
 A flush walk reads every bucket. An entry is cleared when it is valid and
 matches the flush as on chip (its ASID, its VMID or both equal MAINT_ARG).
@@ -2122,15 +2114,14 @@ saturation run, bypass the L1.
 13.2 Range-scan trace
 ---------------------
 
-The range-scan run has each of the 16 cores make 12 scans of a B+-tree with
-one root, 32-way inner nodes and 1,024 sibling-linked leaves of one line
-each. A scan reads the root, one inner node and 10 to 100 consecutive leaves
-from a random start, as dependent loads inside a hot-region hint. Each load
-leaves 8 cycles after the data of the one before it returns, which an L1 hit
-returns 5 cycles after its load. Every core records in hinted mode into a
-ring of 1,024 lines, the
-sampling exponent is pinned at 2 (1/4) and the kill threshold is 4. The
-tree's leaves take 64 KB, so a core that scans leaves it read in an earlier
+The range-scan run has each of the 16 cores make 12 scans of a B+-tree with one
+root, 32-way inner nodes and 1,024 sibling-linked leaves of one line each. A
+scan reads the root, one inner node and 10 to 100 consecutive leaves from a
+random start, as dependent loads inside a hot-region hint. Each load leaves 8
+cycles after the data of the one before it returns, which an L1 hit returns 5
+cycles after its load. Every core records in hinted mode into a ring of 1,024
+lines, the sampling exponent is pinned at 2 (1/4) and the kill threshold is 4.
+The tree's leaves take 64 KB, so a core that scans leaves it read in an earlier
 scan finds part of them in its L1.
 
 Coverage is the share of demand lookups on lines recorded in some core's

@@ -193,12 +193,13 @@ The following parts of the sign-off are incomplete, or carry a caveat.
        20. The 18k-cycle bound on queued updates, drains, ring resets and
        wraps, answers from memory and larger sizes are not proved.
    * - Mutants
-     - ``make mutants`` holds 30 live rows of deliberate test bugs. Rows 28
-       and 31 survive and are waived with their reasons in the table. Row 11
-       left it when the region-end rule replaced its line, and row 41 was
-       drawn in its place (seed name stream-mark-replacement). Row 8 left it
-       when the register block's address capture changed, and row 42 was
-       drawn in its place (seed name csr-setup-replacement).
+     - The table of ``make mutants`` holds 43 rows of deliberate test bugs.
+       Thirteen are marked gone because their lines are gone, so 30 are live,
+       and rows 31 to 43 were drawn in later draws, each named in the table.
+       28 live rows are killed, and rows 28 and 31 survive and are waived
+       with their reasons in the table. Row 43 (seed name
+       arbiter-rewrite-replacement) was drawn in place of row 22, whose line
+       left with the rewrite of the round-robin arbiter.
    * - Antenna rules
      - Not checked in ``make pnr``, because the flow has no antenna diode cell
        for ASAP7.
