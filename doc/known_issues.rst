@@ -229,23 +229,14 @@ fixed.
      - unit/str/start_slot_race passes without the start-slot fix, so only
        unit/str/random_one to random_three catch that race.
    * - Write queue intake
-     - The write queue's arrival order now holds one reference per group of
-       waiting lines. A line that continues its core's waiting group joins
-       it without a reference, so the queue takes a line whenever an entry
-       is free. Before, a line that joined a burst from behind kept its
-       reference until it reached the head, and these references filled
-       the order (224 for 112 lines) while the queue was half empty.
-       unit/hwc/intake_joined and intake_joined_c16 hold AW off for 40 of
-       every 50 cycles at four records per cycle and check in every cycle
-       that the queue takes a line while it holds fewer lines than its
-       depth. Before the change they found 15,404 and 16,546 cycles in which
-       a line was refused with room, and after it none (``make unit-hwc``).
-       With the change, top/0/region_end_saturation passes at 4.000 records
-       per cycle, saturation_overload passes, saturation_short and
-       w2_fast_core fail as listed in section 1, and region_end_saturation_long
-       still drops records (section 1). Lint and elaboration of builds 0 to 3
-       are clean. The build 1 tests of the combiner and ring wrap were not run
-       on this change. Marks are not held back while cores wait at slot 11.
+     - The write queue takes a line whenever an entry is free.
+       unit/hwc/intake_joined and intake_joined_c16 check that in every cycle
+       while they hold AW off for 47 of every 50 cycles at four records per
+       cycle, so that the queue reaches its depth. With 40 of every 50 cycles
+       they found 15,404 and 16,546 cycles of a line refused with room on the
+       queue before its intake took a line without a reference of its own,
+       and the setting of 47 was not run on that queue. Marks are not held
+       back while cores wait at slot 11.
    * - REFUSED bounds
      - REFUSED counts refused triggers together with the index hits and
        starts that the stream engine refuses, so the top-level check bounds
@@ -453,3 +444,28 @@ fixed.
      - The expected reset values come from the RTL run from four initial
        states, so a control bit the RTL itself leaves unreset is not flagged,
        and the register-file models treat an unknown enable as low.
+   * - Turn mode
+     - The arbiter's turn mode (interface specification, section 5.2.2) has
+       not had a design review by reviewers outside its design. At four
+       cores a core rarely waits two cycles for its port turn, so it rarely
+       enters turn mode, and a chosen address can still wait three port
+       turns there. unit/str/offer_after_wait requires one back-to-back take
+       where it required 16 before turn mode, because a core in turn mode is
+       taken one candidate at a time.
+   * - History write share
+     - On top/1/record_rate_new history takes exactly the 0.667 W beats per
+       cycle that four records per cycle need, and the index-table writes
+       the rest, so the run shows no margin. A history burst offered while
+       two W beats are still owed gets its first line read in the cycle its
+       first beat can be needed, which relies on the line read's priority on
+       the write queue's RAM port (checked by the assertion
+       ``a_w_never_waits``).
+   * - Drain and index hit test
+     - top/1/drain_hit_race and top/0/drain_hit_race accept either a started
+       or a refused hit at every offset of the drain, so they do not check
+       that the refusal falls in the cycle that section 5.2 of the interface
+       specification names.
+   * - Stray response test
+     - top/1/errors injects its stray LLC response with the fixed id 0x55,
+       which is taken as a real response if that id happens to be
+       outstanding on the same port.
