@@ -351,6 +351,10 @@ task automatic sat_window(input longint unsigned window);
   sat_measure = 1'b1;
   wait_cycles(window);
   sat_measure = 1'b0;
+
+  // Every rate check compares against sat_cycles, so a short count would pass them all
+  if (sat_cycles != window)
+    tb_error($sformatf("the measured window counted %0d of its %0d cycles", sat_cycles, window));
 endtask
 
 task automatic sat_figures(input string name, input longint unsigned window,
