@@ -36,18 +36,6 @@ reason.
        port choice of section 5.2.2 of the interface specification. The
        target has been missed on every attempt and is listed with 0.341 as
        the best figure.
-   * - top/0/region_end_saturation_long
-     - With ``+window=4000`` (seed 1303) 3.874 records per cycle were
-       measured and 2,043 records dropped (``make test``), against 3.692 and
-       2,815 before the write queue intake change (section 3). A probe of
-       the queue (not kept) showed it filling to 112 lines from cycle
-       16,000, with 92 lines waiting, two formed requests waiting for AW, 9
-       write IDs free and the head unable to form in 400 to 476 of every 500
-       cycles. The queue refused lines only while it was full. Records alone
-       need 0.67 W beats per cycle and the written marks add more, against
-       the 0.70 that the testbench's memory accepts, so the write channel
-       and not the queue's intake limits this run. Most history bursts carry
-       one line (1,886 AXI writes for 21,984 records).
    * - top/0/r5_latency_unserved
      - The R5 walk of top/0/r5_latency run at seed 503 (``make test``) has
        core 3's trigger at cycle 19,844, which the reference model holds
