@@ -48,13 +48,6 @@ reason.
        the 0.70 that the testbench's memory accepts, so the write channel
        and not the queue's intake limits this run. Most history bursts carry
        one line (1,886 AXI writes for 21,984 records).
-   * - top/0/r5_latency_unserved
-     - The R5 walk of top/0/r5_latency run at seed 503 (``make test``) has
-       core 3's trigger at cycle 19,844, which the reference model holds
-       resident in the index, get no request for its first successor within
-       6 cycles, and REFUSED does not count it. The other 24 watched
-       triggers got theirs within 6 cycles, and seeds 502, 504 and 505 pass.
-       The cause was not found.
    * - top/0/w2_fast_core
      - Beside twelve cores at the saturation rate, one core walking a chain
        at one lookup per cycle leaves the others' HIST_STARVED rising by 945
@@ -74,10 +67,15 @@ reason.
    * - top/0/r5_latency and top/0/invall_lookups
      - Both fail on this revision (seeds 502 and 1403, ``make test``) after
        passing before the history write priority and the arbiter's turn
-       mode were joined. r5_latency reports one latency error, and the
-       lookups that invall_lookups paces no longer reach the cases it checks
-       on cores 12 and 15, so its stimulus does not reach its case. The
-       causes were not found.
+       mode were joined. Every latency check of r5_latency holds, but its
+       walk brings only 109 of 128 prefetches in flight at the first burst,
+       against the 112 it checks. With the turn mode alone the same seed
+       reached 115. The history write priority moves the start of the walk
+       from cycle 18,560 to 18,622, and seeds 505 and 506 also fall short
+       (109 and 111) while seeds 503, 504 and 507 to 512 reach 113 to 117.
+       The lookups that invall_lookups paces no longer reach the cases it
+       checks on cores 12 and 15, so its stimulus does not reach its case,
+       and that cause was not found.
    * - unit/idx/saturation_half
      - One update and two hitting triggers per cycle at 1/2 sampling drop 3
        of 200,102 sampled updates in the coverage build that CI runs (seed

@@ -134,10 +134,15 @@ module tb_score
   longint unsigned watch_unsure;
   longint unsigned watch_over;
 
-  // Filter history: last cycle a line was in flight for any core, or held by a core
-  longint unsigned line_busy_until   [line_addr_t];
-  longint unsigned held_until        [      key_t];
-  longint unsigned key_issued        [      key_t];
+  // Filter history: last cycle a line was in flight for any core, or held by a core. The
+  // in-flight table matches a 16-bit XOR fold of the line, so a line whose fold equals that of
+  // a line in flight is dropped as in flight too.
+  localparam int unsigned MatchFoldWidth = 16;
+  typedef logic [MatchFoldWidth-1:0] match_fold_t;
+  longint unsigned line_busy_until[ line_addr_t];
+  longint unsigned fold_busy_until[match_fold_t];
+  longint unsigned held_until     [       key_t];
+  longint unsigned key_issued     [       key_t];
 
   bit              trace_llc;
   bit              trace_lat;
@@ -175,15 +180,27 @@ module tb_score
     watch_core     = -1;
   end
 
+  function automatic match_fold_t match_fold(line_addr_t addr);
+    match_fold_t fold = '0;
+    for (int i = 0; i < $bits(line_addr_t); i++) fold[i%MatchFoldWidth] ^= addr[i];
+    return fold;
+  endfunction
+
   // The specification's filter rules for line succ of core c, at any cycle from trig_cycle on
   function automatic bit succ_filtered(int core, line_addr_t succ, longint unsigned trig_cycle);
-    key_t key;
-    key = make_key(core, succ);
+    key_t        key;
+    match_fold_t fold;
+    key  = make_key(core, succ);
+    fold = match_fold(succ);
     if (held.exists(key)) return 1'b1;
     if (held_until.exists(key) && held_until[key] >= trig_cycle) return 1'b1;
     if (last_lookup.exists(key) && last_lookup[key] + 2 >= trig_cycle) return 1'b1;
     if (line_flights.exists(succ)) return 1'b1;
     if (line_busy_until.exists(succ) && line_busy_until[succ] >= trig_cycle) return 1'b1;
+
+    // Another line in flight with the same fold
+    foreach (line_flights[addr]) if (match_fold(addr) == fold) return 1'b1;
+    if (fold_busy_until.exists(fold) && fold_busy_until[fold] >= trig_cycle) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -649,7 +666,8 @@ module tb_score
           if (key_flights[key] == 0) key_flights.delete(key);
           line_flights[fl.addr]--;
           if (line_flights[fl.addr] == 0) line_flights.delete(fl.addr);
-          line_busy_until[fl.addr] = cycle;
+          line_busy_until[fl.addr]             = cycle;
+          fold_busy_until[match_fold(fl.addr)] = cycle;
           for (int o = 0; o < NumCores; o++) begin
             key_t other;
             other = make_key(o, fl.addr);
