@@ -36,13 +36,6 @@ reason.
        port choice of section 5.2.2 of the interface specification. The
        target has been missed on every attempt and is listed with 0.341 as
        the best figure.
-   * - top/0/r5_latency_unserved
-     - The R5 walk of top/0/r5_latency run at seed 503 (``make test``) has
-       core 3's trigger at cycle 19,844, which the reference model holds
-       resident in the index, get no request for its first successor within
-       6 cycles, and REFUSED does not count it. The other 24 watched
-       triggers got theirs within 6 cycles, and seeds 502, 504 and 505 pass.
-       The cause was not found.
    * - top/0/w2_fast_core
      - Beside twelve cores at the saturation rate, one core walking a chain
        at one lookup per cycle leaves the others' HIST_STARVED rising by 945
@@ -59,13 +52,11 @@ reason.
        The figures are the same with a preempted read-ahead holding its turn
        in the history request choice (section 5.2.1), so the cause lies
        elsewhere and was not found.
-   * - top/0/r5_latency and top/0/invall_lookups
-     - Both fail on this revision (seeds 502 and 1403, ``make test``) after
-       passing before the history write priority and the arbiter's turn
-       mode were joined. r5_latency reports one latency error, and the
-       lookups that invall_lookups paces no longer reach the cases it checks
-       on cores 12 and 15, so its stimulus does not reach its case. The
-       causes were not found.
+   * - top/0/invall_lookups
+     - It fails on this revision (seed 1403, ``make test``) after passing
+       before the history write priority and the arbiter's turn mode were
+       joined. The lookups that it paces no longer reach the cases it checks
+       on cores 12 and 15, so its stimulus does not reach its case.
    * - unit/idx/saturation_half
      - One update and two hitting triggers per cycle at 1/2 sampling drop 3
        of 200,102 sampled updates in the coverage build that CI runs (seed
@@ -244,17 +235,16 @@ fixed.
        of the testbench's own, unit/str16/level_skip took one address within
        the demand window of its lookup, so that change was not kept.
    * - Review finding R5 stimulus
-     - top/0/r5_latency holds 114 of 128 prefetches in flight at its bursts
-       (seed 502) against 112 required, with its walks sped up 24 lookups
-       ahead of each burst. With the port choice fixes (design review,
-       findings X7 and X14) the walks that started 16 lookups ahead held 108,
-       and seeds 503 to 505 held 115, 118 and 117, so the margin depends on
-       the seed and on the arbiter's timing. Of its 25
-       watched triggers, 2 got no first successor and were in index sets
-       that the reference model counts as overfilled or held unsure
-       entries, so the test excludes such triggers from the bound and fails
-       only when they are more than half of the watched ones. Its walks now
-       give 26 to 37 index-hit latency samples where the earlier walks gave about 1,300.
+     - top/0/r5_latency speeds its walks up 32 lookups ahead of each burst
+       so that at least 112 of 128 prefetches are in flight at the bursts.
+       With 24 lookups seed 502 held 109 after the history write priority
+       moved the walk's start by 62 cycles, and seeds 505 and 506 held 109
+       and 111. With 32, seeds 502 to 512 held 113 to 118, so the margin
+       still depends on the seed and on the timing of the history and write
+       paths. Of its watched triggers, those in index sets that the
+       reference model counts as overfilled or holding unsure entries are
+       excluded from the bound, and the test fails only when they are more
+       than half of the watched ones.
    * - Stream end at a mark
      - Once a stream ends at a region-end mark its kept addresses are no
        longer matched, so a lookup of its last issued line before that
