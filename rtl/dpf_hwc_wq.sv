@@ -50,6 +50,8 @@ module dpf_hwc_wq
   localparam int unsigned BurstWidth = $clog2(BurstSlots);
   localparam int unsigned GroupLines = 4;
   localparam int unsigned OrderDepth = QueueLines;
+  localparam int unsigned BehindDepth = OrderDepth - 1;
+  localparam int unsigned BehindCntWidth = $clog2(BehindDepth + 1);
   localparam int unsigned FormedDepth = 2;
   localparam int unsigned BurstReserve = 2;
   localparam int unsigned EndsFirstFree = 5;
@@ -123,10 +125,19 @@ module dpf_hwc_wq
   logic                                                order_pop;
   entry_t                                              order_head;
   logic       [ OrderCntWidth-1:0]                     order_count;
+  logic                                                head_valid_q;
+  entry_t                                              head_entry_q;
+  core_id_t                                            head_core_q;
+  seq_t                                                head_seq_q;
+  logic                                                head_load;
+  logic                                                behind_push;
+  logic                                                behind_ready;
+  logic                                                behind_valid;
+  logic                                                behind_pop;
+  entry_t                                              behind_head;
+  logic       [BehindCntWidth-1:0]                     behind_count;
 
   // Burst former
-  core_id_t                                            head_core;
-  seq_t                                                head_seq;
   logic                                                form;
   logic       [    QueueLines-1:0]                     group_match;
   logic       [    GroupLines-1:0]                     pos_present;
@@ -374,20 +385,60 @@ module dpf_hwc_wq
   assign order_push  = write_push || requeue;
   assign order_entry = write_push ? write_entry : order_head;
 
+  // The head reference is held in a register of its own, with copies of its
+  // line's core and sequence number, so that the group search starts from
+  // flops and not behind two reads across the queue. The other references
+  // wait in the FIFO behind it. A reference pushed while that FIFO is empty
+  // and the head is free or leaving goes straight to the head, so the order
+  // behaves as one FIFO of OrderDepth references.
+  assign order_valid = head_valid_q;
+  assign order_head  = head_entry_q;
+  assign order_ready = behind_ready;
+  assign order_count = OrderCntWidth'(head_valid_q) + OrderCntWidth'(behind_count);
+
+  assign head_load   = !head_valid_q || order_pop;
+  assign behind_pop  = head_load && behind_valid;
+  assign behind_push = order_push && (behind_valid || !head_load);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_entry_q <= '0;
+    end else if (head_load) begin
+      head_valid_q <= behind_valid || order_push;
+      head_entry_q <= behind_valid ? behind_head : order_entry;
+    end
+  end
+
+  // A new line's core and sequence number come from the write port, because
+  // its entry is written at the same edge. A head sent back to an otherwise
+  // empty order keeps its copies.
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      if (behind_valid) begin
+        head_core_q <= entry_core_q[behind_head];
+        head_seq_q  <= entry_seq_q[behind_head];
+      end else if (write_push) begin
+        head_core_q <= write_core_i;
+        head_seq_q  <= write_seq_i;
+      end
+    end
+  end
+
   dpf_fifo #(
     .T    (entry_t),
-    .Depth(OrderDepth)
+    .Depth(BehindDepth)
   ) u_order (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .flush_i    (1'b0),
-    .in_valid_i (order_push),
-    .in_ready_o (order_ready),
+    .in_valid_i (behind_push),
+    .in_ready_o (behind_ready),
     .in_data_i  (order_entry),
-    .out_valid_o(order_valid),
-    .out_ready_i(order_pop),
-    .out_data_o (order_head),
-    .count_o    (order_count)
+    .out_valid_o(behind_valid),
+    .out_ready_i(behind_pop),
+    .out_data_o (behind_head),
+    .count_o    (behind_count)
   );
 
   // ==========================================================================
@@ -441,14 +492,11 @@ module dpf_hwc_wq
     end
   end
 
-  assign head_core = entry_core_q[order_head];
-  assign head_seq  = entry_seq_q[order_head];
-
   // Waiting lines of the head's aligned group
   always_comb begin
     for (int unsigned e = 0; e < QueueLines; e++) begin
-      group_match[e] = waiting_q[e] && (entry_core_q[e] == head_core)
-                    && (entry_seq_q[e][SeqWidth-1:2] == head_seq[SeqWidth-1:2]);
+      group_match[e] = waiting_q[e] && (entry_core_q[e] == head_core_q)
+                    && (entry_seq_q[e][SeqWidth-1:2] == head_seq_q[SeqWidth-1:2]);
       for (int unsigned k = 0; k < GroupLines; k++) begin
         pos_mask[e][k] = group_match[e] && (entry_seq_q[e][1:0] == group_pos_t'(k));
       end
@@ -552,7 +600,7 @@ module dpf_hwc_wq
 
   always_ff @(posedge clk_i) begin
     if (form) begin
-      burst_core_q[burst_free]  <= head_core;
+      burst_core_q[burst_free]  <= head_core_q;
       burst_lines_q[burst_free] <= form_lines;
       burst_entry_q[burst_free] <= form_entry;
     end
@@ -562,15 +610,15 @@ module dpf_hwc_wq
   // first line fetched while the previous request waits for acceptance
   always_comb begin
     form_req.addr = ring_addr(
-      cfg_i.ring_base[head_core],
-      cfg_i.ring_log2[head_core],
+      cfg_i.ring_base[head_core_q],
+      cfg_i.ring_log2[head_core_q],
       {
-        head_seq[RingIndexWidth-1:2], start_pos
+        head_seq_q[RingIndexWidth-1:2], start_pos
       }
     );
     form_req.len = axi_len_t'({form_lines, 1'b0}) - 1'b1;
     form_req.tag = mif_tag_t'(burst_free);
-    form_req.core = head_core;
+    form_req.core = head_core_q;
   end
 
   dpf_fifo #(
@@ -685,13 +733,21 @@ module dpf_hwc_wq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(order_count) <= 32'($countones(waiting_q)))
   else $error("dpf_hwc_wq: more references than waiting lines");
+  a_head_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid_q |-> (head_core_q == entry_core_q[head_entry_q])
+      && (head_seq_q == entry_seq_q[head_entry_q]))
+  else $error("dpf_hwc_wq: head copy differs from its entry");
+  a_head_filled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) behind_valid |-> head_valid_q)
+  else $error("dpf_hwc_wq: references wait behind an empty head");
   a_waiting_listed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (waiting_q != '0) |-> order_valid)
   else $error("dpf_hwc_wq: waiting lines with an empty arrival order");
   a_head_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    order_valid |-> waiting_q[order_head] && pos_present[head_seq[1:0]]
-      && (head_seq[1:0] == start_pos))
+    order_valid |-> waiting_q[order_head] && pos_present[head_seq_q[1:0]]
+      && (head_seq_q[1:0] == start_pos))
   else $error("dpf_hwc_wq: head is not the first waiting line of its group");
   a_tail_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
