@@ -71,13 +71,10 @@ reason.
        The figures are the same with a preempted read-ahead holding its turn
        in the history request choice (section 5.2.1), so the cause lies
        elsewhere and was not found.
-   * - top/0/r5_latency and top/0/invall_lookups
-     - Both fail on this revision (seeds 502 and 1403, ``make test``) after
-       passing before the history write priority and the arbiter's turn
-       mode were joined. r5_latency reports one latency error, and the
-       lookups that invall_lookups paces no longer reach the cases it checks
-       on cores 12 and 15, so its stimulus does not reach its case. The
-       causes were not found.
+   * - top/0/r5_latency
+     - It fails on this revision (seed 502, ``make test``) after passing
+       before the history write priority and the arbiter's turn mode were
+       joined. It reports one latency error, and the cause was not found.
    * - unit/idx/saturation_half
      - One update and two hitting triggers per cycle at 1/2 sampling drop 3
        of 200,102 sampled updates in the coverage build that CI runs (seed
@@ -368,16 +365,27 @@ fixed.
      - top/1/invall_lookups and top/0/invall_lookups take the end of the
        command from ``irq_o``, so their checks of lookups and LLC requests
        stop two cycles before the interrupt rises. They bound LATE by the
-       lookups up to cycle w that did not hit, rather than exactly. Their
-       replays pace the lookups 24 cycles apart without waiting for data,
-       and every core must then hold two valid and two pending lines, which
-       the first five of its lookups in cycles w-2 to w+2 meet. Before, the
+       lookups up to cycle w that did not hit plus those that found their
+       line pending, rather than exactly. invall_lookups records its chains
+       at fewer than four retires per cycle over all cores, so that no
+       record is dropped and no stream reaches the end of its history
+       early. Its replays pace the lookups 24 cycles apart without waiting
+       for data, and every core must then hold two valid and two pending
+       lines, which the first five of its lookups in cycles w-2 to w+2 meet.
+       The pending lines come from hits on the core's valid lines in the
+       order of its walk, and while the core has fewer than two, one more
+       hit follows in each of up to three further rounds. A walk can start
+       a second stream behind the addresses that its first stream skipped in
+       turn mode, and a hit on a line of the second stream moves nothing
+       once the first one's match has killed it (interface specification,
+       section 5.2). Before, the
        replays waited for each line, a walk caught up with its stream and
        took every line it fetched, and on build 1 (seed 1401) one core had
        no line to look up, which was a fault of the stimulus. The listed
        seeds of invall_lookups, invall_line_complete and invall_first_updates
        pass on builds 0 and 1, and on build 1 they also passed at seeds 2101
-       to 2103, run by hand on the binary of ``make test``.
+       to 2103, run by hand on the binary of ``make test``. On build 0
+       invall_lookups passed at seeds 1403 to 1410, run by hand.
        top/1/invall_records relies on every record being placed two cycles
        after its retire, which holds only while four cores or fewer offer
        records, so it runs on build 1 alone. invall_line_complete and

@@ -225,6 +225,27 @@ endfunction
 // ==========================================================================
 
 localparam int unsigned InvLookupChain = 40;
+localparam int unsigned InvSlowFill    = 300;
+localparam int unsigned InvHitRounds   = 4;
+localparam int unsigned InvHitWait     = 40;
+localparam int unsigned InvRecordGap   = NumCores / 4 + 1;
+
+function automatic int unsigned invw_valid_lines(int core);
+  int unsigned count = 0;
+  foreach (held[key]) if (key_core(key) == core) count++;
+  return count;
+endfunction
+
+function automatic int unsigned invw_pending_lines(int core);
+  int unsigned count = 0;
+  foreach (flights[id]) if (flights[id].alive && int'(flights[id].core) == core) count++;
+  return count;
+endfunction
+
+function automatic bit invw_all_pending(int unsigned lines);
+  for (int c = 0; c < NumCores; c++) if (invw_pending_lines(c) < lines) return 1'b0;
+  return 1'b1;
+endfunction
 
 task automatic test_invall_lookups();
   line_addr_t      chains          [MaxCores]     [$];
@@ -243,19 +264,31 @@ task automatic test_invall_lookups();
   longint unsigned w;
   longint unsigned quiet_until;
   longint unsigned burst_start;
+  longint unsigned hits_start;
+  int unsigned     hit_rounds = 0;
+  logic     [31:0] rec_dropped     [MaxCores];
   counters_t       snap;
   llc_poison_pct = 0;
   init_block(2'd1, 8, 0, 8, 0);
   invw_calibrate(OpLookup, apb_delay, push_delay);
 
-  // One chain recorded on every core
+  // One chain recorded on every core. The cores together retire fewer than four lines per
+  // cycle, so that no record finds its FIFO full and every chain is whole in its ring.
   for (int c = 0; c < NumCores; c++) begin
+    core_counter(c, CntRecDropped, rec_dropped[c]);
     new_chain(chains[c], InvLookupChain);
     foreach (chains[c][i])
-      push_op(c, OpAccessFast, chains[c][i], asid_t'(16'h20 + c), 16'h3, 1'b0, 2);
+      push_op(c, OpAccessFast, chains[c][i], asid_t'(16'h20 + c), 16'h3, 1'b0, InvRecordGap);
   end
   wait_idle(40_000);
   wait_cycles(100);
+  for (int c = 0; c < NumCores; c++) begin
+    logic [31:0] dropped;
+    core_counter(c, CntRecDropped, dropped);
+    if (dropped != rec_dropped[c])
+      tb_error($sformatf("stimulus: core %0d dropped %0d records of its chain", c,
+                         dropped - rec_dropped[c]));
+  end
 
   // Replays of each chain on the next core, each stopped once its buffer holds valid lines.
   // The lookups are paced and do not wait for their data. A walk that waits only for hits
@@ -287,22 +320,44 @@ task automatic test_invall_lookups();
   end
   if (!cores_idle(NumCores)) tb_error("replay lookups still outstanding before the command");
 
-  // Slow fills from here, and two hits per core that move its stream on, so that its new
-  // prefetches stay pending through the command
-  llc_lat_min = 300;
-  llc_lat_max = 400;
-  for (int c = 0; c < NumCores; c++) begin
-    key_t valid_keys[$];
-    foreach (held[key]) if (key_core(key) == c) valid_keys.push_back(key);
-    for (int i = 0; i < 2 && i < valid_keys.size(); i++)
-      push_op(c, OpLookup, valid_keys[i][LineAddrWidth-1:0], 16'h20, 16'h3, 1'b0, 0);
+  // Slow fills from here, and hits on each core's lines in the order of its walk, which move
+  // its stream on so that the new prefetches stay pending through the command. A walk can start
+  // a second stream behind addresses that the first one skipped in turn mode, and once the
+  // first stream's match kills it a hit on one of its lines moves nothing. A core with fewer
+  // than two pending lines therefore gets one more hit per round, while it keeps three valid.
+  llc_lat_min = InvSlowFill;
+  llc_lat_max = InvSlowFill + 100;
+  hits_start  = cycle;
+  for (int round = 0; round < InvHitRounds; round++) begin
+    hit_rounds++;
+    for (int c = 0; c < NumCores; c++) begin
+      int          source = (c + NumCores - 1) % NumCores;
+      int unsigned wanted = (round == 0) ? 2 : 1;
+      int unsigned valid_lines = invw_valid_lines(c);
+      if (round != 0 && invw_pending_lines(c) >= 2) continue;
+      foreach (chains[source][i]) begin
+        if (wanted == 0 || valid_lines <= 3) break;
+        if (held.exists(make_key(c, chains[source][i]))) begin
+          push_op(c, OpLookup, chains[source][i], 16'h20, 16'h3, 1'b0, 0);
+          wanted--;
+          valid_lines--;
+        end
+      end
+    end
+    waited = 0;
+    while (!cores_idle(NumCores) && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    waited = 0;
+    while (waited < InvHitWait && !invw_all_pending(2)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (invw_all_pending(2)) break;
   end
-  waited = 0;
-  while (!cores_idle(NumCores) && waited < 1000) begin
-    @(posedge clk);
-    waited++;
-  end
-  wait_cycles(20);
+  tb_info($sformatf("hits in %0d rounds, lines chosen %0d cycles after the first hit",
+                    hit_rounds, cycle - hits_start));
 
   // Lines held valid or pending now, looked up three times over. The first five lookups of
   // each core fall in cycles w-2 to w+2 and go valid, pending, any, valid, pending.
@@ -370,6 +425,10 @@ task automatic test_invall_lookups();
   join
   w = inv_write_cycle;
   u_score.sure_until = w;
+  // Every pending line was requested after hits_start, so none can have filled by cycle w+4
+  if (w + 4 > hits_start + InvSlowFill)
+    tb_error($sformatf("stimulus: cycle w+4 is %0d cycles after the first hit, fills take %0d",
+                       w + 4 - hits_start, InvSlowFill));
 
   // Lookups go on every few cycles until the command completes
   waited = 0;
@@ -460,14 +519,17 @@ task automatic test_invall_lookups();
                            k % 2 == 0 ? "valid" : "pending", k < 2 ? "up to" : "after"));
     end
 
-    // LATE counts only lookups handshaked up to w that did not hit
+    // LATE counts only lookups handshaked up to w that did not hit, one for a late advance
+    // and one more when the line was found pending
     core_counter(c, CntLate, late_after[c]);
-    if (late_after[c] - late_before[c] > 32'(before_w - hits_before_w))
+    if (late_after[c] - late_before[c] >
+        32'(before_w - hits_before_w) + 32'(tb_late[c] - tb_late_before[c]))
       tb_error($sformatf(
-               "LATE[%0d] rose by %0d, but only %0d lookups up to cycle w missed",
+               "LATE[%0d] rose by %0d, but only %0d lookups up to cycle w missed and %0d found their line pending",
                c,
                late_after[c] - late_before[c],
-               before_w - hits_before_w
+               before_w - hits_before_w,
+               tb_late[c] - tb_late_before[c]
                ));
     if (late_after[c] - late_before[c] < 32'(tb_late[c] - tb_late_before[c]))
       tb_error($sformatf(
