@@ -719,7 +719,15 @@ A stream's matchable addresses are its first four queued addresses and up to
 four kept addresses. An address is kept from the cycle it leaves the queue,
 chosen as the candidate or skipped (below), and the first successor of an
 index hit is kept from the allocation on, because it is requested on the
-head path. A fifth kept address pushes out the oldest. A kept address was
+head path. A new kept address takes a free place or, when all four places
+are held, pushes out the oldest kept address that has been requested
+(below). An address that has not been requested, chosen and still waiting or
+skipped, is never pushed out. A stream whose four kept addresses all wait
+for their requests or were skipped therefore chooses and skips nothing until
+one of them is requested, dropped or removed by a lookup. Whether a place is
+free is judged from the kept addresses as they stand at the start of the
+cycle, with the address chosen in the cycle before, so a request, drop or
+lookup handled in cycle t frees a place from cycle t+1. A kept address was
 chosen or skipped before every queued one, so the stream's order is the
 kept addresses, oldest first, then the queue.
 
@@ -735,8 +743,8 @@ leaves the kept addresses. A requested address stays among them only as a
 marker of the stream's place, which a lookup handshaked in cycle r or later
 reaches only when it hits the line or finds it pending (below). A miss on it
 after a snoop, an eviction or a poisoned fill does not match the stream. A
-skipped address is never requested and stays kept until later choices or
-skips push it out.
+skipped address is never requested and stays kept until a lookup removes it,
+a catch-up compare moves the stream, or the stream ends.
 
 The first successor of an index hit is requested in the cycle after the
 allocation unless it is dropped. A lookup handshaked in the allocation cycle
@@ -771,8 +779,8 @@ addresses past the one matched, where D counts the addresses already chosen
 or skipped after the matched one. Outside turn mode the core's candidates
 wait one cycle at most for a port, the next address is requested before the
 core reaches it, and the stream does not skip. Skipped
-addresses leave the queue one per cycle, when nothing else leaves it, and are
-kept like chosen ones. A stream that is ahead of its core by more than D
+addresses leave the queue one per cycle, when nothing else leaves it and a
+kept place is free (above), and are kept like chosen ones. A stream that is ahead of its core by more than D
 addresses is not affected. D is set so that an address chosen right after a
 late advance is valid at the LLC before its core looks it up. At saturation a
 core looks up a line every 4 cycles, the arbiter selects one candidate of
@@ -819,16 +827,11 @@ streams in cycle w+1 when the MAINT_CMD write completes in cycle w, so a
 lookup handshaked in cycle w or earlier can still match them.
 
 A miss can match nothing although its line was issued by a stream on the
-demand's path, in three cases, and each is then an unmatched miss that
+demand's path, in two cases, and each is then an unmatched miss that
 raises the mismatch count and can be a trigger:
 
 - The line was snooped, evicted or poisoned. These events name no address,
   so the stream cannot tell the miss from any other.
-- The address was pushed out of the kept addresses by four later choices or
-  skips before its request was valid. This needs a candidate that waits in
-  the arbiter (for a credit, a buffer line or an in-flight entry) while its
-  stream skips or chooses further addresses, or a skipped address pushed out
-  by choices made after the skip because the stream's counts allow a burst.
 - Lookups arrived out of program order, which only the retire port
   guarantees. A lookup ahead of the walk is a late advance that detaches
   the lines of the lookups it overtook, and a lookup of an address it

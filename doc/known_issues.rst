@@ -62,15 +62,6 @@ reason.
        with the fast core idle (plusarg ``+fast_idle``) gives 916 to 1,106,
        so the twelve cores starve of history reads without the fast core, as
        in top/0/saturation_short, and the fast core's refusals are counted.
-   * - top/0/pf_rate_chain_g8
-     - Sixteen cores walking their own chains at one lookup every 8 cycles
-       get 1,998 LLC requests in 2,000 port slots (seed 1603, ``make
-       top-b0/pf_rate_chain_g8``), but HIST_STARVED rises by 31 on core 1
-       and by 1 on core 11 in the 1,000-cycle window. It passed before cores
-       took turns in the arbiter (interface specification, section 5.2.2).
-       The figures are the same with a preempted read-ahead holding its turn
-       in the history request choice (section 5.2.1), so the cause lies
-       elsewhere and was not found.
    * - top/0/r5_latency and top/0/invall_lookups
      - Both fail on this revision (seeds 502 and 1403, ``make test``) after
        passing before the history write priority and the arbiter's turn
@@ -210,11 +201,6 @@ fixed.
 
    * - Area
      - Weakness
-   * - Kept addresses of a stream
-     - A candidate waiting in the arbiter, or an address skipped after a late
-       advance, can be pushed out of a stream's four kept addresses before its
-       request is valid, so the core's lookup of it is a mismatch and a
-       trigger (unit/str/late_clears_mismatch shows the second case).
    * - Catch-up compare
      - A history line that arrives after its core is more than eight lookups
        past it finds no match, and with ``kill_threshold`` at 0 a diverged

@@ -107,6 +107,7 @@ module dpf_str
   logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_wait;
   logic       [NumStreams-1:0]                                wait_lost;
   logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_done;
+  logic       [NumStreams-1:0]                                keep_room;
   logic       [NumStreams-1:0]                                resolve_drop;
   logic       [NumStreams-1:0]                                resolve;
   logic       [NumStreams-1:0][StreamQueueMatch-1:0]          front_hist;
@@ -717,6 +718,7 @@ module dpf_str
       .retained_hist_o (retained_hist[s]),
       .retained_wait_o (retained_wait[s]),
       .retained_done_o (retained_done[s]),
+      .keep_room_o     (keep_room[s]),
       .wait_lost_o     (wait_lost[s]),
       .front_hist_o    (front_hist[s]),
       .skip_o          (skip[s]),
@@ -777,6 +779,7 @@ module dpf_str
       .retained_hist_i (retained_hist[Hi:Lo]),
       .retained_wait_i (retained_wait[Hi:Lo]),
       .retained_done_i (retained_done[Hi:Lo]),
+      .keep_room_i     (keep_room[Hi:Lo]),
       .wait_lost_i     (wait_lost[Hi:Lo]),
       .front_hist_i    (front_hist[Hi:Lo]),
       .skip_i          (skip[Hi:Lo]),

@@ -56,6 +56,7 @@ module dpf_str_core
   input  logic       [Spc-1:0][  StreamRetained-1:0] retained_hist_i,
   input  logic       [Spc-1:0][  StreamRetained-1:0] retained_wait_i,
   input  logic       [Spc-1:0][  StreamRetained-1:0] retained_done_i,
+  input  logic       [Spc-1:0]                       keep_room_i,
   input  logic       [Spc-1:0]                       wait_lost_i,
   input  logic       [Spc-1:0][StreamQueueMatch-1:0] front_hist_i,
   input  logic       [Spc-1:0][       SkipWidth-1:0] skip_i,
@@ -435,7 +436,7 @@ module dpf_str_core
 
     // The second stored successor goes whatever the counts
     assign eligible[s] = active_i[s] && !alloc_i[s] && !kill_i[s] && !addr_match_any[s] &&
-                         (qcount_i[s] != '0) && (skip_i[s] == '0) &&
+                         (qcount_i[s] != '0) && (skip_i[s] == '0) && keep_room_i[s] &&
                          ((within_limits && held_room) || exempt_i[s]);
     assign advance_o[s] = late_hit[s];
     assign pop_o[s] = (late_hit[s] && !kept_any[s]) ? late_pop[s] : '0;

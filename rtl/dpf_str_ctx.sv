@@ -105,6 +105,7 @@ module dpf_str_ctx
   output logic       [  StreamRetained-1:0] retained_hist_o,
   output logic       [  StreamRetained-1:0] retained_wait_o,
   output logic       [  StreamRetained-1:0] retained_done_o,
+  output logic                              keep_room_o,
   output logic                              wait_lost_o,
   output logic       [StreamQueueMatch-1:0] front_hist_o,
   output logic       [       SkipWidth-1:0] skip_o,
@@ -213,6 +214,9 @@ module dpf_str_ctx
   line_addr_t [ StreamRetained-1:0] retained;
   logic       [ StreamRetained-1:0] retained_valid;
   logic       [ StreamRetained-1:0] retained_hist;
+  logic       [ StreamRetained-1:0] choose_shift;
+  logic       [ StreamRetained-1:0] skip_shift;
+  logic                             skip_room;
   logic       [      HeldWidth-1:0] held;
   logic       [     AheadWidth-1:0] ahead_sum;
   logic       [     IssueWidth-1:0] ahead;
@@ -271,14 +275,42 @@ module dpf_str_ctx
   assign chosen_hist = chosen_hist_q || (chosen && (succ_left_q == '0));
   assign exempt      = exempt_q && !(chosen && (head_chosen > {1'b0, exempt_slot_q}));
 
+  // A new kept address takes the place of the oldest empty slot or requested
+  // marker. An address not yet requested is never pushed out, because a miss
+  // on it would then match nothing. The slots from the newest up to that
+  // place move down by one, as a mask of ones below the place.
+  function automatic logic [StreamRetained-1:0] place_mask(logic [StreamRetained-1:0] free);
+    logic [StreamRetained-1:0] mask;
+    mask = '0;
+    for (int j = 0; j < StreamRetained; j++) begin
+      if (free[j]) begin
+        mask = (StreamRetained'(2) << j) - 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [StreamRetained-1:0] insert_bit(logic [StreamRetained-1:0] bits,
+                                                           logic [StreamRetained-1:0] mask,
+                                                           logic value);
+    return (bits & ~mask) | ((bits << 1) & mask) | StreamRetained'(value);
+  endfunction
+
+  assign choose_shift = place_mask(~retained_valid_q | retained_done_q);
+
   always_comb begin
     retained       = retained_q;
     retained_valid = retained_valid_q;
     retained_hist  = retained_hist_q;
     if (chosen) begin
-      retained       = {retained_q[StreamRetained-2:0], chosen_addr};
-      retained_valid = {retained_valid_q[StreamRetained-2:0], 1'b1};
-      retained_hist  = {retained_hist_q[StreamRetained-2:0], succ_left_q == '0};
+      for (int j = StreamRetained - 1; j > 0; j--) begin
+        if (choose_shift[j]) begin
+          retained[j] = retained_q[j-1];
+        end
+      end
+      retained[0]    = chosen_addr;
+      retained_valid = insert_bit(retained_valid_q, choose_shift, 1'b1);
+      retained_hist  = insert_bit(retained_hist_q, choose_shift, succ_left_q == '0);
     end
   end
 
@@ -634,8 +666,9 @@ module dpf_str_ctx
   // ==========================================================================
 
 
-  // Skipped addresses leave one per cycle when nothing else pops
-  assign skip_pop    = (skip_q != '0) && (qcount != '0) && (pop_i == '0);
+  // Skipped addresses leave one per cycle when nothing else pops and a kept
+  // slot is free or holds a requested marker
+  assign skip_pop    = (skip_q != '0) && (qcount != '0) && (pop_i == '0) && skip_room;
   assign pop_total   = (pop_i != '0) ? pop_i : PopWidth'(skip_pop);
   assign retain_push = skip_pop;
   assign succ_pop    = (QCntWidth'(pop_total) > succ_left) ? succ_left : QCntWidth'(pop_total);
@@ -736,12 +769,21 @@ module dpf_str_ctx
     retained_wait = retained_wait_q;
     retained_done = retained_done_q;
     if (chosen) begin
-      retained_wait = {retained_wait_q[StreamRetained-2:0], 1'b1};
-      retained_done = {retained_done_q[StreamRetained-2:0], 1'b0};
+      retained_wait = insert_bit(retained_wait_q, choose_shift, 1'b1);
+      retained_done = insert_bit(retained_done_q, choose_shift, 1'b0);
     end
   end
 
-  assign lost_view = wait_lost_q + LostWidth'(chosen && retained_wait_q[StreamRetained-1]) +
+  // The place of a skipped address is found before this cycle's requests
+  // and lookup clears, which only free more slots
+  assign skip_shift  = place_mask(~retained_valid | retained_done);
+  assign skip_room   = (skip_shift != '0);
+  assign keep_room_o = skip_room;
+
+  // A slot that a lookup cleared may still pair with a request, so a waiting
+  // address pushed out from it is counted
+  assign lost_view = wait_lost_q +
+                     LostWidth'(chosen && ((retained_wait_q & choose_shift & ~(choose_shift >> 1)) != '0)) +
                      LostWidth'(choose_i && flushed_q);
   assign lost_resolve = resolve_i && (lost_view != '0);
 
@@ -778,7 +820,7 @@ module dpf_str_ctx
     if (flush) begin
       lost_next = lost_base + wait_count;
     end else if (retain_push) begin
-      lost_next = lost_base + LostWidth'(wait_left[StreamRetained-1]);
+      lost_next = lost_base + LostWidth'((wait_left & skip_shift & ~(skip_shift >> 1)) != '0);
     end
   end
 
@@ -806,10 +848,10 @@ module dpf_str_ctx
       retained_done_q  <= '0;
       wait_lost_q      <= lost_next;
     end else if (retain_push) begin
-      retained_valid_q <= {valid_left[StreamRetained-2:0], 1'b1};
-      retained_hist_q  <= {retained_hist[StreamRetained-2:0], succ_left == '0};
-      retained_wait_q  <= {wait_left[StreamRetained-2:0], 1'b0};
-      retained_done_q  <= {done_left[StreamRetained-2:0], 1'b0};
+      retained_valid_q <= insert_bit(valid_left, skip_shift, 1'b1);
+      retained_hist_q  <= insert_bit(retained_hist, skip_shift, succ_left == '0);
+      retained_wait_q  <= insert_bit(wait_left, skip_shift, 1'b0);
+      retained_done_q  <= insert_bit(done_left, skip_shift, 1'b0);
       wait_lost_q      <= lost_next;
     end else begin
       retained_valid_q <= valid_left;
@@ -846,7 +888,14 @@ module dpf_str_ctx
     if (alloc_i) begin
       retained_q[0] <= alloc_entry_i.succ0;
     end else if (retain_push) begin
-      retained_q <= {retained[StreamRetained-2:0], front_o[0]};
+      for (int j = StreamRetained - 1; j > 0; j--) begin
+        if (skip_shift[j]) begin
+          retained_q[j] <= retained[j-1];
+        end else begin
+          retained_q[j] <= retained[j];
+        end
+      end
+      retained_q[0] <= front_o[0];
     end else if (chosen) begin
       retained_q <= retained;
     end
@@ -1035,6 +1084,9 @@ module dpf_str_ctx
   a_ended_inactive: assert property (@(posedge clk_i) disable iff (!rst_ni)
     ended_wait_q != '0 |-> !active_q)
     else $error("dpf_str_ctx: live stream with candidates left from an ended one");
+  a_chosen_room: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chosen && active_q && !alloc_i |-> choose_shift != '0)
+    else $error("dpf_str_ctx: choice with every kept address still to be requested");
   a_ahead_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(ahead) <= LookaheadMax)
     else $error("dpf_str_ctx: run-ahead count %0d above the maximum lookahead", ahead);

@@ -2286,6 +2286,9 @@ module tb_top
       "pf_rate_chain":         fork test_pf_rate_chain(4); join
       "pf_rate_chain_g6":      fork test_pf_rate_chain(6); join
       "pf_rate_chain_g8":      fork test_pf_rate_chain(8); join
+      "pf_rate_chain_lost":    fork test_pf_rate_chain(4); join
+      "pf_rate_chain_lost_b":  fork test_pf_rate_chain(4); join
+      "pf_rate_chain_lost_g6": fork test_pf_rate_chain(6); join
       "region_end_short":      fork test_region_scan(20); join
       "region_end_long":       fork test_region_scan(60); join
       "region_end_saturation": fork test_region_saturation(2000); join

@@ -234,6 +234,36 @@ module tb_str_model
     return m_q[s].size() + SlotsPerLine * (m_ln_out[s] + 1) - m_slot[s] <= QueueDepth;
   endfunction
 
+  // A new kept address takes the place of the oldest requested or dropped
+  // one, or a free place, and never pushes out one still to be requested
+  localparam int KeptFull = -2;
+  localparam int KeptFree = -1;
+
+  function automatic int kept_place(int s);
+    if (m_kept[s].size() < Kept) return KeptFree;
+    for (int j = m_kept[s].size() - 1; j >= 0; j--) begin
+      if (m_requested.exists(m_kept[s][j].id) || m_dropped.exists(m_kept[s][j].id))
+        return m_kept[s][j].id;
+    end
+    return KeptFull;
+  endfunction
+
+  function automatic void keep_address(int s, qentry_t e, int place);
+    if (place == KeptFull) begin
+      fail($sformatf("stream %0d keeps %h with every kept address still to be requested", s,
+                     e.addr));
+    end else if (place != KeptFree) begin
+      for (int j = 0; j < m_kept[s].size(); j++) begin
+        if (m_kept[s][j].id == place) begin
+          m_kept[s].delete(j);
+          break;
+        end
+      end
+    end
+    m_kept[s].push_front(e);
+    if (m_kept[s].size() > Kept) fail($sformatf("stream %0d keeps %0d addresses", s, m_kept[s].size()));
+  endfunction
+
   function automatic bit hist_eligible(int s);
     return m_active[s] && m_pend[s] && !m_wait[s] && (m_ln_out[s] < LineSlots) &&
            !m_busy[s][slot_step(m_ln_head[s], m_ln_out[s])] && line_room(s);
@@ -389,6 +419,8 @@ module tb_str_model
     bit                       live_hit;
     int                       catch_skip;
     int                       refused_now     [  NumCores];
+    bit                       keep_room       [NumStreams];
+    int                       keep_victim     [NumStreams];
     bit                       mism_core       [  NumCores];
     bit                       late_core       [  NumCores];
     bit                       addr_hit        [NumStreams];
@@ -455,8 +487,7 @@ module tb_str_model
                 e = m_q[s].pop_front();
                 if (e.hist) m_chosen_hist[s] = 1;
                 if (e.id == m_exempt[s]) m_exempt[s] = -1;
-                m_kept[s].push_front(e);
-                if (m_kept[s].size() > Kept) void'(m_kept[s].pop_back());
+                keep_address(s, e, kept_place(s));
               end
             end
           end
@@ -467,6 +498,13 @@ module tb_str_model
       end
     end
 
+
+    // Places for a skipped address, and room for the next choice, as the kept
+    // addresses stand before this cycle's requests and lookup clears
+    for (int s = 0; s < NumStreams; s++) begin
+      keep_victim[s] = kept_place(s);
+      keep_room[s]   = (keep_victim[s] != KeptFull);
+    end
 
     // ------------------------------------------------------------------------
     // Design state against the model
@@ -1070,6 +1108,8 @@ module tb_str_model
         // Skipped addresses are passed over, and a stream matched by the
         // lookup chooses nothing in that cycle
         if (!m_active[s] || alloc_now[s] || kill_now[s] || addr_hit[s] || m_skip[s] != 0) continue;
+        // Every kept address still to be requested
+        if (!keep_room[s]) continue;
         pops = 0;
         if (m_q[s].size() <= pops) continue;
         exempt = (m_q[s][pops].id == m_exempt[s]);
@@ -1263,13 +1303,12 @@ module tb_str_model
       end else if (adv[s]) begin
         m_kept[s].delete();
       end
-      if (m_skip[s] != 0 && m_q[s].size() != 0 && late_pop[s] == 0) begin
+      if (m_skip[s] != 0 && m_q[s].size() != 0 && late_pop[s] == 0 && keep_room[s]) begin
         qentry_t e;
         e         = m_q[s].pop_front();
         e.skipped = 1;
         if (e.id == m_exempt[s]) m_exempt[s] = -1;
-        m_kept[s].push_front(e);
-        if (m_kept[s].size() > Kept) void'(m_kept[s].pop_back());
+        keep_address(s, e, keep_victim[s]);
         if (skip_new[s] < 0) m_skip[s]--;
       end
       if (skip_new[s] >= 0) m_skip[s] = skip_new[s];

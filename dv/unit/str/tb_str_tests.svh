@@ -328,6 +328,8 @@ task automatic test_partial();
   longint     k;
 
   lookahead[0] = 5'd16;
+  // Taken candidates are requested, so their kept places free up
+  auto_requests = 1;
   run_addrs(40, 24, q);
   for (int i = 0; i < 5; i++) part.push_back(q[i]);
   hist_write(0, 300, 0, part, 1'b1);
@@ -431,6 +433,9 @@ task automatic test_lookahead();
   lookahead[0] = 5'd16;
   tick(20);
   check(cand_log[s].size() == 4, "a higher lookahead alone let the stream run ahead");
+
+  // From here taken lines are requested, so that their kept places free up
+  auto_requests = 1;
 
   // Late advance restarts count
   n = cand_log[s].size();
@@ -1186,11 +1191,10 @@ task automatic test_late_clears_mismatch();
     if (unrelated == 4) begin
       check(hits == 0, $sformatf("%0d path hits before the fourth unrelated miss", hits));
       // A path miss on a kept or queued address is late even when it also
-      // finds its line pending, so none of the four is a mismatch
-      // The address skipped after the late match of the second successor
-      // can be pushed out of the kept addresses by the burst that follows,
-      // and its miss is then a mismatch
-      check(lost <= SkipDist, $sformatf(
+      // finds its line pending, so none of the four is a mismatch. The
+      // addresses skipped after the late match of the second successor stay
+      // kept through the burst that follows.
+      check(lost == 0, $sformatf(
             "%0d of 4 path misses neither pending nor late before the fourth unrelated miss", lost
             ));
       check(dut.active[s], "stream killed at the fourth unrelated miss of a late walk");
@@ -1832,8 +1836,17 @@ task automatic test_p10_snooped_ahead();
   send_event(3, 0, EvUsed, s, dut.gen[s]);
   tick(10);
   do_lookup(3, q[3]);
-  tick(20);
-  check(!dut.catching[s] && cand_log[s].size() >= 10, "stream did not issue past q[9]");
+
+  // Lines taken from here are requested, so that later choices push them
+  // out. A hit on the line of q[4] lets the stream run past q[9], because
+  // the unrequested lines held it at four kept addresses before the advance.
+  auto_requests = 1;
+  tick(10);
+  send_event(3, 0, EvUsed, s, dut.gen[s]);
+  tick(30);
+  check(!dut.catching[s] && cand_log[s].size() >= 10, $sformatf(
+        "stream did not issue past q[9]: %0d lines taken, catching %0d", cand_log[s].size(),
+        dut.catching[s]));
   send_event(3, 1, EvSnooped, s, dut.gen[s]);
   tick();
   send_event(3, 1, EvSnooped, s, dut.gen[s]);
@@ -1928,6 +1941,10 @@ task automatic test_p16_drop_after_advance();
   send_event(2, LaneCandDrop, EvDropped, s, dut.gen[s]);
   tick();
   send_event(2, LaneCandDrop, EvDropped, s, dut.gen[s]);
+  tick(2);
+
+  // The three lines taken since are requested, so their kept places free up
+  auto_requests = 1;
   tick(30);
   lines = taken_since(s, advanced);
   check(lines == 5, $sformatf(
@@ -1966,6 +1983,8 @@ task automatic test_p12_out_of_order();
 
   lookahead[1]       = 5'd4;
   cfg.kill_threshold = 4'd0;
+  // Taken candidates are requested, so their kept places free up
+  auto_requests = 1;
   run_addrs(290, 36, q);
   record_run(3, 2900, q, 0, e);
   start_stream(1, e, s);
@@ -2915,5 +2934,71 @@ task automatic test_hit_blocked();
       run++;
     end
   end
+  release_and_drain(300);
+endtask
+
+// ==========================================================================
+// Kept addresses still to be requested
+// ==========================================================================
+
+// Candidates taken by the arbiter wait there without a request, and a late
+// advance lets the stream choose a burst. The oldest waiting address must stay
+// kept, so the core's miss on it is late and no trigger.
+task automatic test_kept_waiting();
+  line_addr_t q[$];
+  idx_entry_t e;
+  int         s;
+  int         late;
+  int         trigs;
+
+  auto_requests  = 0;
+  cand_ready_pct = 100;
+  run_addrs(360, 36, q);
+  record_run(0, 3600, q, 0, e);
+  trigger_stream(0, e, s);
+  tick(10);
+  do_lookup(0, q[2]);
+  watch_lookup(0, 20, late, trigs);
+  check(late == 1 && trigs == 0, $sformatf("first late advance: late %0d, triggers %0d", late, trigs));
+  do_lookup(0, q[3]);
+  watch_lookup(0, 30, late, trigs);
+  check(late == 1 && trigs == 0, $sformatf("second late advance: late %0d, triggers %0d", late,
+                                          trigs));
+  do_lookup(0, q[4]);
+  watch_lookup(0, 4, late, trigs);
+  check(s >= 0 && dut.active[s], "stream of the walk was killed");
+  check(late == 1 && trigs == 0, $sformatf(
+        "miss on the oldest waiting address: late %0d, triggers %0d, expected 1 and 0", late,
+        trigs));
+  auto_requests = 1;
+  release_and_drain(300);
+endtask
+
+// A late advance in turn mode skips addresses, and the core then leaves turn
+// mode, so the stream chooses a burst. The skipped addresses must stay kept.
+task automatic test_kept_skipped();
+  line_addr_t q[$];
+  idx_entry_t e;
+  int         s;
+  int         late;
+  int         trigs;
+
+  auto_requests  = 1;
+  cand_ready_pct = 0;
+  run_addrs(370, 36, q);
+  record_run(1, 3700, q, 0, e);
+  trigger_stream(1, e, s);
+  tick(10);
+  do_lookup(1, q[2]);
+  watch_lookup(1, 20, late, trigs);
+  check(late == 1 && trigs == 0, $sformatf("late advance: late %0d, triggers %0d", late, trigs));
+  cand_ready_pct = 100;
+  tick(30);
+  for (int i = 3; i < 3 + SkipDist; i++) begin
+    do_lookup(1, q[i]);
+    watch_lookup(1, 4, late, trigs);
+    check(trigs == 0, $sformatf("miss on skipped address q[%0d] is a trigger", i));
+  end
+  check(s >= 0 && dut.active[s], "stream of the walk was killed");
   release_and_drain(300);
 endtask
