@@ -1658,3 +1658,117 @@ test still holds. The findings below record them.
      - Major
      - Not fixed.
      - top/0/saturation_short (known issues)
+
+12 Review of the turn mode and the kept addresses
+=================================================
+
+The arbiter's turn mode (interface specification, sections 5.2 and 5.2.2)
+and three proposed mends of the stream loss at the saturation lookup rate
+were reviewed by a reviewer who had no part in them and read only the
+requirements and the specification. The cases were worked by hand and in a
+cycle model of the specification's text (one stream per core, unlimited
+history, lookahead 8, every port open), not of the RTL. The mends were:
+skipped and waiting addresses are never pushed out of the kept addresses
+(K6 to K8), the catch-up compare reaches back over more lookups (K9), and a
+trigger whose index hit is certain to be refused is refused at admission
+(K10). Of the three, only the first was built, and section 5.2 states it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - K1
+     - 16 cores at one lookup every 4 cycles, every core in turn mode. In
+       the model the two ports sweep the cores one behind the other, so a
+       core's turns come 3 and 13 cycles apart instead of every 8. A
+       candidate chosen for the long gap is selected two cycles before its
+       core's lookup and dropped by the demand rule, and the model issues
+       about 1.4 prefetches per cycle.
+     - Major
+     - Not fixed. The RTL gives 2.000 prefetches per cycle on this trace
+       (top/0/pf_rate_chain and the seeds below), so the convoy was not seen
+       there, and the model leaves out the bank preference of rule 2. One
+       shared round-robin order over both ports was proposed.
+     - top/0/pf_rate_chain, pf_rate_chain_lost, pf_rate_chain_lost_b
+   * - K2
+     - Noise on cores 4 to 15 admits a trigger on both lanes in every cycle.
+       Each admitted trigger holds its port's slot in its check cycle
+       whatever its outcome, so the candidates of cores 0 to 3 stay in their
+       slots for as long as the noise lasts. No stated bound counts this,
+       because no selection is made.
+     - Major
+     - Not fixed (known issues, trigger flood).
+     - None
+   * - K3
+     - D = ceil((NumCores/2 + 1) / 3) assumes one lookup every 4 cycles.
+       With the cluster's four misses per cycle spread over 8 cores (one
+       lookup every 2 cycles) the condition needs D of 7 or more, and at 4
+       cores no D keeps ahead of one lookup per cycle.
+     - Major
+     - Not fixed. Section 5.2 derives D for the saturation trace only
+       (known issues, skip distance).
+     - None
+   * - K4
+     - A core in turn mode is taken once in two cycles in the reviewer's
+       reading of the register's ready rule, against the once in three that
+       section 5.2.2 states.
+     - Minor
+     - Not fixed. The text was not changed.
+     - None
+   * - K5
+     - Turn mode is left only by a selection, so a core with no candidate
+       stays in it, and a slow walk far from saturation still skips D
+       addresses after a late advance. top/0/invall_lookups at seed 1403
+       met this on cores 12 and 15.
+     - Minor
+     - Not fixed. The skipped addresses are now kept until the core reaches
+       them (K6), so they no longer start a second stream.
+     - top/0/invall_lookups
+   * - K6
+     - Skips held apart in D entries that a new skip clears lose the older
+       skips: a pending find skips again before the core has reached the
+       last skipped address, and that lookup matches nothing.
+     - Major
+     - Not built in that form. A skipped address stays kept until a lookup
+       removes it, a catch-up compare moves the stream, or the stream ends,
+       and a new kept address pushes out only a requested one.
+     - unit/str/late_clears_mismatch, kept_skipped_one, kept_skipped_two
+   * - K7
+     - The proposal left open where a skipped address stands in the
+       stream's order, whether a catch-up compare clears it, and whether a
+       match in cycle t sees that cycle's skip.
+     - Minor
+     - Section 5.2 keeps skipped addresses among the kept addresses, in
+       order, and a catch-up compare drops the kept addresses as before.
+       Places free from the cycle after a request, drop or lookup.
+     - unit/str/kept_skipped_one, kept_skipped_two
+   * - K8
+     - With three skipped addresses and one waiting choice every kept
+       address is unrequested, and if the walk has diverged the stream can
+       never choose again. With ``kill_threshold`` at 0 it holds its
+       context until the oldest-credit rule takes it.
+     - Minor
+     - Stated in section 5.2. The stream is freed by a kill or by
+       replacement, as a diverged stream is today.
+     - unit/str/kept_waiting_one, kept_waiting_two
+   * - K9
+     - A compare that reaches back 24 or 32 lookups finds a late first line's
+       core, but the stream then empties its queue before its next line,
+       requested only when the first is consumed, comes back, and
+       mismatches kill it.
+     - Major
+     - Not built. The longer reach misses its aim alone (known issues,
+       catch-up compare).
+     - top/0/saturation_short (known issues)
+   * - K10
+     - Refusing such a trigger at admission leaves the replacement churn
+       of unconfirmed streams, and an index miss refused there loses its
+       bucket fill.
+     - Minor
+     - Not built.
+     - None

@@ -22,20 +22,20 @@ reason.
    * - Test or target
      - Issue
    * - top/0/saturation (make accept) and top/0/saturation_short
-     - The recurring trace issues 0.296 prefetches per cycle against 2
-       (top/0/saturation_short, seed 703, 1,000-cycle window, 296 of 2,000
-       port slots), with REFUSED +6,492, STARTED +457, KILLED +432 and
-       HIST_STARVED +27,041 over the counter interval (``make test``). First
-       history lines reach their streams about 67 cycles after allocation,
-       because history reads keep the R channel full and take about 50
-       cycles from AR to their last beat, and 40% of them return to streams
-       already killed or reallocated (design review, section 11). ``make
-       accept`` gave 0.311 over 4,000 cycles (seed 701) on an earlier
-       revision and was not run again. Earlier revisions reached 0.099,
-       0.105, 0.333 (0.341 on an earlier run) and 0.315, the last before the
-       port choice of section 5.2.2 of the interface specification. The
-       target has been missed on every attempt and is listed with 0.341 as
-       the best figure.
+     - The recurring trace issues 0.086 prefetches per cycle against 2 on
+       this revision (top/0/saturation_short, seed 703, 1,000-cycle window,
+       ``make test``), with REFUSED +6,657, STARTED +434, KILLED +401 and
+       HIST_STARVED +26,075 over the counter interval. Before the kept
+       addresses held every address not yet requested it gave 0.092 to
+       0.102 at seeds 703 to 708, and top/0/saturation of ``make accept``
+       (seed 701), run alone on the test binary, gave 0.099 over 4,000
+       cycles. Every stream of this trace starts at the
+       saturation lookup rate, and a stream whose first line comes back
+       after its core has passed it is not replaced (design review, findings
+       K9 and K10). First history lines reach their streams about 67 cycles
+       after allocation, and 40% of them return to streams already killed
+       or reallocated (design review, section 11). The target has been
+       missed on every attempt and is listed with 0.341 as the best figure.
    * - top/0/w2_fast_core
      - Beside twelve cores at the saturation rate, one core walking a chain
        at one lookup per cycle leaves the others' HIST_STARVED rising by 945
@@ -51,67 +51,32 @@ reason.
        seeds). Nothing bounds how many sampled updates the hash puts on one
        array, so a 16-entry queue per bank keeps a small drop rate.
    * - make synth
-     - The whole default build misses 2.5 ns at the slow corner by 203.6 ps
-       at 1,502 of about 381,000 endpoints on this revision, without
-       placement or wires: 805 endpoints in the combiner's write queue order
-       (worst -203.6 ps) and 697 in the arbiter (worst -32.1 ps). Earlier
-       attempts missed by 583.3, 293.5 and 178.6 ps, so the miss is listed
-       with -178.6 ps as the best figure.
+     - The whole default build misses 2.5 ns at the slow corner by 29.4 ps
+       at 443 of 381,252 endpoints, without placement or wires (``make
+       synth``). Every failing endpoint is in the arbiter's selection, on
+       paths that start at a stream context's flop. Earlier attempts missed
+       by 583.3, 293.5, 178.6 and 203.6 ps, so the miss is listed with -29.4
+       ps as the best figure.
    * - make pnr
-     - Build 1's layout has not passed with its default unit list. Routed
-       clean at their lowered sizes on 672ed5c, on 2 cores each beside a
-       second layout and test builds (``make pnr``): ``dpf_mif`` (16 and 8
-       IDs, 44 min, 6.9 GB), ``dpf_ifl`` (4 entries, 40 min, 6.0 GB) and
-       ``dpf_idx_updq`` (8 entries, 71 min, 6.2 GB). On 7879546
-       ``dpf_rec`` (26 min, 2.1 GB) and ``dpf_pfq_sel`` (23 min, 2.2 GB)
-       were routed clean beside a second layout, gate-level runs and test
-       builds, and ``dpf_pfq_sel`` has changed since (design review,
-       finding X7). ``dpf_pfq_filter`` at 32 sets is listed as a miss after
-       two attempts. The first stopped at the 6 GB limit of a second layout
-       and the second, on 7879546 with 10 GB, was stopped after 106 minutes
-       in detailed routing, with 12,235 violations after the first pass and
-       9,852 at 30% of the first optimization pass, at 6.9 GB. On the same
-       revision ``dpf_csr`` was killed in detailed routing at 7.0 GB, with
-       3,427 violations at 30% of the first optimization pass, when a CI
-       run started beside it and the machine ran short of memory (it routed
-       clean on an earlier revision in 76 minutes at 6.9 GB), and
-       ``dpf_hwc_wq`` at 24 lines was stopped in global placement to leave
-       memory for CI. ``dpf_hwc_rd`` at answer depth 2 is listed as a miss
-       after two attempts that stopped at the 10 GB limit in detailed
-       routing, ``dpf_hwc_wq`` at 40 lines stopped there too, and
-       ``dpf_idx_array_data`` failed in detailed routing at 7.2 GB.
-       ``dpf_str_core`` at 22%, ``dpf_pbuf``, ``dpf_hwc_wq`` (24 lines) and
-       ``dpf_pfq_inflight`` at 40% and ``dpf_idx_array_data`` at 10% pass
-       the flow's I/O placement step (``3_2_place_iop``) on 2fae853, in runs
-       that stopped there. ``dpf_pbuf``, ``dpf_pfq_inflight``,
-       ``dpf_str_core`` and ``dpf_hwc_wq`` have not been routed at their
-       present sizes. RTL changed after some of the layouts, so
-       ``dpf_idx_updq``, ``dpf_csr``, ``dpf_pfq_sel``, ``dpf_pfq_issue``,
-       ``dpf_mif`` and ``dpf_str_hist`` (through the arbiter ``dpf_rr_arb``,
-       rewritten with the same function) need new layouts. ``dpf_str_ctx``, routed clean at build 1 on 672ed5c
-       (113 min, 5.2 GB) and changed since for the invalidate-all fixes,
-       stopped at the 6 GB limit of its second layout on 7879546 after 115
-       minutes in detailed routing with 2 violations left, so it needs a
-       run with more memory. The own logic of the split units and of the top level and the wires
-       between units are not laid out.
+     - Build 1's layout has not passed with its default unit list. The 13
+       units of the README's layout table route clean on their present RTL
+       (``make pnr``). ``dpf_pfq_filter`` at 32 sets and ``dpf_hwc_rd`` at
+       answer depth 2 are listed as misses after two attempts each, which
+       stopped in detailed routing at their memory limits.
+       ``dpf_idx_array_data`` failed in detailed routing at 7.2 GB,
+       ``dpf_hwc_wq`` stopped at the 10 GB limit at 40 lines, and
+       ``dpf_pbuf`` at 8 lines stopped at its 9 GB limit at the start of
+       detailed routing. ``dpf_str_ctx`` routed clean on an earlier revision
+       (672ed5c) and has not been laid out since its kept-address change,
+       because its last run took 113 minutes. The own logic of the split
+       units and of the top level and the wires between units are not laid
+       out.
    * - make gls
-     - On 7879546 ``dpf_rec``, ``dpf_csr``, ``dpf_pfq``, ``dpf_hwc`` and
-       ``dpf_pbuf`` pass the smoke test with their netlists and the reset
-       check from unknown state, each run alone in 7 GB. The smoke test of
-       ``dpf_str`` did not finish. Its top-level build was stopped in the
-       C++ compile (206 of 260 files after 18 minutes at one job) when the
-       time set for the runs ran out, and its reset check passed.
-       ``dpf_thr``, ``dpf_ifl`` and ``dpf_mif`` passed both on 672ed5c and
-       were not run again, because their RTL is unchanged since except for
-       an option of the shared FIFO that they leave off. ``dpf_idx`` was not
-       run on 7879546, because build 1 needs about 10 GB and these runs had
-       7 GB, and its RTL has changed since 672ed5c. On 672ed5c, mapped at
-       its layout sizes (``UpdQueueDepth`` 8), it passed the reset check,
-       and its smoke test was stopped at 6.0 GB in Verilator, so the target
-       fails there. After 7879546 the port choice of ``dpf_pfq`` changed
-       (design review, findings X7, X8, X10 and X14), and ``dpf_rr_arb`` and
-       ``dpf_str_core`` were rewritten with the same function, so
-       ``dpf_pfq``, ``dpf_str``, ``dpf_mif`` and ``dpf_idx`` need new runs.
+     - ``dpf_idx`` passed the reset check at its layout sizes
+       (``UpdQueueDepth`` 8) on 672ed5c, and its smoke test was stopped at
+       6.0 GB in Verilator, so the target fails there. Its RTL has changed
+       since and it was not run again. Every other unit passes both checks
+       on the revisions that the README's gate-level table gives.
    * - CI run time
      - A clean-clone ``.ci/run`` of the revision before the mutants reused
        the test builds (empty HOME, 5 jobs, beside a synthesis and a
@@ -178,7 +143,9 @@ fixed.
    * - Catch-up compare
      - A history line that arrives after its core is more than eight lookups
        past it finds no match, and with ``kill_threshold`` at 0 a diverged
-       catching-up stream lives until its core has looked up 38 lines.
+       catching-up stream lives until its core has looked up 38 lines. A
+       longer reach alone would not keep such a stream (design review,
+       finding K9).
    * - Start slot race test
      - unit/str/start_slot_race passes without the start-slot fix, so only
        unit/str/random_one to random_three catch that race.
@@ -409,13 +376,23 @@ fixed.
        states, so a control bit the RTL itself leaves unreset is not flagged,
        and the register-file models treat an unknown enable as low.
    * - Turn mode
-     - The arbiter's turn mode (interface specification, section 5.2.2) has
-       not had a design review by reviewers outside its design. At four
-       cores a core rarely waits two cycles for its port turn, so it rarely
-       enters turn mode, and a chosen address can still wait three port
-       turns there. unit/str/offer_after_wait requires one back-to-back take
-       where it required 16 before turn mode, because a core in turn mode is
-       taken one candidate at a time.
+     - At four cores a core rarely waits two cycles for its port turn, so it
+       rarely enters turn mode, and a chosen address can still wait three
+       port turns there. unit/str/offer_after_wait requires one back-to-back
+       take where it required 16 before turn mode, because a core in turn
+       mode is taken one candidate at a time. A core with no candidate stays
+       in turn mode, so a slow walk still skips D addresses after a late
+       advance (design review, finding K5).
+   * - Trigger flood
+     - Admitted triggers hold their port's slot in their check cycle
+       whatever their outcome, so triggers admitted on both lanes in every
+       cycle keep every ordinary candidate in its slot for as long as they
+       last (design review, finding K2). No test covers it.
+   * - Skip distance
+     - D covers the lookups of a core at one lookup every 4 cycles. A core
+       that looks up a line every 2 cycles or faster at 8 or 16 cores finds
+       its skipped-to address not yet requested (design review, finding
+       K3). No test runs that rate.
    * - History write share
      - On top/1/record_rate_new history takes exactly the 0.667 W beats per
        cycle that four records per cycle need, and the index-table writes
