@@ -78,27 +78,11 @@ reason.
        since and it was not run again. Every other unit passes both checks
        on the revisions that the README's gate-level table gives.
    * - CI run time
-     - A clean-clone ``.ci/run`` of the revision before the mutants reused
-       the test builds (empty HOME, 5 jobs, beside a synthesis and a
-       gate-level run on an eight-core machine) took 24 minutes wall and 122
-       CPU minutes, so about 61 minutes or more on two cores, over the hour
-       it must fit. The targets changed since were measured one make at a
-       time on the shared machine, with ``COVER=1`` as in CI. The 29 unit
-       rows of ``make mutants`` (the units of CI) took 16.6 CPU minutes
-       before and 8.6 after, and row 4 took 2.2 against 8.6 in the log of
-       that run. ``unit-idx`` took 9.8 before and 4.0 after, ``unit-hwc``
-       5.0 and 3.2, and the other six testbenches with mutant rows 6.6 and
-       7.2 together. ``top-b1``, now verilated with ``-fno-dfg``, took 12.0
-       to build and 5.4 for its tests, against 10.3 and 5.3 in the log. From
-       these figures ``.ci/run`` takes about 103 to 106 CPU minutes, so about
-       52 minutes or more on two cores, over the 30 aimed at. A later
-       clean-clone run (empty HOME, 8 jobs, beside a layout, a gate-level
-       build and test builds at a load average of 8 to 10) took 26 minutes
-       wall and 188 CPU minutes, which would be about 94 minutes on two
-       cores, within the 120-minute limit of CI but over the hour it must
-       fit. How much of the rise comes from the load beside it and how much
-       from the tests added since was not measured. No test length was
-       cut.
+     - A clean-clone ``.ci/run`` of this revision (empty HOME, 7 jobs, on an
+       eight-core machine beside three test runs at a time) took 13 minutes
+       wall and 92 CPU minutes, so about 46 minutes or more on two cores,
+       within the hour it must fit and over the 30 minutes aimed at. No test
+       length was cut.
 
 2 Sign-off not complete
 =======================
