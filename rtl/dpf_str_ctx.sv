@@ -296,6 +296,24 @@ module dpf_str_ctx
     return (bits & ~mask) | ((bits << 1) & mask) | StreamRetained'(value);
   endfunction
 
+  function automatic line_addr_t [StreamRetained-1:0] insert_addr(
+      line_addr_t [StreamRetained-1:0] addrs, logic [StreamRetained-1:0] mask, line_addr_t value);
+    line_addr_t [StreamRetained-1:0] moved;
+    moved = addrs;
+    for (int j = StreamRetained - 1; j > 0; j--) begin
+      if (mask[j]) begin
+        moved[j] = addrs[j-1];
+      end
+    end
+    moved[0] = value;
+    return moved;
+  endfunction
+
+  // Slot whose occupant a mask pushes out
+  function automatic logic [StreamRetained-1:0] place_of(logic [StreamRetained-1:0] mask);
+    return mask & ~(mask >> 1);
+  endfunction
+
   assign choose_shift = place_mask(~retained_valid_q | retained_done_q);
 
   always_comb begin
@@ -303,12 +321,7 @@ module dpf_str_ctx
     retained_valid = retained_valid_q;
     retained_hist  = retained_hist_q;
     if (chosen) begin
-      for (int j = StreamRetained - 1; j > 0; j--) begin
-        if (choose_shift[j]) begin
-          retained[j] = retained_q[j-1];
-        end
-      end
-      retained[0]    = chosen_addr;
+      retained       = insert_addr(retained_q, choose_shift, chosen_addr);
       retained_valid = insert_bit(retained_valid_q, choose_shift, 1'b1);
       retained_hist  = insert_bit(retained_hist_q, choose_shift, succ_left_q == '0);
     end
@@ -783,7 +796,7 @@ module dpf_str_ctx
   // A slot that a lookup cleared may still pair with a request, so a waiting
   // address pushed out from it is counted
   assign lost_view = wait_lost_q +
-                     LostWidth'(chosen && ((retained_wait_q & choose_shift & ~(choose_shift >> 1)) != '0)) +
+                     LostWidth'(chosen && ((retained_wait_q & place_of(choose_shift)) != '0)) +
                      LostWidth'(choose_i && flushed_q);
   assign lost_resolve = resolve_i && (lost_view != '0);
 
@@ -820,7 +833,7 @@ module dpf_str_ctx
     if (flush) begin
       lost_next = lost_base + wait_count;
     end else if (retain_push) begin
-      lost_next = lost_base + LostWidth'((wait_left & skip_shift & ~(skip_shift >> 1)) != '0);
+      lost_next = lost_base + LostWidth'((wait_left & place_of(skip_shift)) != '0);
     end
   end
 
@@ -888,14 +901,7 @@ module dpf_str_ctx
     if (alloc_i) begin
       retained_q[0] <= alloc_entry_i.succ0;
     end else if (retain_push) begin
-      for (int j = StreamRetained - 1; j > 0; j--) begin
-        if (skip_shift[j]) begin
-          retained_q[j] <= retained[j-1];
-        end else begin
-          retained_q[j] <= retained[j];
-        end
-      end
-      retained_q[0] <= front_o[0];
+      retained_q <= insert_addr(retained, skip_shift, front_o[0]);
     end else if (chosen) begin
       retained_q <= retained;
     end
