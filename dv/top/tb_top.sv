@@ -2230,6 +2230,7 @@ module tb_top
       "accept_mixed":          fork test_accept_mixed(); join
       "saturation":            fork test_sat_recurring(4000, 256, 1500); join
       "saturation_short":      fork test_sat_recurring(1000, 128, 1000); join
+      "saturation_chains":     fork test_sat_chains(); join
       "saturation_overload":   fork test_sat_overload(2000); join
       "record_rate_new":       fork test_record_rate_new(3000); join
       "v1_open_line":          fork test_v1_open_line(); join

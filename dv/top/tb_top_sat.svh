@@ -543,6 +543,221 @@ task automatic test_sat_recurring(input longint unsigned window, input int unsig
 endtask
 
 // ==========================================================================
+// Recurring trace on chains of new lines
+// ==========================================================================
+
+localparam int unsigned ChainsFamily = 26;
+localparam int unsigned ChainsLength = 128;
+localparam longint unsigned ChainsWarm = 1000;
+localparam longint unsigned ChainsWindow = 1000;
+
+// Every core trains its own chain of new lines and then replays the chains of the cores two and
+// more places on, a lookup and a retire in one cycle every four cycles. Unlike the recurring
+// trace above, the lines are scattered and the metadata port is never held back.
+task automatic test_sat_chains();
+  string                  name = "saturation_chains";
+  line_addr_t             chains     [MaxCores] [$];
+  bit                     used       [line_addr_t];
+  line_addr_t             line;
+  longint unsigned        replay_at = 0;
+  longint unsigned        start;
+  longint unsigned        needed;
+  longint unsigned        read_cycles;
+  int unsigned            rounds;
+  int unsigned            waited = 0;
+  logic            [31:0] value;
+  counters_t              snap;
+  u_score.expect_samples = 1'b1;
+
+  // Peers: LLC at 40 to 60 cycles with credits back after 1 to 3, AXI ready in every cycle
+  llc_lat_min        = 40;
+  llc_lat_max        = 60;
+  llc_credit_pct     = 100;
+  llc_credit_lag_min = 1;
+  llc_credit_lag_max = 3;
+  llc_poison_pct     = 0;
+  axi_aw_ready_pct   = 100;
+  axi_w_ready_pct    = 100;
+  axi_ar_ready_pct   = 100;
+  axi_b_lat_min      = 2;
+  axi_b_lat_max      = 12;
+  axi_r_lat_min      = 4;
+  axi_r_lat_max      = 30;
+  axi_r_gap_pct      = 0;
+
+  // Full sampling while the chains are trained, lookahead 16, kill after 4 mismatches
+  init_block(2'd1, 12, 0, 16, 4);
+  for (int c = 0; c < NumCores; c++) begin
+    for (int i = 0; i < ChainsLength; i++) begin
+      do line = mix_line(ChainsFamily, $urandom, i); while (used.exists(line));
+      used[line] = 1'b1;
+      chains[c].push_back(line);
+    end
+  end
+
+  // Training at one record per cycle over the block, each chain followed by the next one's head
+  for (int c = 0; c < NumCores; c++) begin
+    if (c != 0) push_op(c, OpIdle, '0, 16'h1, 16'h1, 1'b0, c);
+    foreach (chains[c][i]) push_op(c, OpRetire, chains[c][i], 16'h1, 16'h1, 1'b0, NumCores);
+    for (int i = 0; i < 2; i++)
+    push_op(c, OpRetire, chains[(c+1)%NumCores][i], 16'h1, 16'h1, 1'b0, NumCores);
+  end
+  wait_idle(100_000);
+  wait_cycles(300);
+  read_counters_settled(snap);
+  for (int c = 0; c < NumCores; c++) begin
+    if (snap[c][cnt_index(CntRecords)] != ChainsLength + 2)
+      tb_error($sformatf(
+               "%s: core %0d recorded %0d of its %0d training retires (REC_DROPPED %0d, DUPLICATES %0d)",
+               name,
+               c,
+               snap[c][cnt_index(CntRecords)],
+               ChainsLength + 2,
+               snap[c][cnt_index(CntRecDropped)],
+               snap[c][cnt_index(CntDuplicates)]
+               ));
+  end
+
+  // Throttle pinned for the replay
+  reg_write(RegThrottle, 32'h1 | (32'd16 << 4) | (32'h1 << 12) | (32'd2 << 16) | (32'd4 << 24));
+  wait_cycles(4);
+  for (int c = 0; c < NumCores; c++) begin
+    reg_read(core_reg(c, CoreStatus), value);
+    if (value[8:4] != 5'd16 || value[14:12] != 3'd2)
+      tb_error($sformatf(
+               "%s: core %0d runs at lookahead %0d and sampling exponent %0d with the throttle pinned",
+               name,
+               c,
+               value[8:4],
+               value[14:12]
+               ));
+  end
+
+  // Replay, core c offset by c mod 4 cycles
+  sat_list();
+  needed = ChainsWarm + ChainsWindow + 2 * 8 * sat_regs.size() + 2000;
+  rounds = int'((needed / SatGap + ChainsLength - 1) / ChainsLength);
+  for (int c = 0; c < NumCores; c++) begin
+    if (c % SatGap != 0) push_op(c, OpIdle, '0, 16'h1, 16'h1, 1'b0, c % SatGap);
+    for (int k = 2; k < rounds + 2; k++) begin
+      foreach (chains[(c+k)%NumCores][i])
+      push_op(c, OpAccessFast, chains[(c+k)%NumCores][i], 16'h1, 16'h1, 1'b0, SatGap);
+    end
+  end
+
+  // The replay starts with core 0's first lookup
+  while (replay_at == 0 && waited < 1000) begin
+    @(posedge clk);
+    waited++;
+    if (lookup_req[0].valid === 1'b1 && lookup_ready[0] === 1'b1 &&
+        lookup_req[0].addr == chains[2%NumCores][0])
+      replay_at = cycle;
+  end
+  if (replay_at == 0) begin
+    tb_error($sformatf("%s: core 0 never started its replay", name));
+    return;
+  end
+
+  // Counters read just before and just after the window
+  read_cycles = 4 * sat_regs.size() + 8;
+  if (cycle + read_cycles >= replay_at + ChainsWarm)
+    tb_error($sformatf(
+             "%s: %0d counters cannot be read before the window at cycle %0d",
+             name,
+             sat_regs.size(),
+             replay_at + ChainsWarm
+             ));
+  while (cycle + read_cycles < replay_at + ChainsWarm) @(posedge clk);
+  sat_read(1'b0);
+  if (cycle >= replay_at + ChainsWarm)
+    tb_error($sformatf("%s: counters read until cycle %0d, after the window's start", name, cycle));
+  while (cycle + 1 < replay_at + ChainsWarm) @(posedge clk);
+  start = cycle + 1;
+  sat_window(ChainsWindow);
+  sat_read(1'b1);
+  for (int c = 0; c < NumCores; c++) begin
+    if (core_q[c].size() == 0)
+      tb_error($sformatf("%s: core %0d ran out of trace before the end", name, c));
+  end
+
+  // Figures and checks of the window
+  tb_info($sformatf("%s: replay from cycle %0d, window from cycle %0d", name, replay_at, start));
+  sat_figures(name, ChainsWindow, start);
+  sat_report(name, 1'b1);
+  sat_slots(name);
+`ifndef DPF_GATE_LEVEL
+  supply_report(name);
+`endif
+  if (sat_retires * SatGap * 100 < sat_cycles * NumCores * 99)
+    tb_error($sformatf("%s: the trace did not present a retire every four cycles on every core",
+                       name));
+  if (sat_record_rate() * real'(SatGap) < real'(NumCores) * 0.99)
+    tb_error($sformatf(
+             "%s: %0.3f records per cycle, target %0d", name, sat_record_rate(), NumCores / SatGap));
+  if (sat_issues * 100 < sat_cycles * NumLlcPorts * 99)
+    tb_error($sformatf(
+             "%s: %0d LLC requests in %0d port slots, %0.3f issues per cycle, target two on at least 99%% of the slots",
+             name,
+             sat_issues,
+             sat_cycles * NumLlcPorts,
+             real'(sat_issues) / real'(sat_cycles)
+             ));
+
+  // Stream counters at rest, core 0 and the range over the cores
+  clear_cores();
+  wait_idle(100_000);
+  wait_cycles(400);
+  read_counters_settled(snap);
+  tb_info($sformatf(
+          "%s: core 0 at the end: TRIGGERS %0d INDEX_HITS %0d REFUSED %0d STARTED %0d KILLED %0d ISSUED %0d HIST_STARVED %0d",
+          name,
+          snap[0][cnt_index(CntTriggers)],
+          snap[0][cnt_index(CntIndexHits)],
+          snap[0][cnt_index(CntRefused)],
+          snap[0][cnt_index(CntStarted)],
+          snap[0][cnt_index(CntKilled)],
+          snap[0][cnt_index(CntIssued)],
+          snap[0][cnt_index(CntHistStarved)]
+          ));
+  begin
+    logic [15:0] offsets[7] = '{
+        CntTriggers,
+        CntIndexHits,
+        CntRefused,
+        CntStarted,
+        CntKilled,
+        CntIssued,
+        CntHistStarved
+    };
+    string labels[7] = '{
+        "TRIGGERS",
+        "INDEX_HITS",
+        "REFUSED",
+        "STARTED",
+        "KILLED",
+        "ISSUED",
+        "HIST_STARVED"
+    };
+    foreach (offsets[n]) begin
+      logic [31:0] low;
+      logic [31:0] high;
+      low  = '1;
+      high = '0;
+      for (int c = 0; c < NumCores; c++) begin
+        value = snap[c][cnt_index(offsets[n])];
+        if (value < low) low = value;
+        if (value > high) high = value;
+      end
+      tb_info($sformatf("%s: %-12s %0d to %0d over the cores", name, labels[n], low, high));
+    end
+  end
+  tb_info($sformatf("%s: rate %0.3f per cycle", name, real'(sat_issues) / real'(sat_cycles)));
+  check_counters(snap, 1'b1);
+  check_history_rings();
+  u_score.check_table(NumCores);
+endtask
+
+// ==========================================================================
 // One fast core beside the saturation trace
 // ==========================================================================
 
