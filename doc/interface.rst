@@ -996,20 +996,25 @@ owner's buffer.
    invalid line when exactly one of the two banks does.
 3. Otherwise it prefers the port other than the one its core was last
    selected for, or port 0 if the core has not been selected since reset.
-4. Each port keeps a round-robin order over cores that starts after the core
-   it last selected, and selects the first core in that order whose candidate
-   prefers it.
-5. A port that no candidate prefers selects the first core in its order whose
-   candidate is open to it, other than the core that the other port selects
-   by rule 4.
+4. Both ports share one round-robin order over cores. The first selection
+   is the first core in that order whose candidate is open to a port, and
+   it is made for the port that candidate prefers.
+5. The other port selects the first core in the same order, other than the
+   first selection, whose candidate is open to it.
 6. When both ports select and the in-flight table is open to one candidate
-   only, port 0's selection stands and port 1's waits. A single selection
+   only, the first selection stands and the other waits. A single selection
    takes the entry on either port.
 
-Only a selection whose candidate enters the slot moves the port's round-robin
-order and the core's last port. A candidate withdrawn in cycle s can still be
-selected in that cycle. It does not enter the slot, its port takes no
-candidate in cycle s, and the selection still counts as one for rule 6.
+The order then moves past the later of the selections whose candidates enter
+their slots, and only such a selection changes its core's last port. When
+cores between the two selections have candidates open to the first
+selection's port only, the order starts at the first of them instead, because
+such a core could otherwise be passed over in every cycle. At saturation, with
+every core waiting and open to both ports, the two selections are neighbours
+in the order, so each core is selected once per NumCores / 2 cycles. A
+candidate withdrawn in cycle s can still be selected in that cycle. It does
+not enter the slot, its port takes no candidate in cycle s, and the selection
+still counts for rules 5 and 6.
 
 The bank test reads the buffer as it stands at the start of cycle s. A line
 freed by a lookup or snoop handshaked in cycle t, or by a fill discarded from
@@ -1018,8 +1023,8 @@ cycle t counts as taken from cycle t+1. Selected candidates and reserved
 first successors do not change the test before their requests. A lone core
 whose candidates find both ports open is therefore selected in every cycle, on
 alternate ports while both banks or neither hold an invalid line. A core
-whose candidate keeps preferring a port that stays open is selected within
-NumCores-1 selections of that port.
+whose candidate stays open to a port is selected after at most NumCores-1
+cycles in which candidates of other cores enter their slots.
 
 A candidate is dropped in its check cycle, and returned to its stream as
 dropped in cycle r, when any of the following holds:

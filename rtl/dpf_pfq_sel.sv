@@ -35,14 +35,53 @@ module dpf_pfq_sel
 
   typedef logic [NumCores-1:0] core_vec_t;
 
-  // Lowest set bit at or above the priority mask, else lowest overall
+  function automatic core_vec_t first_set(core_vec_t req);
+    return req & ~(req - 1'b1);
+  endfunction
+
+  // Second lowest set bit, from prefix counts that saturate at two, so the
+  // depth grows with log2 NumCores and not with a second find-first in series
+  function automatic core_vec_t second_set(core_vec_t req);
+    core_vec_t one;
+    core_vec_t two;
+    one = req;
+    two = '0;
+    for (int unsigned span = 1; span < NumCores; span = span * 2) begin
+      two = two | (two << span) | (one & (one << span));
+      one = one | (one << span);
+    end
+    return req & (one << 1) & ~(two << 1);
+  endfunction
+
+  // First set bit at or above the priority mask, else lowest overall
   function automatic core_vec_t rr_pick(core_vec_t req, core_vec_t mask);
     core_vec_t masked;
     masked = req & mask;
     if (masked != '0) begin
-      return masked & ~(masked - 1'b1);
+      return first_set(masked);
     end
-    return req & ~(req - 1'b1);
+    return first_set(req);
+  endfunction
+
+  // Second set bit in the same order
+  function automatic core_vec_t rr_second(core_vec_t req, core_vec_t mask);
+    core_vec_t masked;
+    masked = req & mask;
+    if (second_set(masked) != '0) begin
+      return second_set(masked);
+    end else if (masked != '0) begin
+      return first_set(req & ~mask);
+    end
+    return second_set(req);
+  endfunction
+
+  // Order that starts at a core, or after it
+  function automatic core_vec_t rr_from(core_vec_t core);
+    return ~(core - 1'b1);
+  endfunction
+
+  function automatic core_vec_t rr_past(core_vec_t core);
+    return core[NumCores-1] ? '1 : ~((core << 1) - 1'b1);
   endfunction
 
   // ==========================================================================
@@ -58,7 +97,7 @@ module dpf_pfq_sel
   core_vec_t                        ready_q;
   core_vec_t                        main_new_q;
   core_vec_t                        turn_q;
-  core_vec_t [     NumLlcPorts-1:0] rr_mask_q;
+  core_vec_t                        rr_mask_q;
   core_vec_t                        next_port_q;
   logic      [     NumLlcPorts-1:0] slot_valid_q;
   pf_cand_t  [     NumLlcPorts-1:0] slot_q;
@@ -163,33 +202,38 @@ module dpf_pfq_sel
     end
   end
 
-  // Each port first picks among the cores that prefer it. A port that none
-  // prefers takes a core that prefers the other port, other than that port's
-  // first pick, so a port idles only when its one usable core is taken.
-  core_vec_t [NumLlcPorts-1:0] first_req;
-  core_vec_t [NumLlcPorts-1:0] first_win;
-  core_vec_t [NumLlcPorts-1:0] second_req;
-  core_vec_t [NumLlcPorts-1:0] second_win;
+  // One round-robin order serves both ports. The first open core takes the
+  // port it prefers, and the other port takes the next core open to it. The
+  // second pick is the port's first open core, or its second one when that
+  // is the first pick, so no find-first waits on another.
+  core_vec_t                   open_any;
+  core_vec_t                   first_pick;
+  logic                        first_port;
+  core_vec_t                   open_next;
+  core_vec_t [NumLlcPorts-1:0] port_lead;
+  core_vec_t [NumLlcPorts-1:0] port_next;
+  core_vec_t [NumLlcPorts-1:0] other_pick;
   core_vec_t [NumLlcPorts-1:0] win;
   logic      [NumLlcPorts-1:0] win_valid;
 
   always_comb begin
-    first_req[0]  = usable[0] & ~prefer_one;
-    first_req[1]  = usable[1] & prefer_one;
-    second_req[0] = usable[0] & prefer_one;
-    second_req[1] = usable[1] & ~prefer_one;
+    open_any   = usable[0] | usable[1];
+    first_pick = rr_pick(open_any, rr_mask_q);
+    first_port = (first_pick & prefer_one) != '0;
+    open_next  = rr_second(open_any, rr_mask_q);
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-      first_win[p] = rr_pick(first_req[p], rr_mask_q[p]);
+      port_lead[p]  = rr_pick(usable[p], rr_mask_q);
+      port_next[p]  = rr_second(usable[p], rr_mask_q);
+      other_pick[p] = ((usable[p] & first_pick) != '0) ? port_next[p] : port_lead[p];
     end
-    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-      second_win[p] = rr_pick(second_req[p] & ~first_win[1-p], rr_mask_q[p]);
-      win[p]        = (first_req[p] != '0) ? first_win[p] : second_win[p];
-    end
+    win[0] = first_port ? other_pick[0] : first_pick;
+    win[1] = first_port ? first_pick : other_pick[1];
 
-    // With one in-flight entry to spare and both ports picking, port 0 keeps
-    // its pick
-    win_valid[0] = win[0] != '0;
-    win_valid[1] = (win[1] != '0) && (!win_valid[0] || inflight_room_i[1]);
+    // With one in-flight entry to spare and both ports picking, the first
+    // pick stands
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      win_valid[p] = (win[p] != '0) && ((first_port == 1'(p)) || inflight_room_i[1]);
+    end
   end
 
   // A winner moves into its slot, because a slot that is not busy is empty
@@ -341,17 +385,33 @@ module dpf_pfq_sel
     end
   end
 
-  // Each port's priority moves past the core it takes, and a taken core
-  // next prefers the other port
+  // The order moves past the later pick that enters its slot. A core between
+  // the two picks that was open to the first pick's port only is not passed,
+  // and the order starts at it, so such a core cannot be overtaken for ever.
+  // The next open core after the first pick is the second pick exactly when
+  // it is open to the second pick's port. A taken core next prefers the
+  // other port.
+  logic                        second_take;
+  logic                        first_take;
+  core_vec_t [NumLlcPorts-1:0] resume_mask;
+
+  always_comb begin
+    second_take = first_port ? take[0] : take[1];
+    first_take  = first_port ? take[1] : take[0];
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      resume_mask[p] = ((open_next & usable[p]) != '0) ? rr_past(open_next) : rr_from(open_next);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rr_mask_q   <= '1;
       next_port_q <= '0;
     end else begin
-      for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-        if (take[p]) begin
-          rr_mask_q[p] <= (win[p][NumCores-1]) ? '1 : ~((win[p] << 1) - 1'b1);
-        end
+      if (second_take) begin
+        rr_mask_q <= resume_mask[!first_port];
+      end else if (first_take) begin
+        rr_mask_q <= rr_past(first_pick);
       end
       for (int unsigned c = 0; c < NumCores; c++) begin
         if (take[0] && win[0][c]) begin
@@ -409,17 +469,46 @@ module dpf_pfq_sel
     else $error("dpf_pfq_sel: candidate changed while not accepted");
   end
 
+  // Cores ahead of a core in the order
+  function automatic core_vec_t rr_ahead(core_vec_t core, core_vec_t mask);
+    return ((core & mask) != '0) ? (mask & (core - 1'b1)) : (mask | (core - 1'b1));
+  endfunction
+
   a_two_winners :
   assert property (@(posedge clk_i) disable iff (!rst_ni) win_valid[1] |-> win[0] != win[1])
   else $error("dpf_pfq_sel: one core picked for both ports");
 
-  // A port idles only when its usable cores are the other port's pick
+  // The first open core in the order is picked for the port it prefers, and
+  // that pick stands. The other port picks the first core open to it, other
+  // than the first pick, and idles only when there is none.
+  a_first_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    open_any != '0 |-> (win[0] != '0 && (open_any & rr_ahead(win[0], rr_mask_q)) == '0) ||
+                       (win[1] != '0 && (open_any & rr_ahead(win[1], rr_mask_q)) == '0))
+  else $error("dpf_pfq_sel: first open core not picked");
+
   for (genvar p = 0; p < NumLlcPorts; p++) begin : g_port_checks
+    a_first_port :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      win[p] != '0 && (open_any & rr_ahead(win[p], rr_mask_q)) == '0 |->
+        ((win[p] & prefer_one) != '0) == (p == 1) && win_valid[p])
+    else $error("dpf_pfq_sel: first pick not on its preferred port %0d or not kept", p);
+    a_pick_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      win[p] != '0 |-> (usable[p] & ~win[1-p] & rr_ahead(win[p], rr_mask_q)) == '0)
+    else $error("dpf_pfq_sel: port %0d passed over an open core", p);
     a_port_used :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (usable[p] & ~win[1-p]) != '0 |-> win[p] != '0)
     else $error("dpf_pfq_sel: port %0d left idle with a usable core", p);
   end
+
+  // The order passes only picked cores and cores that were not open
+  a_order_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take != '0 |=> ($past(open_any & ~(win[0] | win[1])) &
+                    rr_ahead(first_set(rr_mask_q), $past(rr_mask_q))) == '0)
+  else $error("dpf_pfq_sel: round-robin order passed an open core");
 
   // Every hold falls on a busy slot, so a held slot never takes a winner
   for (genvar p = 0; p < NumLlcPorts; p++) begin : g_hold_checks

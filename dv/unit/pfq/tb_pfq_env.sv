@@ -348,7 +348,7 @@ module tb_pfq_env
   pf_cand_t   m_slot        [       2];
   int         m_slot_core   [       2];
   int         m_slot_take   [       2];
-  int         m_rr_next     [       2];
+  int         m_rr_next;
   int         m_next_port   [NumCores];
   bit         m_miss_valid  [NumCores];
   line_addr_t m_miss_addr   [NumCores];
@@ -532,7 +532,7 @@ module tb_pfq_env
       end
     end
     for (int c = 0; c < NumCores; c++) m_next_port[c] = 0;
-    m_rr_next = '{0, 0};
+    m_rr_next = 0;
     m_stray   = 0;
   endfunction
 
@@ -560,11 +560,11 @@ module tb_pfq_env
     end
   endfunction
 
-  // Round robin of one port, after its last winner
-  function automatic int m_rr_pick(int port, bit req[NumCores]);
+  // First requesting core of the shared order at or after a place in it
+  function automatic int m_rr_pick(bit req[NumCores], int from);
     for (int k = 0; k < NumCores; k++) begin
       int c;
-      c = (m_rr_next[port] + k) % NumCores;
+      c = (from + k) % NumCores;
       if (req[c]) begin
         return c;
       end
@@ -594,9 +594,13 @@ module tb_pfq_env
     bit         one_ok;
     bit         two_ok;
     bit         req            [NumCores];
-    bit         usable         [       2] [NumCores];
+    bit         usable         [       2] [   NumCores];
     int         prefer         [NumCores];
-    int         first          [       2];
+    int         first;
+    int         first_port;
+    int         second;
+    int         gap;
+    bit         open_any       [NumCores];
     int         win            [       2];
     bit         take           [       2];
     bit         iss_valid      [       2];
@@ -713,14 +717,16 @@ module tb_pfq_env
     end
 
     // Port choice: the port of the only bank with an invalid line, else the
-    // port other than the core's last one. Each port takes the cores that
-    // prefer it first, in its own round-robin order.
+    // port other than the core's last one. The first open core of the shared
+    // order takes the port it prefers, and the other port takes the next
+    // core of the order open to it.
     for (int c = 0; c < NumCores; c++) begin
       bit free[2];
       for (int p = 0; p < 2; p++) begin
         free[p] = pb_has_invalid(c, p);
         usable[p][c] = port_open[p] && !slot_busy[p] && !core_busy[c] && one_ok &&
-            m_main_valid[c] && pb_free[c][p] >= LineSpare + 1 + m_rsv_bank[c][p] + m_issuing(c, p) + m_slot_here(c, p);
+            m_main_valid[c] && pb_free[c][p] >= LineSpare + 1 + m_rsv_bank[c][p] + m_issuing(c, p) +
+            m_slot_here(c, p);
       end
       if (usable[0][c] && usable[1][c]) begin
         if (free[0] != free[1]) prefer[c] = free[1] ? 1 : 0;
@@ -728,22 +734,21 @@ module tb_pfq_env
       end else begin
         prefer[c] = usable[1][c] ? 1 : 0;
       end
+      open_any[c] = usable[0][c] || usable[1][c];
     end
-    for (int p = 0; p < 2; p++) begin
-      for (int c = 0; c < NumCores; c++) req[c] = usable[p][c] && prefer[c] == p;
-      first[p] = m_rr_pick(p, req);
+    first  = m_rr_pick(open_any, m_rr_next);
+    second = -1;
+    gap    = -1;
+    win    = '{-1, -1};
+    if (first >= 0) begin
+      first_port = prefer[first];
+      for (int c = 0; c < NumCores; c++) req[c] = usable[1-first_port][c] && c != first;
+      second = m_rr_pick(req, first + 1);
+      for (int c = 0; c < NumCores; c++) req[c] = open_any[c] && c != first;
+      gap               = m_rr_pick(req, first + 1);
+      win[first_port]   = first;
+      win[1-first_port] = (second >= 0 && two_ok) ? second : -1;
     end
-    for (int p = 0; p < 2; p++) begin
-      win[p] = first[p];
-      if (win[p] < 0) begin
-        for (int c = 0; c < NumCores; c++) begin
-          req[c] = usable[p][c] && prefer[c] != p && c != first[1-p];
-        end
-        win[p] = m_rr_pick(p, req);
-      end
-    end
-    if (win[0] >= 0 && win[1] >= 0 && !two_ok) win[1] = -1;
-
     // A withdrawn winner stays behind
     for (int p = 0; p < 2; p++) begin
       take[p] = win[p] >= 0 && !m_realloc(m_main[win[p]].stream);
@@ -941,11 +946,15 @@ module tb_pfq_env
       m_ready[c] = !m_skid_valid[c] && !(m_main_valid[c] && m_turn[c]);
     end
 
+    // The order moves past the later pick that enters its slot, but stops at
+    // an open core that the later pick passed over
+    if (first >= 0 && take[1-first_port]) begin
+      m_rr_next = (gap == second) ? (second + 1) % NumCores : gap;
+    end else if (first >= 0 && take[first_port]) begin
+      m_rr_next = (first + 1) % NumCores;
+    end
     for (int p = 0; p < 2; p++) begin
-      if (take[p]) begin
-        m_rr_next[p]        = (win[p] + 1) % NumCores;
-        m_next_port[win[p]] = 1 - p;
-      end
+      if (take[p]) m_next_port[win[p]] = 1 - p;
     end
 
     for (int c = 0; c < NumCores; c++) begin
@@ -2758,9 +2767,9 @@ module tb_pfq_env
     bank_setup(core, 0, 1, 40'h6_6000);
     bank_burst(core, BankLines / 2, 40'h6_7000, "bank 0 free");
 
-    // Two cores that prefer port 0 in one cycle. Port 0 last took the lone
-    // core, so its order starts at the next core, a. No core prefers port 1,
-    // so it takes b.
+    // Two cores that prefer port 0 in one cycle. The order last passed the
+    // lone core, so it starts at the next core, a, which takes port 0. Port 1
+    // takes the next core open to it, b.
     pb_reset();
     for (int i = 0; i < BankLines; i++) begin
       pb_preload(a, 1, 40'h6_8000 + line_addr_t'(i));
@@ -2783,6 +2792,72 @@ module tb_pfq_env
     expect_true(port_of[b] == 1, $sformatf("second core on port 1 (%0d)", port_of[b]));
     expect_true(port_of[a] >= 0 && port_of[b] >= 0 && cyc_of[a] == cyc_of[b],
                 "both requested in one cycle");
+    pb_reset();
+    pb_count();
+  endtask
+
+  // Every core offers in every cycle and every bank is full of valid lines,
+  // so each candidate prefers the port after its core's last one. One order
+  // over both ports then selects each core once in every NumCores/2 cycles.
+  // Separate orders per port fall into step, and a core is selected on both
+  // ports a few cycles apart and then on neither for most of a turn. Each
+  // selection ends in a request or a drop two cycles later, so the spacing
+  // of those events per core is the spacing of its selections.
+  task automatic test_shared_order();
+    int turn;
+    int start;
+    int window;
+    int times[NumCores][$];
+    turn   = NumCores / 2;
+    window = 50 * turn;
+    pb_reset();
+    for (int c = 0; c < NumCores; c++) begin
+      for (int i = 0; i < 2 * BankLines; i++) begin
+        pb_preload(c, i / BankLines, 40'hB1_0000 + line_addr_t'(c * 256 + i));
+      end
+    end
+    pb_count();
+    pool_size    = 1 << 20;
+    rnd_cand_pct = 100;
+    llc_lat_min  = 4;
+    llc_lat_max  = 8;
+    run(100);
+    start = cyc;
+    run(window);
+    rnd_cand_pct = 0;
+    settle();
+
+    foreach (issue_log[i]) begin
+      if (!issue_log[i].head && issue_log[i].cyc >= start && issue_log[i].cyc < start + window) begin
+        times[issue_log[i].core].push_back(issue_log[i].cyc);
+      end
+    end
+    foreach (drop_log[i]) begin
+      if (!drop_log[i].head && drop_log[i].cyc >= start && drop_log[i].cyc < start + window) begin
+        times[drop_log[i].who].push_back(drop_log[i].cyc);
+      end
+    end
+    for (int c = 0; c < NumCores; c++) begin
+      int apart;
+      int shortest;
+      int longest;
+      times[c].sort();
+      apart    = 0;
+      shortest = window;
+      longest  = 0;
+      for (int i = 1; i < times[c].size(); i++) begin
+        int spacing;
+        spacing  = times[c][i] - times[c][i-1];
+        apart += (spacing != turn) ? 1 : 0;
+        shortest = (spacing < shortest) ? spacing : shortest;
+        longest  = (spacing > longest) ? spacing : longest;
+      end
+      expect_true(times[c].size() >= window / turn - 1, $sformatf(
+                  "core %0d selected %0d times in %0d cycles", c, times[c].size(), window));
+      expect_true(apart == 0, $sformatf(
+                  "core %0d: %0d of %0d selections not %0d cycles after the one before (%0d to %0d)",
+                  c, apart, times[c].size() - 1, turn, shortest, longest));
+    end
     pb_reset();
     pb_count();
   endtask
@@ -2931,8 +3006,10 @@ module tb_pfq_env
 
   // The in-flight table is brought to five free entries, so that it is open
   // to one candidate only, by held responses to fill cores from NumCores/2
-  // up. A single selection then takes the entry on either port, and only
-  // two selections in one cycle leave port 1 waiting.
+  // up. Credits come back ahead of the responses, so that both ports stay
+  // open however the fill requests split between them. A single selection
+  // then takes the entry on either port, and when both ports select, the
+  // first selection of the order stands, here on port 1.
   task automatic test_x8_one_entry();
     int         lone;
     int         b;
@@ -2956,7 +3033,8 @@ module tb_pfq_env
       return;
     end
 
-    llc_hold = '{1, 1};
+    llc_hold         = '{1, 1};
+    llc_credit_early = 1;
     for (int i = 0; i < Entries - InflightSpare - 1; i++) begin
       offer(fill_from + i % (NumCores - fill_from), base + line_addr_t'(i), 8);
     end
@@ -2996,18 +3074,21 @@ module tb_pfq_env
     expect_request(b, base + 'h1003, t, t + 4, 1, "single selection beside a held port 0");
     expect_true(issue_cycle(d, base + 'h1004, t) < 0, "second core waits for an entry");
 
-    // Both ports select with one entry to spare
+    // Both ports select with one entry to spare. The order passed b, so d is
+    // the first selection and takes port 1, which its bank prefers. Core e
+    // prefers port 0 and waits.
     offer(e, base + 'h1005, 16);
     run(4);
     expect_true(issue_cycle(e, base + 'h1005, t) < 0, "new core waits for an entry");
     t = cyc;
     release_responses(0, 1);
     run(10);
-    expect_true(issue_port(e, base + 'h1005, t) == 0, "port 0's selection stands");
-    expect_true(issue_cycle(d, base + 'h1004, t) < 0, "port 1's selection waits");
+    expect_true(issue_port(d, base + 'h1004, t) == 1, "first selection stands on port 1");
+    expect_true(issue_cycle(e, base + 'h1005, t) < 0, "second selection waits");
     llc_hold = '{0, 0};
     settle();
-    expect_true(issue_port(d, base + 'h1004, t) == 1, "waiting core requested on port 1");
+    expect_true(issue_port(e, base + 'h1005, t) == 0, "waiting core requested on port 0");
+    llc_credit_early = 0;
   endtask
 
   // Cores a, b and c prefer port 0, core b because its bank 1 has one line
@@ -3035,6 +3116,55 @@ module tb_pfq_env
     expect_request(c, base + 'h2, t, t + 3, 1, "rule 5 takes the core open to port 1");
     expect_request(b, base + 'h1, t, t + 4, 0, "core closed to port 1 waits for port 0");
     pb_unblock(b, 1);
+    pb_count();
+  endtask
+
+  // Cores a and c are open to port 0 only and core b to port 1 only, in the
+  // order a, c, b. Cores a and b offer a long burst and c one candidate. The
+  // second selection, b, passes over c in the first cycle, and c must still
+  // be selected within NumCores-1 cycles of other selections, while a and b
+  // are still waiting.
+  task automatic test_one_port_turn();
+    int         a;
+    int         b;
+    int         c;
+    int         t;
+    int         burst;
+    int         at;
+    line_addr_t base;
+    a     = 1;
+    c     = 2;
+    b     = 3;
+    burst = 2 * NumCores;
+    base  = 40'hAB_0000;
+    if (NumCores < 4) begin
+      fail("one_port_turn needs four cores");
+      return;
+    end
+    llc_lat_min = 4;
+    llc_lat_max = 6;
+    pb_block(a, 1, 1);
+    pb_block(c, 1, 1);
+    pb_block(b, 0, 1);
+    pb_count();
+    run(2);
+    t = cyc;
+    for (int i = 0; i < burst; i++) begin
+      offer(a, base + line_addr_t'(i), 70);
+      offer(b, base + 'h100 + line_addr_t'(i), 71);
+    end
+    offer(c, base + 'h200, 72);
+    settle();
+    at = issue_cycle(c, base + 'h200, t);
+    expect_true(at >= 0 && at <= t + 1 + NumCores + 2, $sformatf(
+                "core open to one port requested in cycle %0d, offered in %0d", at, t));
+    expect_true(issue_port(c, base + 'h200, t) == 0, "core c on port 0");
+    expect_true(issue_cycle(a, base + line_addr_t'(burst - 1), t) > at &&
+                issue_cycle(b, base + 'h100 + line_addr_t'(burst - 1), t) > at,
+                "cores a and b still waiting when c is requested");
+    pb_unblock(a, 1);
+    pb_unblock(c, 1);
+    pb_unblock(b, 0);
     pb_count();
   endtask
 
@@ -3187,6 +3317,7 @@ module tb_pfq_env
         "rsv_grant":            test_rsv_grant();
         "head_latency":         test_head_latency();
         "rr_fair":              test_rr_fair();
+        "shared_order":         test_shared_order();
         "bank_choice":          test_bank_choice();
         "port_core":            test_port_core();
         "drops":                test_drops();
@@ -3214,6 +3345,7 @@ module tb_pfq_env
         "x7_held_slot_small":   test_x7_held_slot();
         "x8_one_entry":         test_x8_one_entry();
         "x10_rule5_open":       test_x10_rule5_open();
+        "one_port_turn":        test_one_port_turn();
         "x10_rule5_open_small": test_x10_rule5_open();
         default:                fail($sformatf("unknown test %s", test));
       endcase
