@@ -2289,6 +2289,10 @@ module tb_top
       "pf_rate_chain_lost":    fork test_pf_rate_chain(4); join
       "pf_rate_chain_lost_b":  fork test_pf_rate_chain(4); join
       "pf_rate_chain_lost_g6": fork test_pf_rate_chain(6); join
+      "pf_rate_chain_convoy":  fork test_pf_rate_chain(4); join
+      "pf_rate_chain_convoy_b": fork test_pf_rate_chain(4); join
+      "pf_rate_chain_convoy_c": fork test_pf_rate_chain(4); join
+      "pf_rate_chain_four_g2": fork test_pf_rate_chain(2); join
       "region_end_short":      fork test_region_scan(20); join
       "region_end_long":       fork test_region_scan(60); join
       "region_end_saturation": fork test_region_saturation(2000); join

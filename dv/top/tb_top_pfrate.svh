@@ -128,6 +128,10 @@ task automatic test_pf_rate_chain(input int unsigned default_gap);
   line_addr_t             chains   [MaxCores] [$];
   int unsigned            order    [       $];
   int unsigned            gap = default_gap;
+  int unsigned            chain_lines = RateChain;
+  int unsigned            walk_lines = RateWalk;
+  bit                     spread = 1'b0;
+  bit                     drawn    [line_addr_t];
   asid_t                  asid = 16'h71;
   vmid_t                  vmid = 16'h71;
   logic            [31:0] value;
@@ -137,10 +141,34 @@ task automatic test_pf_rate_chain(input int unsigned default_gap);
   int unsigned            waited = 0;
   counters_t              snap;
   if ($value$plusargs("gap=%d", gap));
+  if ($value$plusargs("chain=%d", chain_lines));
+  if ($value$plusargs("walk=%d", walk_lines));
+  spread = $test$plusargs("spread");
   if (gap == 0) begin
     tb_error("pf_rate: a gap of 0 cycles is not a walk");
     return;
   end
+  if (walk_lines <= RateSlowLookups || walk_lines > chain_lines) begin
+    tb_error($sformatf("pf_rate: a walk of %0d lines on chains of %0d has no fast phase",
+                       walk_lines, chain_lines));
+    return;
+  end
+
+  // Each chain must fit its core's ring, 12 records a line at RING_SIZE 10
+  if (chain_lines > 12 * (1 << 10)) begin
+    tb_error($sformatf("pf_rate: a chain of %0d lines overruns the ring", chain_lines));
+    return;
+  end
+
+  // Chains longer than the index holds push their oldest entries into the in-memory table,
+  // which has as many buckets as the index has sets at this TABLE_SIZE.
+  if (NumCores * chain_lines > Cfg.IndexEntries)
+    tb_info($sformatf(
+            "pf_rate: %0d chains of %0d lines exceed the %0d index entries, so the oldest leave the chip",
+            NumCores,
+            chain_lines,
+            Cfg.IndexEntries
+            ));
   u_score.expect_samples = 1'b1;
 
   // Peers: LLC at 40 to 60 cycles with credits back after 1 to 3, AXI ready in every cycle
@@ -175,11 +203,20 @@ task automatic test_pf_rate_chain(input int unsigned default_gap);
   end
 
   // Chains
-  for (int i = 0; i < NumCores * RateChain; i++) order.push_back(i);
+  // With +spread the lines are drawn at random from 2^24 lines, so index sets fill unevenly.
+  for (int i = 0; i < NumCores * chain_lines; i++) order.push_back(i);
   order.shuffle();
   for (int c = 0; c < NumCores; c++) begin
-    for (int i = 0; i < RateChain; i++)
-    chains[c].push_back(ChainRegion + line_addr_t'(order[c*RateChain+i]));
+    for (int i = 0; i < chain_lines; i++) begin
+      line_addr_t line = ChainRegion + line_addr_t'(order[c*chain_lines+i]);
+      if (spread) begin
+        do begin
+          line = ChainRegion + line_addr_t'($urandom_range(24'hFF_FFFF, 0));
+        end while (drawn.exists(line));
+        drawn[line] = 1'b1;
+      end
+      chains[c].push_back(line);
+    end
   end
 
   // Recording, four cores at a time
@@ -192,31 +229,33 @@ task automatic test_pf_rate_chain(input int unsigned default_gap);
   wait_cycles(300);
   read_counters_settled(snap);
   for (int c = 0; c < NumCores; c++) begin
-    if (snap[c][cnt_index(CntRecords)] != RateChain)
+    if (snap[c][cnt_index(CntRecords)] != chain_lines)
       tb_error($sformatf(
                "%s: core %0d recorded %0d of its %0d retires (REC_DROPPED %0d, DUPLICATES %0d)",
                name,
                c,
                snap[c][cnt_index(CntRecords)],
-               RateChain,
+               chain_lines,
                snap[c][cnt_index(CntRecDropped)],
                snap[c][cnt_index(CntDuplicates)]
                ));
   end
   reg_read(RegUpdDropped, value);
   tb_info($sformatf(
-          "%s: %0d chains of %0d lines recorded, UPD_DROPPED %0d, walk gap %0d cycles",
+          "%s: %0d chains of %0d %s lines recorded, UPD_DROPPED %0d, walks of %0d lines, gap %0d cycles",
           name,
           NumCores,
-          RateChain,
+          chain_lines,
+          spread ? "scattered" : "consecutive",
           value,
+          walk_lines,
           gap
           ));
 
   // Walks, core c offset by c mod 4 cycles
   for (int c = 0; c < NumCores; c++) begin
     if (c % 4 != 0) push_op(c, OpIdle, '0, asid, vmid, 1'b0, c % 4);
-    for (int i = 0; i < RateWalk; i++)
+    for (int i = 0; i < walk_lines; i++)
     push_op(c, OpLookup, chains[c][i], asid, vmid, 1'b0, i < RateSlowLookups ? RateSlowGap : gap);
   end
 
