@@ -774,25 +774,75 @@ unmatched miss in the same cycle.
 
 After a late advance, or a lookup that finds a requested kept address
 pending, in a cycle in which its core is in turn mode, the stream skips ahead
-of its core. The next address it chooses lies more than D
-addresses past the one matched, where D counts the addresses already chosen
-or skipped after the matched one. Outside turn mode the core's candidates
-wait one cycle at most for a port, the next address is requested before the
-core reaches it, and the stream does not skip. Skipped
-addresses leave the queue one per cycle, when nothing else leaves it and a
-kept place is free (above), and are kept like chosen ones. A stream that is ahead of its core by more than D
-addresses is not affected. D is set so that an address chosen right after a
-late advance is valid at the LLC before its core looks it up. At saturation a
-core looks up a line every 4 cycles, the arbiter selects one candidate of
-each core per W = NumCores / 2 cycles, and the core is in turn mode. An
-address chosen in cycle c is then taken in cycle c+1, enters the input
-register in cycle c+2 and is selected at the core's next turn, so its request
-is valid by cycle c+W+3. The match is seen in cycle t, the D skips take cycles
-t+1 to t+D, and an address chosen in cycle t+D+1 is requested by cycle
-t+D+W+4. The core looks up that address, D+1 lines after the matched one, in
-cycle t-1+4(D+1). The request is valid first when 3D >= W+1, so D =
-ceil((NumCores/2 + 1) / 3), which is 3 at 16 cores, 2 at 8 and 1 at 4. A
-choice made later, while the input register still holds the core's previous
+of its core. The next address it chooses lies more than D addresses past the
+one matched, where D counts the addresses already chosen or skipped after the
+matched one. Outside turn mode the core's candidates wait one cycle at most
+for a port, the next address is requested before the core reaches it, and the
+stream does not skip. Skipped addresses leave the queue one per cycle, when
+nothing else leaves it and a kept place is free (above), and are kept like
+chosen ones. A lookup that matches kept addresses only leaves the queue in
+place, so the first address of the skip it sets leaves in the lookup's own
+cycle. A stream that is ahead of its core by more than D addresses is not
+affected.
+
+D is set so that an address chosen right after a late advance is valid at the
+LLC before its core looks it up. Each core measures its lookup gap g, the
+number of cycles between two consecutive lookups. A skip takes D from the gap that
+ends at the lookup that sets it, and a catch-up skip (section 5.2.1) from the
+gap that ends at the core's latest lookup. At saturation the arbiter
+selects one candidate of each core per W = NumCores / 2 cycles, and the core
+is in turn mode. An address chosen in cycle c is then taken in cycle c+1,
+enters the input register in cycle c+2 and is selected at the core's next
+turn, so its request is valid by cycle c+W+3. The match is seen in cycle t,
+the D skips take cycles t+1 to t+D, and an address chosen in cycle t+D+1 is
+requested by cycle t+D+W+4. The core looks up that address, D+1 lines after
+the matched one, in cycle t-1+g(D+1). The request is valid first when
+(g-1)D >= W+5-g, and D is the least such value, but at most 3. A lookup that
+matches a kept address leaves at most three kept addresses after it, so a
+larger D would be set again by every lookup and the stream would never choose.
+Where the bound asks for more than 3 (a gap of one or two cycles, or of three
+at 16 cores), an address chosen right after a skip can be looked up before
+its request is valid, and the demand rule then drops it. The distances of the
+tested builds are listed below. A core's first lookup after reset gives
+D = 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lookup gap g (cycles)
+     - D at 4 cores
+     - D at 8 cores
+     - D at 16 cores
+   * - 1 or 2
+     - 3
+     - 3
+     - 3
+   * - 3
+     - 2
+     - 3
+     - 3
+   * - 4
+     - 1
+     - 2
+     - 3
+   * - 5 or 6
+     - 1
+     - 1
+     - 2
+   * - 7 or 8
+     - 0
+     - 1
+     - 1
+   * - 9 to 12
+     - 0
+     - 0
+     - 1
+   * - 13 or more
+     - 0
+     - 0
+     - 0
+
+A choice made later, while the input register still holds the core's previous
 candidate, lies more than D lines past the last lookup matched before it, and
 has at least as much time.
 

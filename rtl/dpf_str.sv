@@ -101,6 +101,7 @@ module dpf_str
   logic       [NumStreams-1:0][  StreamRetained-1:0]          retain_clear;
   logic       [NumStreams-1:0]                                skip_set;
   logic       [NumStreams-1:0][       SkipWidth-1:0]          skip_value;
+  logic       [  NumCores-1:0][       SkipWidth-1:0]          skip_distance;
   line_addr_t [NumStreams-1:0][  StreamRetained-1:0]          retained;
   logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_valid;
   logic       [NumStreams-1:0][  StreamRetained-1:0]          retained_hist;
@@ -670,6 +671,7 @@ module dpf_str
       .retain_clear_i  (retain_clear[s]),
       .skip_set_i      (skip_set[s]),
       .skip_value_i    (skip_value[s]),
+      .skip_distance_i (skip_distance[C]),
       .resolve_i       (resolve[s]),
       .resolve_drop_i  (resolve_drop[s]),
       .hist_grant_i    (hist_grant[s]),
@@ -774,6 +776,7 @@ module dpf_str
       .resolve_drop_o  (resolve_drop[Hi:Lo]),
       .skip_set_o      (skip_set[Hi:Lo]),
       .skip_value_o    (skip_value[Hi:Lo]),
+      .skip_distance_o (skip_distance[c]),
       .retained_i      (retained[Hi:Lo]),
       .retained_valid_i(retained_valid[Hi:Lo]),
       .retained_hist_i (retained_hist[Hi:Lo]),

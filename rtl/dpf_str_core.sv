@@ -51,6 +51,7 @@ module dpf_str_core
   output logic       [Spc-1:0]                       resolve_drop_o,
   output logic       [Spc-1:0]                       skip_set_o,
   output logic       [Spc-1:0][       SkipWidth-1:0] skip_value_o,
+  output logic       [       SkipWidth-1:0]          skip_distance_o,
   input  line_addr_t [Spc-1:0][  StreamRetained-1:0] retained_i,
   input  logic       [Spc-1:0][  StreamRetained-1:0] retained_valid_i,
   input  logic       [Spc-1:0][  StreamRetained-1:0] retained_hist_i,
@@ -96,7 +97,37 @@ module dpf_str_core
   // Queue match against the lookup
   // ==========================================================================
 
-  localparam int unsigned SkipDistance = (Cfg.NumCores / NumLlcPorts + 3) / 3;
+  localparam int unsigned TurnCycles = Cfg.NumCores / NumLlcPorts;
+  localparam int unsigned GapWidth   = $clog2(TurnCycles + 6);
+  localparam int unsigned GapMax     = (1 << GapWidth) - 1;
+  localparam int unsigned SkipMax    = StreamRetained - 1;
+
+  // Skip distance for a lookup gap, the least D with (gap-1)*D >= W+5-gap.
+  // A kept match leaves at most three kept addresses after it, so a larger D
+  // would be renewed by every lookup and never run out.
+  function automatic logic [SkipWidth-1:0] skip_for_gap(int unsigned gap);
+    int unsigned need;
+    int unsigned distance;
+    need = TurnCycles + 5;
+    if (gap >= need) begin
+      distance = 0;
+    end else if (gap <= 1) begin
+      distance = SkipMax;
+    end else begin
+      distance = (need - gap + gap - 2) / (gap - 1);
+    end
+    return SkipWidth'((distance > SkipMax) ? SkipMax : distance);
+  endfunction
+
+  function automatic logic [GapMax:0][SkipWidth-1:0] skip_table();
+    logic [GapMax:0][SkipWidth-1:0] table_values;
+    for (int unsigned g = 0; g <= GapMax; g++) begin
+      table_values[g] = skip_for_gap(g);
+    end
+    return table_values;
+  endfunction
+
+  localparam logic [GapMax:0][SkipWidth-1:0] SkipTable = skip_table();
 
   logic [Spc-1:0][StreamQueueMatch-1:0] addr_match;
   logic [Spc-1:0][  StreamRetained-1:0] kept_match;
@@ -113,6 +144,28 @@ module dpf_str_core
   logic                                 trigger;
 
   assign lookup_miss = lookup_i.valid && !lookup_i.hit;
+
+  // Lookup gap of the core and the skip distance it needs. A lookup's own
+  // skip takes the gap that ends at it, and a catch-up the latest gap.
+  logic [ GapWidth-1:0] since_q;
+  logic [SkipWidth-1:0] skip_distance_q;
+  logic [SkipWidth-1:0] skip_distance;
+
+  assign skip_distance = SkipTable[since_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_q         <= '1;
+      skip_distance_q <= SkipTable[GapMax];
+    end else if (lookup_i.valid) begin
+      since_q         <= GapWidth'(1);
+      skip_distance_q <= skip_distance;
+    end else if (since_q != '1) begin
+      since_q <= since_q + 1'b1;
+    end
+  end
+
+  assign skip_distance_o = skip_distance_q;
 
   // A stream skips ahead only while the arbiter makes the core's candidates
   // wait for their port turns. With the ports free the next address is
@@ -149,11 +202,11 @@ module dpf_str_core
     // still to skip beyond those chosen or skipped after it
     always_comb begin
       kept_clear[s] = '0;
-      kept_skip[s]  = SkipWidth'(SkipDistance);
+      kept_skip[s]  = skip_distance;
       for (int j = 0; j < StreamRetained; j++) begin
         if (kept_match[s][j]) begin
           kept_clear[s] = ~((StreamRetained'(1) << j) - 1'b1);
-          kept_skip[s]  = (j >= SkipDistance) ? '0 : SkipWidth'(SkipDistance - j);
+          kept_skip[s]  = (SkipWidth'(j) >= skip_distance) ? '0 : skip_distance - SkipWidth'(j);
         end
       end
     end
@@ -170,7 +223,7 @@ module dpf_str_core
     assign found_pending[s] = lookup_miss && kept_any[s] && !live_any[s];
     assign retain_clear_o[s] = kept_any[s] ? kept_clear[s] : late_hit[s] ? '1 : '0;
     assign skip_set_o[s] = (late_hit[s] || found_pending[s]) && cand_turn_i;
-    assign skip_value_o[s] = kept_any[s] ? kept_skip[s] : SkipWidth'(SkipDistance);
+    assign skip_value_o[s] = kept_any[s] ? kept_skip[s] : skip_distance;
   end
 
   // Where exactly one of contexts i and j has an event, order[i][j] takes
@@ -530,6 +583,12 @@ module dpf_str_core
   a_pick_any: assert property (@(posedge clk_i) disable iff (!rst_ni)
     pick_any == (pick != '0))
     else $error("dpf_str_core: context availability differs from the pick");
+  if (SkipMax >= (1 << SkipWidth)) begin : g_skip_width
+    $error("dpf_str_core: skip distance %0d does not fit its %0d bits", SkipMax, SkipWidth);
+  end
+  a_skip_distance: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(skip_distance_q) <= SkipMax)
+    else $error("dpf_str_core: skip distance %0d above the kept places", skip_distance_q);
   a_no_trigger_on_hit: assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_i.valid && (lookup_i.hit || lookup_i.pending) |-> !trigger)
     else $error("dpf_str_core: trigger on a buffer hit or pending line");

@@ -49,6 +49,7 @@ module dpf_str_ctx
   input logic [StreamRetained-1:0] retain_clear_i,
   input logic                      skip_set_i,
   input logic [     SkipWidth-1:0] skip_value_i,
+  input logic [     SkipWidth-1:0] skip_distance_i,
   input logic                      resolve_i,
   input logic                      resolve_drop_i,
 
@@ -124,7 +125,6 @@ module dpf_str_ctx
   localparam int unsigned LookupWidth = $clog2(HoldLimit + 2);
   localparam int unsigned FirstBound = HistReadBound + HistPathCycles;
   localparam int unsigned FirstWidth = $clog2(FirstBound + 2);
-  localparam int unsigned SkipDistance = (Cfg.NumCores / NumLlcPorts + 3) / 3;
   localparam int unsigned AheadWidth = IssueWidth + 2;
 
   typedef logic [QIdxWidth-1:0] qidx_t;
@@ -223,6 +223,7 @@ module dpf_str_ctx
 
   logic                             confirmed;
   logic                             mismatch_kill;
+  logic       [      SkipWidth-1:0] skip_now;
   logic                             skip_pop;
   logic       [       PopWidth-1:0] pop_total;
   logic                             retain_push;
@@ -680,8 +681,11 @@ module dpf_str_ctx
 
 
   // Skipped addresses leave one per cycle when nothing else pops and a kept
-  // slot is free or holds a requested marker
-  assign skip_pop    = (skip_q != '0) && (qcount != '0) && (pop_i == '0) && skip_room;
+  // slot is free or holds a requested marker. A skip set by a match of kept
+  // addresses alone starts in its own cycle, because a core that looks up
+  // every other cycle would otherwise renew it before the stream can choose.
+  assign skip_now    = skip_set_i ? skip_value_i : skip_q;
+  assign skip_pop    = (skip_now != '0) && (qcount != '0) && (pop_i == '0) && skip_room;
   assign pop_total   = (pop_i != '0) ? pop_i : PopWidth'(skip_pop);
   assign retain_push = skip_pop;
   assign succ_pop    = (QCntWidth'(pop_total) > succ_left) ? succ_left : QCntWidth'(pop_total);
@@ -747,11 +751,9 @@ module dpf_str_ctx
       end
 
       if (flush) begin
-        skip_q <= SkipWidth'(SkipDistance);
-      end else if (skip_set_i) begin
-        skip_q <= skip_value_i;
-      end else if (skip_pop) begin
-        skip_q <= skip_q - 1'b1;
+        skip_q <= skip_distance_i;
+      end else begin
+        skip_q <= skip_now - SkipWidth'(skip_pop);
       end
 
       succ_left_q <= flush ? '0 : succ_left - succ_pop;
@@ -1096,6 +1098,14 @@ module dpf_str_ctx
   a_ahead_range: assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(ahead) <= LookaheadMax)
     else $error("dpf_str_ctx: run-ahead count %0d above the maximum lookahead", ahead);
+  a_skip_at_once: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_q && !alloc_i && !kill && !flush && skip_set_i && (skip_value_i != '0) &&
+      (pop_i == '0) && (qcount != '0) && skip_room |-> skip_pop)
+    else $error("dpf_str_ctx: skip set by a kept match waits a cycle");
+  a_skip_counted: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_q && !alloc_i && !kill && !flush && skip_set_i |=>
+      skip_q == $past(skip_value_i) - SkipWidth'($past(skip_pop)))
+    else $error("dpf_str_ctx: address skipped in the cycle of its skip not counted");
   // verilog_format: on
 `endif
 

@@ -17,7 +17,7 @@ module tb_str;
   localparam int unsigned QCntWidth = $clog2(Cfg.StreamQueueDepth + 1);
   localparam int unsigned LaneCandDrop = PbufEventLanes;
   localparam int unsigned LaneHeadDrop = PbufEventLanes + 1;
-  localparam int SkipDist = (NumCores / NumLlcPorts + 3) / 3;
+  localparam int TurnGap = NumCores / NumLlcPorts;
 
   // ==========================================================================
   // Clock, reset and design
@@ -222,6 +222,10 @@ module tb_str;
   bit            arb_select      [   NumCores];
   longint        turn_request    [line_addr_t];
   bit            turn_take       [   NumCores] [longint];
+
+  // Skip distance of each core's latest lookup, from the gap before it
+  longint        lk_last         [   NumCores];
+  int            lk_dist         [   NumCores];
 
   // One-cycle test requests
   pbuf_lookup_t  lk_req          [   NumCores];
@@ -818,7 +822,23 @@ module tb_str;
     end
   endtask
 
+  // Least D with (gap-1)*D >= W+5-gap, at most three (section 5.2)
+  function automatic int skip_for_gap(longint gap);
+    int d;
+    d = 0;
+    while (d < 3 && (gap - 1) * d < longint'(TurnGap + 5) - gap) d++;
+    return d;
+  endfunction
+
+  // Skip distance that a late advance by the latest lookup of core c sets,
+  // from the gap that ends at that lookup
+  function automatic int skip_dist(int c);
+    return lk_dist[c];
+  endfunction
+
   task automatic do_lookup(int c, line_addr_t addr, bit hit = 0, bit pending = 0);
+    lk_dist[c] = (lk_last[c] < 0) ? 0 : skip_for_gap(cyc - lk_last[c]);
+    lk_last[c] = cyc;
     lk_req[c]         = '0;
     lk_req[c].valid   = 1'b1;
     lk_req[c].addr    = addr;
@@ -1003,9 +1023,11 @@ module tb_str;
     flush_start_req = 0;
     inv_all_req     = 0;
     for (int c = 0; c < NumCores; c++) begin
-      lk_set[c]      = 0;
-      lk_req[c]      = '0;
-      core_ended[c]  = 0;
+      lk_set[c]       = 0;
+      lk_req[c]       = '0;
+      core_ended[c]   = 0;
+      lk_last[c]      = -1;
+      lk_dist[c]      = 0;
     end
 
     cfg                = '0;
@@ -1066,7 +1088,13 @@ module tb_str;
       "p12_out_of_order":       test_p12_out_of_order();
       "first_succ_cycle4":      test_first_succ_cycle4();
       "level_skip":             test_level_skip();
-      "level_turn":             test_level_turn();
+      "level_turn":             test_level_turn(4, int'(NumCores / NumLlcPorts), int'(NumCores / NumLlcPorts), 1);
+      "level_turn_gap2":        test_level_turn(2, int'(NumCores / NumLlcPorts), 8, 1);
+      // A turn every four cycles keeps the core in turn mode while its stream
+      // falls behind a walk at one lookup every two. The skip distance is
+      // capped below the bound there, so late requests are allowed, but the
+      // stream must still take one address per four turns.
+      "level_turn_slow":        test_level_turn(2, 4, 16, 0);
       "catch_two_lines":        test_catch_two_lines();
       "catch_no_match":         test_catch_no_match();
       "one_first_line":         test_one_first_line();

@@ -20,7 +20,7 @@ module tb_str_model
   localparam int          Kept       = StreamRetained,
   localparam int          HoldLimit  = 2 + QueueDepth,
   localparam int          FirstBound = HistReadBound + HistPathCycles,
-  localparam int          SkipDist   = (Cfg.NumCores / NumLlcPorts + 3) / 3
+  localparam int          TurnGap    = Cfg.NumCores / NumLlcPorts
 ) (
   input logic                                                         clk_i,
   input logic                                                         rst_ni,
@@ -95,6 +95,8 @@ module tb_str_model
   bit         m_requested  [       int];
   bit         m_dropped    [       int];
   int         m_skip       [NumStreams];
+  int         m_since      [  NumCores];
+  int         m_dist       [  NumCores];
   bit         m_confirmed  [NumStreams];
   bit         m_catching   [NumStreams];
   bit         m_compared   [NumStreams];
@@ -190,6 +192,16 @@ module tb_str_model
 
   function automatic int core_of(int s);
     return s / Spc;
+  endfunction
+
+  // Skip distance after a lookup gap: the least D for which a choice made after
+  // D skips is requested before the core looks it up, (gap-1)*D >= W+5-gap,
+  // at most Kept-1. A gap of one cycle has no such D.
+  function automatic int skip_for_gap(int gap);
+    for (int d = 0; d < Kept - 1; d++) begin
+      if ((gap - 1) * d >= TurnGap + 5 - gap) return d;
+    end
+    return Kept - 1;
   endfunction
 
   function automatic bit flush_hit(asid_t a, vmid_t v);
@@ -329,6 +341,8 @@ module tb_str_model
     m_lk_snap.delete();
     for (int c = 0; c < NumCores; c++) begin
       m_lk[c].delete();
+      m_since[c]        = -1;
+      m_dist[c]         = 0;
       m_staged[c]       = -1;
       exp_trig[c]       = '0;
       cand_load_prev[c] = 0;
@@ -417,6 +431,7 @@ module tb_str_model
     bit                       dup_k           [NumStreams];
     bit                       catch_here;
     bit                       live_hit;
+    int                       gap_dist;
     int                       catch_skip;
     int                       refused_now     [  NumCores];
     bit                       keep_room       [NumStreams];
@@ -640,6 +655,8 @@ module tb_str_model
       late_core[c] = 0;
       trig_next[c] = '0;
       if (lookup_i[c].valid) begin
+        // The gap that ends at this lookup
+        gap_dist = (m_since[c] < 0) ? 0 : skip_for_gap(m_since[c]);
         for (int i = 0; i < Spc; i++) begin
           int s;
           s = c * Spc + i;
@@ -669,13 +686,13 @@ module tb_str_model
           any_match[s] = addr_hit[s];
           // Late in the buffer alone, and a skip as after a late advance
           if (!lookup_i[c].hit && addr_hit[s] && !live_hit && cand_turn_i[c])
-            skip_new[s] = (kept_cut[s] >= SkipDist) ? 0 : SkipDist - kept_cut[s];
+            skip_new[s] = (kept_cut[s] >= gap_dist) ? 0 : gap_dist - kept_cut[s];
           if (!lookup_i[c].hit && live_hit) begin
             adv[s] = 1;
             // Skipping only while the core's candidates wait for port turns
             if (cand_turn_i[c])
-              skip_new[s] = (kept_cut[s] >= 0) ? ((kept_cut[s] >= SkipDist) ? 0 : SkipDist - kept_cut[s]) :
-                                               SkipDist;
+              skip_new[s] = (kept_cut[s] >= 0) ? ((kept_cut[s] >= gap_dist) ? 0 : gap_dist - kept_cut[s]) :
+                                               gap_dist;
             if (kept_cut[s] >= 0) n_kept_late++;
           end
           if (adv[s]) late_core[c] = 1;
@@ -1303,15 +1320,16 @@ module tb_str_model
       end else if (adv[s]) begin
         m_kept[s].delete();
       end
+      // A skip set by a match of kept addresses alone starts in its own cycle
+      if (skip_new[s] >= 0) m_skip[s] = skip_new[s];
       if (m_skip[s] != 0 && m_q[s].size() != 0 && late_pop[s] == 0 && keep_room[s]) begin
         qentry_t e;
         e         = m_q[s].pop_front();
         e.skipped = 1;
         if (e.id == m_exempt[s]) m_exempt[s] = -1;
         keep_address(s, e, keep_victim[s]);
-        if (skip_new[s] < 0) m_skip[s]--;
+        m_skip[s]--;
       end
-      if (skip_new[s] >= 0) m_skip[s] = skip_new[s];
       begin
         bit stored;
         bit keep;
@@ -1372,7 +1390,7 @@ module tb_str_model
             m_q[s].delete();
             m_kept[s].delete();
             m_exempt[s]  = -1;
-            m_skip[s]    = SkipDist;
+            m_skip[s]    = m_dist[core_of(s)];
             m_flushed[s] = 1;
             repeat (skip) void'(data.pop_front());
           end
@@ -1422,6 +1440,16 @@ module tb_str_model
       if (lookup_i[c].valid) begin
         m_lk[c].push_front(lookup_i[c].addr);
         if (m_lk[c].size() > StreamLookups) void'(m_lk[c].pop_back());
+      end
+    end
+
+    // Lookup gap of each core, and the skip distance from the next cycle on
+    for (int c = 0; c < NumCores; c++) begin
+      if (lookup_i[c].valid) begin
+        m_dist[c]  = (m_since[c] < 0) ? 0 : skip_for_gap(m_since[c]);
+        m_since[c] = 1;
+      end else if (m_since[c] >= 0) begin
+        m_since[c]++;
       end
     end
 

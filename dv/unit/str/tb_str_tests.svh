@@ -77,9 +77,10 @@ endfunction
 // ==========================================================================
 
 task automatic test_trigger();
-  line_addr_t q [$];
+  line_addr_t q    [$];
   idx_entry_t e;
   int         s;
+  int         skip;
   longint     t;
 
   // Miss, hit, pending
@@ -110,15 +111,21 @@ task automatic test_trigger();
   // The first successor is chosen, so it has left the queue and is kept
   check(int'(dut.qcount[s]) == 22, $sformatf("queue holds %0d, expected 22", dut.qcount[s]));
 
-  // Second queued: late, then the skip distance passes over the next ones
+  // Second queued: late, then the skip distance passes over the next ones. Two
+  // hits three cycles apart set the core's lookup gap.
+  for (int i = 0; i < 2; i++) begin
+    do_lookup(2, la_of(5), 1'b1, 1'b0);
+    tick(3);
+  end
   do_lookup(2, q[3]);
   tick();
   check(!trig[2].valid, "queued address triggered");
   check(cnt[2].late, "late advance not counted");
-  tick(SkipDist + 1);
-  check(int'(dut.qcount[s]) == 20 - SkipDist, $sformatf(
-        "late advance left %0d queued, expected %0d", dut.qcount[s], 20 - SkipDist));
-  check(dut.front[s][0] == q[4+SkipDist], "late advance front");
+  skip = skip_dist(2);
+  tick(skip + 1);
+  check(int'(dut.qcount[s]) == 20 - skip, $sformatf(
+        "late advance left %0d queued, expected %0d", dut.qcount[s], 20 - skip));
+  check(dut.front[s][0] == q[4+skip], "late advance front");
 
   // Beyond first four: trigger
   do_lookup(2, q[12]);
@@ -126,16 +133,16 @@ task automatic test_trigger();
   check(trig[2].valid, "address beyond the first four did not trigger");
 
   // Front hit
-  do_lookup(2, q[4+SkipDist], 1'b1, 1'b0);
+  do_lookup(2, q[4+skip], 1'b1, 1'b0);
   tick(2);
-  check(int'(dut.qcount[s]) == 20 - SkipDist, "buffer hit moved the queue");
+  check(int'(dut.qcount[s]) == 20 - skip, "buffer hit moved the queue");
 
   // Front pending: late advance
-  do_lookup(2, q[4+SkipDist], 1'b0, 1'b1);
+  do_lookup(2, q[4+skip], 1'b0, 1'b1);
   tick();
   check(!trig[2].valid, "pending queued line triggered");
-  tick(SkipDist + 1);
-  check(int'(dut.qcount[s]) == 19 - 2 * SkipDist, "pending match did not advance");
+  tick(skip_dist(2) + 1);
+  check(int'(dut.qcount[s]) == 19 - skip - skip_dist(2), "pending match did not advance");
   t = cyc;
   release_and_drain(100);
 endtask
@@ -1543,7 +1550,7 @@ task automatic test_v3_late_front();
   check(model.m_cnt_late[2] - late0 == 2, $sformatf(
         "%0d late advances, expected 2", model.m_cnt_late[2] - late0));
   check(model.m_cnt_trig[2] == trig0, "miss on the next address triggered");
-  check(dut.front[s][0] == q[7+SkipDist], "front after the two advances and the skip");
+  check(dut.front[s][0] == q[7+skip_dist(2)], "front after the two advances and the skip");
   release_and_drain(200);
 endtask
 
@@ -1690,7 +1697,7 @@ task automatic test_p18_late_once();
   check(trigs == 0, "a queued address triggered");
   check(dut.active[sa] && !dut.active[sb], "the younger stream on the walk was not the one killed");
   check(model.n_kills_dup == kills0 + 1, "duplicate kill not seen by the model");
-  check(dut.front[sa][0] == qa[4+SkipDist], "older stream not advanced past the shared address");
+  check(dut.front[sa][0] == qa[4+skip_dist(2)], "older stream not advanced past the shared address");
 
   release_and_drain(300);
 endtask
@@ -1895,7 +1902,11 @@ task automatic test_p9_taken_lookup();
         "lookup of a taken address: late %0d, triggers %0d, expected 1 and 0", late, trigs));
   check(model.m_mism[s] == 0 && mism == 0, "lookup of a taken address raised the mismatch count");
   check(int'(dut.ahead[s]) == 0, "late advance left a run-ahead count");
-  check(dut.front[s][0] == q[2+SkipDist], "skip after the late match of a taken address");
+  // The core's first lookup sets no skip, and q[2] was chosen before the match
+  check(skip_dist(1) == 0, $sformatf("skip distance %0d at the core's first lookup", skip_dist(1)));
+  check(dut.front[s][0] == q[3], $sformatf(
+        "front %h after the late match of a taken address, expected q[3] %h", dut.front[s][0],
+        q[3]));
   send_event(1, LaneCandDrop, EvDropped, s, dut.gen[s]);
   tick(3);
   check(int'(dut.ahead[s]) == 0 && int'(dut.held[s]) == 0, "drop did not end the taken line");
@@ -2122,7 +2133,7 @@ task automatic test_level_skip();
   check(close == 0, $sformatf("%0d addresses taken within the demand window of their lookup", close
         ));
   $display("level walk: %0d takes, grant every %0d cycles, skip distance %0d", takes, grant,
-           SkipDist);
+           skip_dist(1));
   release_and_drain(300);
   for (int round = 0; round < 100 && held_lines(1, s) != 0; round++) begin
     pbuf_flush_all();
@@ -2133,12 +2144,14 @@ task automatic test_level_skip();
 endtask
 
 // A core walks a recorded run, first slowly so that its stream is confirmed
-// and runs ahead, then at one lookup every four cycles, while the arbiter
-// gives the core one port turn every NumCores/2 cycles. The stream falls level
-// with the walk and skips ahead. Every address it has taken must then be
-// requested before the core's lookup of it is handshaked, because the demand
-// rule drops a request that comes later.
-task automatic test_level_turn();
+// and runs ahead, then at one lookup every gap cycles, while the arbiter
+// gives the core one port turn every turn cycles. The stream falls level with
+// the walk and skips ahead, and it must keep taking at least one address per
+// take_period cycles. Where the skip distance meets the bound of the
+// Operation section, every address it has taken must also be requested before
+// the core's lookup of it is handshaked, because the demand rule drops a
+// request that comes later.
+task automatic test_level_turn(int gap, int turn, int take_period, bit in_time);
   line_addr_t q       [          $];
   idx_entry_t e;
   longint     seen    [line_addr_t];
@@ -2151,7 +2164,7 @@ task automatic test_level_turn();
   longint     settled;
   longint     finish;
 
-  grant         = int'(NumCores) / int'(NumLlcPorts);
+  grant         = turn;
   coherent_pbuf = 1;
   llc_latency   = 40;
   lookahead[1]  = 5'd8;
@@ -2165,7 +2178,7 @@ task automatic test_level_turn();
   settled = 0;
   for (int i = 1; i < 230; i++) begin
     do_lookup(1, q[i]);
-    for (int k = 0; k < ((i < 20) ? 40 : 4); k++) begin
+    for (int k = 0; k < ((i < 20) ? 40 : gap); k++) begin
       tick();
       if (lookup[1].valid) seen[lookup[1].addr] = cyc;
       if (settled != 0 && trig[1].valid) trigs++;
@@ -2192,13 +2205,16 @@ task automatic test_level_turn();
                  t.addr, t.cycle, turn_request[t.addr], seen[t.addr] - 2);
     end
   end
-  $display("turns every %0d cycles: %0d takes from cycle %0d to %0d, %0d requested after the lookup, skip distance %0d",
-           grant, takes, settled, finish, late, SkipDist);
+  $display("turns every %0d cycles, a lookup every %0d: %0d takes from cycle %0d to %0d, %0d requested after the lookup, skip distance %0d",
+           grant, gap, takes, settled, finish, late, skip_dist(1));
   check(dut.active[s], "stream of the walk was killed");
   check(trigs == 0, $sformatf("%0d triggers from the walk after it settled", trigs));
-  check(takes * grant * 10 >= int'(finish - settled) * 9, $sformatf(
-        "%0d takes in %0d cycles at one turn every %0d cycles", takes, finish - settled, grant));
-  check(late == 0, $sformatf("%0d of %0d taken addresses requested after their lookup", late, takes));
+  check(takes * take_period * 10 >= int'(finish - settled) * 9, $sformatf(
+        "%0d takes in %0d cycles, expected one per %0d cycles", takes, finish - settled,
+        take_period));
+  if (in_time)
+    check(late == 0, $sformatf("%0d of %0d taken addresses requested after their lookup", late,
+                               takes));
   turn_period = 0;
   release_and_drain(300);
   for (int round = 0; round < 100 && held_lines(1, s) != 0; round++) begin
@@ -2977,9 +2993,10 @@ endtask
 // A late advance in turn mode skips addresses, and the core then leaves turn
 // mode, so the stream chooses a burst. The skipped addresses must stay kept.
 task automatic test_kept_skipped();
-  line_addr_t q[$];
+  line_addr_t q    [$];
   idx_entry_t e;
   int         s;
+  int         skip;
   int         late;
   int         trigs;
 
@@ -2988,13 +3005,19 @@ task automatic test_kept_skipped();
   run_addrs(370, 36, q);
   record_run(1, 3700, q, 0, e);
   trigger_stream(1, e, s);
-  tick(10);
+  tick(6);
+  for (int i = 0; i < 2; i++) begin
+    do_lookup(1, la_of(6), 1'b1, 1'b0);
+    tick(2);
+  end
   do_lookup(1, q[2]);
+  skip = skip_dist(1);
+  check(skip == 3, $sformatf("skip distance %0d after a lookup gap of two cycles", skip));
   watch_lookup(1, 20, late, trigs);
   check(late == 1 && trigs == 0, $sformatf("late advance: late %0d, triggers %0d", late, trigs));
   cand_ready_pct = 100;
   tick(30);
-  for (int i = 3; i < 3 + SkipDist; i++) begin
+  for (int i = 3; i < 3 + skip; i++) begin
     do_lookup(1, q[i]);
     watch_lookup(1, 4, late, trigs);
     check(trigs == 0, $sformatf("miss on skipped address q[%0d] is a trigger", i));
