@@ -572,8 +572,9 @@ written however busy the other rings are.
 ------------------------
 
 A lookup that misses the buffer is a trigger when it hits no line with a fill
-in flight and matches no matchable address of the core's streams (below), and
-prefetching of the core is active. At most two triggers are
+in flight and matches no matchable address of the core's streams (below),
+prefetching of the core is active, and the core has no confirmed stream
+waiting for its first history line (rule 2 below). At most two triggers are
 admitted per cycle over all cores, and at most one per core in a build with
 one stream context per core. A trigger that cannot be admitted is
 refused and counted. An admitted trigger hits the index when an entry's
@@ -626,6 +627,14 @@ trigger, 5 after a retry), where the MAINT_CMD write completes in cycle w:
 Every index hit therefore adds one to exactly one of STARTED and REFUSED. A
 hit that meets a drain in any other cycle is placed by the rules above, and
 its stream then meets the drain like any other (section 11.1).
+
+A miss of a core that has a confirmed stream waiting for its first line, as
+its streams stand at the start of the cycle in which the lookup is matched,
+is no trigger, because rule 2 would refuse its index hit while the admitted
+trigger still held a port slot (section 5.2.2). It reads neither the index
+nor the in-memory bucket, and it raises the mismatch count like any unmatched
+miss. A stream confirmed later, before the hit's
+allocation cycle, refuses the hit by rule 2.
 
 A stream is confirmed when a lookup of its core matches one of its addresses
 (a late advance, or a lookup that hits or finds pending a line it issued). A

@@ -91,6 +91,7 @@ module dpf_str_core
   localparam int unsigned StreamBase = Core * Spc;
 
   logic [Spc-1:0] credit;
+  logic           start_held;
 
   // ==========================================================================
   // Queue match against the lookup
@@ -211,7 +212,7 @@ module dpf_str_core
   end
   assign late_o     = |late_hit;
   assign mismatch_o = lookup_miss && !lookup_i.pending && !late_o;
-  assign trigger    = mismatch_o && pf_active_i;
+  assign trigger    = mismatch_o && pf_active_i && !start_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -330,6 +331,11 @@ module dpf_str_core
   assign waiting = active_i & first_out_i;
   assign free    = ~active_i;
   assign open    = active_i & ~(confirmed_i & catching_i);
+
+  // A confirmed stream waiting for its first line refuses every index hit of
+  // its core, so a miss in that time is no trigger. An admitted trigger holds
+  // a port slot of the arbiter whether or not its hit starts a stream.
+  assign start_held = |(waiting & confirmed_i);
 
   dpf_first_set #(
     .Width(Spc)

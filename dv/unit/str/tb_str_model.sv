@@ -192,6 +192,14 @@ module tb_str_model
     return s / Spc;
   endfunction
 
+  // A confirmed stream waiting for its first line: a miss of its core is no
+  // trigger, since allocation rule 2 would refuse the hit
+  function automatic bit start_held(int c);
+    for (int t = c * Spc; t < (c + 1) * Spc; t++)
+    if (m_active[t] && m_first_out[t] && m_confirmed[t]) return 1;
+    return 0;
+  endfunction
+
   function automatic bit flush_hit(asid_t a, vmid_t v);
     return (!maint_i.flush_use_asid || (a == maint_i.flush_asid)) &&
            (!maint_i.flush_use_vmid || (v == maint_i.flush_vmid));
@@ -682,7 +690,7 @@ module tb_str_model
         end
         if (!lookup_i[c].hit && !lookup_i[c].pending && !late_core[c]) begin
           mism_core[c] = 1;
-          if (pf_active_i[c]) begin
+          if (pf_active_i[c] && !start_held(c)) begin
             trig_next[c].valid = 1;
             trig_next[c].addr  = lookup_i[c].addr;
             trig_next[c].asid  = lookup_i[c].asid;
