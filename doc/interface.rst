@@ -1068,12 +1068,22 @@ The order then moves past the later of the selections whose candidates enter
 their slots, and only such a selection changes its core's last port. When
 cores between the two selections have candidates open to the first
 selection's port only, the order starts at the first of them instead, because
-such a core could otherwise be passed over in every cycle. At saturation, with
-every core waiting and open to both ports, the two selections are neighbours
-in the order, so each core is selected once per NumCores / 2 cycles. A
-candidate withdrawn in cycle s can still be selected in that cycle. It does
-not enter the slot, its port takes no candidate in cycle s, and the selection
-still counts for rules 5 and 6.
+such a core could otherwise be passed over in every cycle. When the first
+selection's candidate is withdrawn, the order starts at its core, which keeps
+the core's turn for its next candidate. At saturation, with every core
+waiting and open to both ports, the two selections are neighbours in the
+order, so each core is selected once per NumCores / 2 cycles. A candidate
+withdrawn in cycle s can still be selected in that cycle. It does not enter
+the slot, its port takes no candidate in cycle s, and the selection still
+counts for rules 5 and 6.
+
+A port is closed to every core in cycle s when it lacks two credits or its
+slot is held. In such a cycle the other port selects alone, from a
+round-robin order of its own, the first core whose candidate is open to it.
+That order moves past the selection when its candidate enters the slot, and
+the shared order does not move. Otherwise the shared order would pass, in
+every cycle in which the port is closed, the cores whose candidates are open
+to that port only.
 
 The bank test reads the buffer as it stands at the start of cycle s. A line
 freed by a lookup or snoop handshaked in cycle t, or by a fill discarded from
@@ -1082,8 +1092,10 @@ cycle t counts as taken from cycle t+1. Selected candidates and reserved
 first successors do not change the test before their requests. A lone core
 whose candidates find both ports open is therefore selected in every cycle, on
 alternate ports while both banks or neither hold an invalid line. A core
-whose candidate stays open to a port is selected after at most NumCores-1
-cycles in which candidates of other cores enter their slots.
+whose candidate is open to port p in every cycle in which port p is not
+closed to every core is selected after at most NumCores-1 cycles in which
+both ports are open and the first selection, of another core, enters its
+slot, and at most NumCores-1 cycles in which port p selects alone.
 
 A candidate is dropped in its check cycle, and returned to its stream as
 dropped in cycle r, when any of the following holds:
@@ -1359,18 +1371,21 @@ meet on one address or resource.
        FILT_INFLIGHT of its core. Which core holds port 0 follows the port
        choice of section 5.2.2.
    * - Two ordinary candidates that prefer one port in one cycle
-     - The port selects the first of them in its round-robin order. The other
-       is selected for the other port by rule 5 when no candidate prefers that
-       port and that port is open to it. Otherwise it waits, and a third core
-       can take the other port (section 5.2.2).
+     - Only the first selection is made for the port it prefers. When one
+       of them is the first selection, the other is selected for the other
+       port by rule 5 if it is the first core after the first selection that
+       is open to that port. Otherwise it waits, and another core can take
+       the other port (section 5.2.2).
    * - Ordinary candidate held in its slot and the port choice
      - The held candidate's core, and the port of the held slot, take no part
-       in that cycle's selection. The other port selects among the remaining
-       cores, and the round-robin orders and last ports stay as they were
+       in that cycle's selection. The other port selects alone from its own
+       round-robin order, which moves past its selection, and the shared
+       order stays as it was. Only the selected core's last port changes
        (section 5.2.2).
    * - Ordinary candidates and one spare in-flight entry
-     - When both ports select, port 0's selection stands and port 1's waits.
-       A single selection takes the entry on either port (section 5.2.2).
+     - When both ports select, the first selection of the shared order
+       stands on the port it prefers, and the other waits. A single
+       selection takes the entry on either port (section 5.2.2).
    * - Ordinary candidates of one core and the last invalid line of a bank
      - Selected candidates do not change the bank test before their
        requests, so candidates selected in consecutive cycles can both choose

@@ -98,6 +98,7 @@ module dpf_pfq_sel
   core_vec_t                        main_new_q;
   core_vec_t                        turn_q;
   core_vec_t                        rr_mask_q;
+  core_vec_t [     NumLlcPorts-1:0] alone_mask_q;
   core_vec_t                        next_port_q;
   logic      [     NumLlcPorts-1:0] slot_valid_q;
   pf_cand_t  [     NumLlcPorts-1:0] slot_q;
@@ -202,6 +203,23 @@ module dpf_pfq_sel
     end
   end
 
+  // A port without two credits, or with its slot busy, is closed to every
+  // core. The other port then selects alone from its own order, and the
+  // shared order stays where it is, because moving it would pass cores that
+  // wait for the closed port. Each port's own pick reads only its own open
+  // vector, so the closed test is not needed ahead of any find-first.
+  logic      [NumLlcPorts-1:0] port_closed;
+  logic                        alone;
+  core_vec_t [NumLlcPorts-1:0] alone_pick;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      port_closed[p] = slot_busy[p] || !port_room_i[p];
+      alone_pick[p]  = rr_pick(usable[p], alone_mask_q[p]);
+    end
+    alone = port_closed[0] || port_closed[1];
+  end
+
   // One round-robin order serves both ports. The first open core takes the
   // port it prefers, and the other port takes the next core open to it. The
   // second pick is the port's first open core, or its second one when that
@@ -213,6 +231,7 @@ module dpf_pfq_sel
   core_vec_t [NumLlcPorts-1:0] port_lead;
   core_vec_t [NumLlcPorts-1:0] port_next;
   core_vec_t [NumLlcPorts-1:0] other_pick;
+  core_vec_t [NumLlcPorts-1:0] lead_pick;
   core_vec_t [NumLlcPorts-1:0] win;
   logic      [NumLlcPorts-1:0] win_valid;
 
@@ -225,9 +244,10 @@ module dpf_pfq_sel
       port_lead[p]  = rr_pick(usable[p], rr_mask_q);
       port_next[p]  = rr_second(usable[p], rr_mask_q);
       other_pick[p] = ((usable[p] & first_pick) != '0) ? port_next[p] : port_lead[p];
+      lead_pick[p]  = alone ? alone_pick[p] : first_pick;
     end
-    win[0] = first_port ? other_pick[0] : first_pick;
-    win[1] = first_port ? first_pick : other_pick[1];
+    win[0] = first_port ? other_pick[0] : lead_pick[0];
+    win[1] = first_port ? lead_pick[1] : other_pick[1];
 
     // With one in-flight entry to spare and both ports picking, the first
     // pick stands
@@ -389,15 +409,16 @@ module dpf_pfq_sel
   // the two picks that was open to the first pick's port only is not passed,
   // and the order starts at it, so such a core cannot be overtaken for ever.
   // The next open core after the first pick is the second pick exactly when
-  // it is open to the second pick's port. A taken core next prefers the
+  // it is open to the second pick's port. A withdrawn first pick keeps its
+  // core's turn, and the order starts at it. A taken core next prefers the
   // other port.
+  logic                        first_kill;
   logic                        second_take;
-  logic                        first_take;
   core_vec_t [NumLlcPorts-1:0] resume_mask;
 
   always_comb begin
+    first_kill  = (first_pick & main_kill) != '0;
     second_take = first_port ? take[0] : take[1];
-    first_take  = first_port ? take[1] : take[0];
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
       resume_mask[p] = ((open_next & usable[p]) != '0) ? rr_past(open_next) : rr_from(open_next);
     end
@@ -405,12 +426,21 @@ module dpf_pfq_sel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_mask_q   <= '1;
-      next_port_q <= '0;
+      rr_mask_q    <= '1;
+      alone_mask_q <= '1;
+      next_port_q  <= '0;
     end else begin
-      if (second_take) begin
+      if (alone) begin
+        for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+          if (take[p]) begin
+            alone_mask_q[p] <= rr_past(alone_pick[p]);
+          end
+        end
+      end else if (first_kill) begin
+        rr_mask_q <= rr_from(first_pick);
+      end else if (second_take) begin
         rr_mask_q <= resume_mask[!first_port];
-      end else if (first_take) begin
+      end else if (first_pick != '0) begin
         rr_mask_q <= rr_past(first_pick);
       end
       for (int unsigned c = 0; c < NumCores; c++) begin
@@ -474,6 +504,11 @@ module dpf_pfq_sel
     return ((core & mask) != '0) ? (mask & (core - 1'b1)) : (mask | (core - 1'b1));
   endfunction
 
+  // Order of this cycle's first pick
+  core_vec_t pick_mask;
+
+  assign pick_mask = !alone ? rr_mask_q : port_closed[0] ? alone_mask_q[1] : alone_mask_q[0];
+
   a_two_winners :
   assert property (@(posedge clk_i) disable iff (!rst_ni) win_valid[1] |-> win[0] != win[1])
   else $error("dpf_pfq_sel: one core picked for both ports");
@@ -483,19 +518,19 @@ module dpf_pfq_sel
   // than the first pick, and idles only when there is none.
   a_first_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    open_any != '0 |-> (win[0] != '0 && (open_any & rr_ahead(win[0], rr_mask_q)) == '0) ||
-                       (win[1] != '0 && (open_any & rr_ahead(win[1], rr_mask_q)) == '0))
+    open_any != '0 |-> (win[0] != '0 && (open_any & rr_ahead(win[0], pick_mask)) == '0) ||
+                       (win[1] != '0 && (open_any & rr_ahead(win[1], pick_mask)) == '0))
   else $error("dpf_pfq_sel: first open core not picked");
 
   for (genvar p = 0; p < NumLlcPorts; p++) begin : g_port_checks
     a_first_port :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      win[p] != '0 && (open_any & rr_ahead(win[p], rr_mask_q)) == '0 |->
+      win[p] != '0 && (open_any & rr_ahead(win[p], pick_mask)) == '0 |->
         ((win[p] & prefer_one) != '0) == (p == 1) && win_valid[p])
     else $error("dpf_pfq_sel: first pick not on its preferred port %0d or not kept", p);
     a_pick_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      win[p] != '0 |-> (usable[p] & ~win[1-p] & rr_ahead(win[p], rr_mask_q)) == '0)
+      win[p] != '0 |-> (usable[p] & ~win[1-p] & rr_ahead(win[p], pick_mask)) == '0)
     else $error("dpf_pfq_sel: port %0d passed over an open core", p);
     a_port_used :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -503,12 +538,34 @@ module dpf_pfq_sel
     else $error("dpf_pfq_sel: port %0d left idle with a usable core", p);
   end
 
-  // The order passes only picked cores and cores that were not open
+  // The orders pass only picked cores and cores that were not open
   a_order_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     take != '0 |=> ($past(open_any & ~(win[0] | win[1])) &
                     rr_ahead(first_set(rr_mask_q), $past(rr_mask_q))) == '0)
   else $error("dpf_pfq_sel: round-robin order passed an open core");
+
+  for (genvar p = 0; p < NumLlcPorts; p++) begin : g_alone_checks
+    a_alone_open :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take != '0 |=> ($past(open_any & ~(win[0] | win[1])) &
+                      rr_ahead(first_set(alone_mask_q[p]), $past(alone_mask_q[p]))) == '0)
+    else $error("dpf_pfq_sel: order of port %0d alone passed an open core", p);
+    a_closed_port :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) port_closed[p] |-> usable[p] == '0)
+    else $error("dpf_pfq_sel: core open to closed port %0d", p);
+  end
+
+  // A port closed to every core leaves the shared order as it was
+  a_alone_stay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alone |=> $stable(rr_mask_q))
+  else $error("dpf_pfq_sel: shared order moved while one port was closed");
+
+  // A withdrawn first pick keeps its core's turn
+  a_kill_stay :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !alone && first_kill |=> first_set(rr_mask_q) == $past(first_pick))
+  else $error("dpf_pfq_sel: order moved past a withdrawn first pick");
 
   // Every hold falls on a busy slot, so a held slot never takes a winner
   for (genvar p = 0; p < NumLlcPorts; p++) begin : g_hold_checks

@@ -306,6 +306,7 @@ module tb_pfq_env
   bit         llc_credit_apart;
   bit         llc_credit_early;
   bit         llc_credit_hold  [2];
+  int         llc_credit_period[2];
   int         llc_credit_owed  [2];
   int         llc_poison_pct;
   int         llc_outstanding  [2];
@@ -349,6 +350,12 @@ module tb_pfq_env
   int         m_slot_core   [       2];
   int         m_slot_take   [       2];
   int         m_rr_next;
+  int         m_alone_next  [       2];
+  bit         m_sel_alone;
+  int         m_sel_port;
+  int         m_sel_first;
+  int         m_sel_win     [       2];
+  bit         m_sel_take    [       2];
   int         m_next_port   [NumCores];
   bit         m_miss_valid  [NumCores];
   line_addr_t m_miss_addr   [NumCores];
@@ -532,8 +539,9 @@ module tb_pfq_env
       end
     end
     for (int c = 0; c < NumCores; c++) m_next_port[c] = 0;
-    m_rr_next = 0;
-    m_stray   = 0;
+    m_rr_next    = 0;
+    m_alone_next = '{0, 0};
+    m_stray      = 0;
   endfunction
 
   // Reservation grants, lane 0 first
@@ -600,6 +608,9 @@ module tb_pfq_env
     int         first_port;
     int         second;
     int         gap;
+    bit         port_closed    [       2];
+    bit         alone;
+    int         alone_port;
     bit         open_any       [NumCores];
     int         win            [       2];
     bit         take           [       2];
@@ -736,7 +747,12 @@ module tb_pfq_env
       end
       open_any[c] = usable[0][c] || usable[1][c];
     end
-    first  = m_rr_pick(open_any, m_rr_next);
+    // A port without two credits or with a held slot is closed to every
+    // core. The other port then selects alone from its own order.
+    for (int p = 0; p < 2; p++) port_closed[p] = !port_open[p] || slot_busy[p];
+    alone      = port_closed[0] || port_closed[1];
+    alone_port = port_closed[0] ? 1 : 0;
+    first      = m_rr_pick(open_any, alone ? m_alone_next[alone_port] : m_rr_next);
     second = -1;
     gap    = -1;
     win    = '{-1, -1};
@@ -947,8 +963,13 @@ module tb_pfq_env
     end
 
     // The order moves past the later pick that enters its slot, but stops at
-    // an open core that the later pick passed over
-    if (first >= 0 && take[1-first_port]) begin
+    // an open core that the later pick passed over, or at a withdrawn first
+    // pick. A port alone moves its own order only.
+    if (alone) begin
+      if (take[alone_port]) m_alone_next[alone_port] = (first + 1) % NumCores;
+    end else if (first >= 0 && !take[first_port]) begin
+      m_rr_next = first;
+    end else if (first >= 0 && take[1-first_port]) begin
       m_rr_next = (gap == second) ? (second + 1) % NumCores : gap;
     end else if (first >= 0 && take[first_port]) begin
       m_rr_next = (first + 1) % NumCores;
@@ -956,6 +977,11 @@ module tb_pfq_env
     for (int p = 0; p < 2; p++) begin
       if (take[p]) m_next_port[win[p]] = 1 - p;
     end
+    m_sel_alone = alone;
+    m_sel_port  = alone ? alone_port : first_port;
+    m_sel_first = first;
+    m_sel_win   = win;
+    m_sel_take  = take;
 
     for (int c = 0; c < NumCores; c++) begin
       int oldest;
@@ -1174,6 +1200,7 @@ module tb_pfq_env
     llc_credit_apart = 0;
     llc_credit_early = 0;
     llc_credit_hold  = '{0, 0};
+    llc_credit_period = '{0, 0};
     llc_poison_pct   = 0;
   endfunction
 
@@ -1331,7 +1358,8 @@ module tb_pfq_env
         llc_rsp[p].data  = line_data('0, stray_now[p]);
         stray_now[p]     = -1;
       end
-      if (!llc_credit_hold[p] && llc_credit_owed[p] > 0 && $urandom_range(1) == 1) begin
+      if (!llc_credit_hold[p] && llc_credit_owed[p] > 0 &&
+          (llc_credit_period[p] > 0 ? cyc % llc_credit_period[p] == 0 : $urandom_range(1) == 1)) begin
         llc_rsp[p].credit = 1'b1;
         llc_credit_owed[p]--;
       end
@@ -3009,7 +3037,7 @@ module tb_pfq_env
   // up. Credits come back ahead of the responses, so that both ports stay
   // open however the fill requests split between them. A single selection
   // then takes the entry on either port, and when both ports select, the
-  // first selection of the order stands, here on port 1.
+  // first selection of the order stands, here on port 0.
   task automatic test_x8_one_entry();
     int         lone;
     int         b;
@@ -3074,20 +3102,21 @@ module tb_pfq_env
     expect_request(b, base + 'h1003, t, t + 4, 1, "single selection beside a held port 0");
     expect_true(issue_cycle(d, base + 'h1004, t) < 0, "second core waits for an entry");
 
-    // Both ports select with one entry to spare. The order passed b, so d is
-    // the first selection and takes port 1, which its bank prefers. Core e
-    // prefers port 0 and waits.
+    // Both ports select with one entry to spare. Port 1 selected b alone
+    // while port 0 was held, so the shared order still stands past a, and e
+    // is the first selection. It takes port 0, its core's first, and d,
+    // which prefers port 1, waits.
     offer(e, base + 'h1005, 16);
     run(4);
     expect_true(issue_cycle(e, base + 'h1005, t) < 0, "new core waits for an entry");
     t = cyc;
     release_responses(0, 1);
     run(10);
-    expect_true(issue_port(d, base + 'h1004, t) == 1, "first selection stands on port 1");
-    expect_true(issue_cycle(e, base + 'h1005, t) < 0, "second selection waits");
+    expect_true(issue_port(e, base + 'h1005, t) == 0, "first selection stands on port 0");
+    expect_true(issue_cycle(d, base + 'h1004, t) < 0, "second selection waits");
     llc_hold = '{0, 0};
     settle();
-    expect_true(issue_port(e, base + 'h1005, t) == 0, "waiting core requested on port 0");
+    expect_true(issue_port(d, base + 'h1004, t) == 1, "waiting core requested on port 1");
     llc_credit_early = 0;
   endtask
 
@@ -3166,6 +3195,120 @@ module tb_pfq_env
     pb_unblock(c, 1);
     pb_unblock(b, 0);
     pb_count();
+  endtask
+
+  // Cores a, b and c offer without pause and are open to both ports while
+  // port 1 has credits. Core x is open to port 1 only, because its bank 0
+  // keeps one line that is not pending. Port 1 gets one credit back in every
+  // other cycle, so it is closed to every core in some cycles. Core x must be
+  // selected within NumCores-1 cycles of each kind that the bound of the
+  // port choice counts: both ports open with another core's first selection
+  // entering its slot, and port 1 selecting alone.
+  task automatic test_p2_one_port_alone();
+    int         a;
+    int         b;
+    int         c;
+    int         x;
+    int         burst;
+    int         shared_count;
+    int         alone_count;
+    int         shared_most;
+    int         alone_most;
+    int         start;
+    int         closed_cycles;
+    int         x_issued;
+    line_addr_t base;
+    a     = 0;
+    b     = 1;
+    c     = 2;
+    x     = 3;
+    burst = 400;
+    base  = 40'hAD_0000;
+    if (NumCores < 4) begin
+      fail("p2_one_port_alone needs four cores");
+      return;
+    end
+    llc_lat_min       = 3;
+    llc_lat_max       = 5;
+    llc_credit_apart  = 1;
+    llc_credit_period = '{1, 2};
+    pb_block(x, 0, 1);
+    pb_count();
+    for (int i = 0; i < burst; i++) begin
+      offer(a, base + line_addr_t'(i), 80);
+      offer(b, base + 'h1000 + line_addr_t'(i), 81);
+      offer(c, base + 'h2000 + line_addr_t'(i), 82);
+      offer(x, base + 'h3000 + line_addr_t'(i), 83);
+    end
+
+    // Port 1's credits drain to the spare one before the count starts
+    run(200);
+    start         = cyc;
+    shared_count  = 0;
+    alone_count   = 0;
+    shared_most   = 0;
+    alone_most    = 0;
+    closed_cycles = 0;
+    for (int k = 0; k < 600; k++) begin
+      run(1);
+      closed_cycles += (m_sel_alone && m_sel_port == 0) ? 1 : 0;
+      if ((m_sel_take[0] && m_sel_win[0] == x) || (m_sel_take[1] && m_sel_win[1] == x)) begin
+        shared_count = 0;
+        alone_count  = 0;
+      end else if (m_main_valid[x]) begin
+        if (!m_sel_alone && m_sel_first >= 0 && m_sel_take[m_sel_port]) shared_count++;
+        if (m_sel_alone && m_sel_port == 1 && m_sel_take[1]) alone_count++;
+      end
+      shared_most = (shared_count > shared_most) ? shared_count : shared_most;
+      alone_most  = (alone_count > alone_most) ? alone_count : alone_most;
+    end
+    x_issued = 0;
+    foreach (issue_log[i]) x_issued += (issue_log[i].core == x && issue_log[i].cyc >= start) ? 1 : 0;
+    $display("p2_one_port_alone: port 1 closed in %0d of 600 cycles, core x requested %0d times",
+             closed_cycles, x_issued);
+    $display("p2_one_port_alone: longest wait of core x %0d shared and %0d alone cycles",
+             shared_most, alone_most);
+    expect_true(closed_cycles > 100, $sformatf("port 1 closed to every core in %0d cycles of 600",
+                                               closed_cycles));
+    expect_true(x_issued >= 600 / (4 * NumCores), $sformatf(
+                "core x requested %0d times in 600 cycles", x_issued));
+    expect_true(shared_most <= NumCores - 1, $sformatf(
+                "core x waited %0d cycles of other first selections", shared_most));
+    expect_true(alone_most <= NumCores - 1, $sformatf(
+                "core x waited %0d cycles of port 1 alone", alone_most));
+    llc_credit_period = '{0, 0};
+    settle();
+    llc_credit_apart = 0;
+    settle();
+    pb_unblock(x, 0);
+    pb_count();
+  endtask
+
+  // Core f is first in the order with candidates X and Y, and every other
+  // core waits. X is selected on port 0 and withdrawn in that cycle, while
+  // core f+1 enters port 1's slot. The order then starts at f, so Y is
+  // selected in the cycle after it enters the input register and requested
+  // two cycles later.
+  task automatic test_p3_first_withdrawn();
+    int         f;
+    int         t;
+    line_addr_t base;
+    f    = 0;
+    base = 40'hAE_0000;
+    do_reset();
+    run(2);
+    t = cyc;
+    offer(f, base, 90);
+    offer(f, base + 'h1, 91);
+    for (int k = 1; k < NumCores; k++) begin
+      offer(k, base + 'h100 + line_addr_t'(k), 92 + k);
+    end
+    run(1);
+    kill_now = 90;
+    settle();
+    expect_true(count_issued(f, base, t) == 0, "withdrawn candidate requested");
+    expect_request(1 % NumCores, base + 'h101, t, t + 3, 1, "second selection on port 1");
+    expect_request(f, base + 'h1, t, t + 4, 0, "next candidate of the withdrawn core");
   endtask
 
   // ==========================================================================
@@ -3346,6 +3489,8 @@ module tb_pfq_env
         "x8_one_entry":         test_x8_one_entry();
         "x10_rule5_open":       test_x10_rule5_open();
         "one_port_turn":        test_one_port_turn();
+        "p2_one_port_alone":    test_p2_one_port_alone();
+        "p3_first_withdrawn":   test_p3_first_withdrawn();
         "x10_rule5_open_small": test_x10_rule5_open();
         default:                fail($sformatf("unknown test %s", test));
       endcase
