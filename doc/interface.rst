@@ -714,7 +714,8 @@ hit is counted there and not as an address taken by the arbiter. Events,
 takes and drops of that cycle concern the context's previous occupant and
 leave the new stream unchanged. A lookup matched in that cycle is matched
 against the previous occupant's matchable addresses (below), so it can be a
-late advance, which then counts as late and is no trigger.
+late advance, which then counts as late and is no trigger. It sets no skip
+for the new stream, whose skip the allocation clears.
 
 Lines that go unused give nothing back, so a stream that has left the
 demand's path issues at most its depth in further lines, with two
@@ -791,8 +792,9 @@ stream does not skip. Skipped addresses leave the queue one per cycle, when
 nothing else leaves it and a kept place is free (above), and are kept like
 chosen ones. A lookup that matches kept addresses only leaves the queue in
 place, so the first address of the skip it sets leaves in the lookup's own
-cycle. A stream that is ahead of its core by more than D addresses is not
-affected.
+cycle when a kept place is free at the start of that cycle, and otherwise in
+a later cycle by the rule above. A stream that is ahead of its core by more
+than D addresses is not affected.
 
 D is set so that an address chosen right after a late advance is valid at the
 LLC before its core looks it up. Each core measures its lookup gap g, the
