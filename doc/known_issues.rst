@@ -21,21 +21,31 @@ reason.
 
    * - Test or target
      - Issue
-   * - top/0/saturation (make accept) and top/0/saturation_short
-     - The recurring trace issues 0.086 prefetches per cycle against 2 on
-       this revision (top/0/saturation_short, seed 703, 1,000-cycle window,
-       ``make test``), with REFUSED +6,657, STARTED +434, KILLED +401 and
-       HIST_STARVED +26,075 over the counter interval. Before the kept
-       addresses held every address not yet requested it gave 0.092 to
-       0.102 at seeds 703 to 708, and top/0/saturation of ``make accept``
-       (seed 701), run alone on the test binary, gave 0.099 over 4,000
-       cycles. Every stream of this trace starts at the
-       saturation lookup rate, and a stream whose first line comes back
-       after its core has passed it is not replaced (design review, findings
-       K9 and K10). First history lines reach their streams about 67 cycles
-       after allocation, and 40% of them return to streams already killed
-       or reallocated (design review, section 11). The target has been
-       missed on every attempt and is listed with 0.341 as the best figure.
+   * - top/0/saturation (make accept), top/0/saturation_short and
+       top/0/saturation_chains
+     - The recurring trace issues 0.276, 0.357, 0.276 and 0.310 prefetches
+       per cycle against 2 at seeds 703 to 706 (top/0/saturation_short,
+       1,000-cycle window, ``make test``), and its form over chains of new
+       lines 0.320, 0.341, 0.300 and 0.313 at seeds 721 to 724
+       (top/0/saturation_chains). Streams still start and die at about one
+       per core every ten lookups. A first line takes about 67 cycles, a
+       read-ahead line about 84, and most first lines come back after their
+       core has passed the eight lookups that the catch-up compare reaches.
+       HIST_STARVED rises by about 1,600 per core over the window, and the
+       history request port carries about 0.45 of its 0.5 requests per
+       cycle, half of them first lines of streams that are then killed
+       (design review, findings K9 and S1). The target has been missed on
+       every attempt and is listed with the figures above, below the 0.296
+       given for it on earlier revisions at two of the four seeds.
+   * - top/1/pf_rate_chain_four_g2
+     - Four cores walking their own chains at one lookup every 2 cycles,
+       two lookups per cycle over the block, issue 0.897, 0.890, 0.877 and
+       0.898 prefetches per cycle against 2 at seeds 1601 to 1604 (chains of
+       800 lines). Every core stays behind its walk (LATE 764 of 800
+       lookups). D is at most 3 where this gap asks for 5, so the demand
+       rule drops about 190 chosen addresses per core, and a core in turn
+       mode is taken at most once in three cycles while its turns come every
+       two (design review, findings K3 and K5).
    * - top/0/w2_fast_core
      - Beside twelve cores at the saturation rate, one core walking a chain
        at one lookup per cycle leaves the others' HIST_STARVED rising by 945
@@ -366,17 +376,42 @@ fixed.
        take where it required 16 before turn mode, because a core in turn
        mode is taken one candidate at a time. A core with no candidate stays
        in turn mode, so a slow walk still skips D addresses after a late
-       advance (design review, finding K5).
+       advance, and a core in turn mode is taken at most once in three
+       cycles even where its turns come every two (design review, finding
+       K5).
    * - Trigger flood
      - Admitted triggers hold their port's slot in their check cycle
        whatever their outcome, so triggers admitted on both lanes in every
        cycle keep every ordinary candidate in its slot for as long as they
        last (design review, finding K2). No test covers it.
    * - Skip distance
-     - D covers the lookups of a core at one lookup every 4 cycles. A core
-       that looks up a line every 2 cycles or faster at 8 or 16 cores finds
-       its skipped-to address not yet requested (design review, finding
-       K3). No test runs that rate.
+     - D follows the core's last lookup gap and is at most 3. Where the
+       bound of section 5.2 asks for more (gaps of one or two cycles, three
+       at 16 cores), a chosen address is looked up before its request is
+       valid and the demand rule drops it, taking a turn of the core. Uneven
+       gaps, a port closed for several cycles and a catch-up decided by a
+       lookup before the latest one give too small a D as well (design
+       review, findings K3, S3, S4, S5 and S8).
+   * - Held trigger
+     - A miss of a core whose confirmed stream waits for its first line is
+       no trigger, so it reads neither the index nor the in-memory bucket. A
+       line held only in the bucket is then not installed, and a hit whose
+       allocation would have fallen after the wait ends is not started
+       (design review, finding S1).
+   * - Second successor
+     - In turn mode a late find of the first successor, before the second
+       stored successor has been chosen, skips the second successor, which
+       is then never requested (design review, finding S9).
+   * - Bank preference
+     - At saturation the first selection of each pair takes its preferred
+       port, so the second core's bank preference is not used and it can
+       evict a valid line while its other bank holds an invalid one (design
+       review, finding P4).
+   * - Saturation side effects
+     - top/0/saturation_chains dropped one bucket fill (FILLS_DROPPED) in
+       its window at seed 723, and top/0/saturation_short at seed 705
+       reported no index-hit trigger sample in a test that expects them.
+       Neither was investigated.
    * - History write share
      - On top/1/record_rate_new history takes exactly the 0.667 W beats per
        cycle that four records per cycle need, and the index-table writes
