@@ -633,7 +633,8 @@ its streams stand at the start of the cycle in which the lookup is matched,
 is no trigger, because rule 2 would refuse its index hit while the admitted
 trigger still held a port slot (section 5.2.2). It reads neither the index
 nor the in-memory bucket, and it raises the mismatch count like any unmatched
-miss. A stream confirmed later, before the hit's
+miss. It is counted as a trigger refused at admission, adding one to TRIGGERS
+and one to REFUSED of its core. A stream confirmed later, before the hit's
 allocation cycle, refuses the hit by rule 2.
 
 A stream is confirmed when a lookup of its core matches one of its addresses
@@ -1438,6 +1439,9 @@ meet on one address or resource.
      - The waiting stream is replaced when it is not confirmed. Otherwise the
        hit is refused and counted in REFUSED, and no first successor is
        requested (section 5.2).
+   * - A miss meeting a confirmed stream waiting for its first line
+     - No trigger. Neither the index nor the bucket is read, and the miss is
+       counted in TRIGGERS and REFUSED of its core (section 5.2).
    * - Two allocations of one core in one cycle
      - Lane 0 before lane 1 before the start lane. The first is made, and the
        others are refused and counted in REFUSED.
@@ -1811,13 +1815,16 @@ The per-core counters are listed below.
        otherwise on
    * - +0x50
      - TRIGGERS
-     - Triggers presented to the index
+     - Triggers presented to the index, plus misses held back by a confirmed
+       stream waiting for its first line (section 5.2)
    * - +0x54
      - REFUSED
-     - Triggers refused at admission, index hits and bucket-fill starts
-       refused by the stream engine, including hits that meet a drain, a
-       flush, an invalidate-all or the end of prefetching, and bucket-fill
-       starts dropped beside an index hit of the core (section 5.2)
+     - Triggers refused at admission, including misses held back by a
+       confirmed stream waiting for its first line, index hits and
+       bucket-fill starts refused by the stream engine, including hits that
+       meet a drain, a flush, an invalidate-all or the end of prefetching,
+       and bucket-fill starts dropped beside an index hit of the core
+       (section 5.2)
    * - +0x58
      - INDEX_HITS
      - Triggers that hit the on-chip index

@@ -791,13 +791,16 @@ package dpf_pkg;
   // Every context of a core can be killed in one cycle
   localparam int unsigned StrKillCountWidth = $clog2(MaxStreams + 1);
 
+  // Every allocation lane of a core and a held miss can be refused in one cycle
+  localparam int unsigned StrRefusedWidth = $clog2(StreamAllocLanes + 2);
+
   typedef struct packed {
     logic                         triggers;
     logic [1:0]                   started;
     logic [StrKillCountWidth-1:0] killed;
     logic                         late;
     logic                         starved;
-    logic [1:0]                   refused;
+    logic [StrRefusedWidth-1:0]   refused;
   } str_cnt_t;
 
   typedef struct packed {

@@ -79,6 +79,7 @@ module dpf_str
 
   // Per-core control
   logic       [  NumCores-1:0]                                mismatch;
+  logic       [  NumCores-1:0]                                trig_held;
   logic       [  NumCores-1:0]                                late;
   logic       [  NumCores-1:0]                                starved;
   logic       [NumStreams-1:0][        PopWidth-1:0]          pop;
@@ -751,6 +752,7 @@ module dpf_str
       .lookahead_i     (lookahead_i[c]),
       .lookup_i        (lookup_i[c]),
       .trig_o          (trig_o[c]),
+      .trig_held_o     (trig_held[c]),
       .mismatch_o      (mismatch[c]),
       .late_o          (late[c]),
       .active_i        (active[Hi:Lo]),
@@ -813,14 +815,14 @@ module dpf_str
   logic [NumCores-1:0]                        late_q;
   logic [NumCores-1:0]                        starved_q;
   logic [NumCores-1:0][                  1:0] started_q;
-  logic [NumCores-1:0][                  1:0] refused_q;
+  logic [NumCores-1:0][  StrRefusedWidth-1:0] refused_q;
 
   for (genvar c = 0; c < NumCores; c++) begin : g_cnt
     localparam int unsigned Lo = c * Spc;
 
     logic [StrKillCountWidth-1:0] killed_now;
     logic [                  1:0] started_now;
-    logic [                  1:0] refused_now;
+    logic [  StrRefusedWidth-1:0] refused_now;
 
     always_comb begin
       killed_now = '0;
@@ -855,12 +857,14 @@ module dpf_str
       end
     end
 
-    assign cnt_o[c].triggers = trig_o[c].valid;
+    // A held miss is a trigger refused at admission. It never meets an
+    // admitted trigger of its core, so TRIGGERS stays one bit wide.
+    assign cnt_o[c].triggers = trig_o[c].valid || trig_held[c];
     assign cnt_o[c].started  = started_q[c];
     assign cnt_o[c].killed   = killed_q[c];
     assign cnt_o[c].late     = late_q[c];
     assign cnt_o[c].starved  = starved_q[c];
-    assign cnt_o[c].refused  = refused_q[c];
+    assign cnt_o[c].refused  = refused_q[c] + StrRefusedWidth'(trig_held[c]);
   end
 
   // ==========================================================================
@@ -872,9 +876,9 @@ module dpf_str
     $error("dpf_str: NumStreams must be a multiple of NumCores");
   end
 
-  // Every lane of one core can be refused in one cycle
-  if (Lanes >= 2 ** $bits(refused_q[0])) begin : g_refused_width
-    $error("dpf_str: refused count too narrow for %0d lanes", Lanes);
+  // Every lane of one core and a held miss can be refused in one cycle
+  if (Lanes + 1 >= 2 ** $bits(cnt_o[0].refused)) begin : g_refused_width
+    $error("dpf_str: refused count too narrow for %0d lanes and a held miss", Lanes);
   end
 
   // verilog_format: off

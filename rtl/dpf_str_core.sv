@@ -24,6 +24,7 @@ module dpf_str_core
   // Trigger decision
   input  pbuf_lookup_t lookup_i,
   output trig_req_t    trig_o,
+  output logic         trig_held_o,
   output logic         mismatch_o,
   output logic         late_o,
 
@@ -267,10 +268,13 @@ module dpf_str_core
   assign mismatch_o = lookup_miss && !lookup_i.pending && !late_o;
   assign trigger    = mismatch_o && pf_active_i && !start_held;
 
+  // A miss held back by a waiting stream counts as a refused trigger
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trig_o <= '0;
+      trig_o      <= '0;
+      trig_held_o <= 1'b0;
     end else begin
+      trig_held_o  <= mismatch_o && pf_active_i && start_held;
       trig_o.valid <= trigger;
       trig_o.addr  <= lookup_i.addr;
       trig_o.asid  <= lookup_i.asid;
@@ -598,6 +602,9 @@ module dpf_str_core
   a_no_trigger_on_hit: assert property (@(posedge clk_i) disable iff (!rst_ni)
     lookup_i.valid && (lookup_i.hit || lookup_i.pending) |-> !trigger)
     else $error("dpf_str_core: trigger on a buffer hit or pending line");
+  a_held_alone: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(trig_held_o && trig_o.valid))
+    else $error("dpf_str_core: held miss beside a trigger");
   // verilog_format: on
 `endif
 

@@ -192,6 +192,7 @@ module tb_str;
   issue_t        issued_log      [          $];
   line_addr_t    cand_log        [ NumStreams] [          $];
   int            head_count;
+  int            index_reads;
   int            hist_req_count;
   pline_t        pbuf_model      [   NumCores] [line_addr_t];
 
@@ -274,6 +275,7 @@ module tb_str;
       for (int c = 0; c < NumCores; c++) begin
         if (trig[c].valid) begin
           trig_rsp_t r;
+          index_reads++;
           r       = '0;
           r.valid = 1'b1;
           r.core  = core_id_t'(c);
@@ -1003,6 +1005,7 @@ module tb_str;
     debug          = $test$plusargs("DEBUG");
     cyc            = 0;
     head_count     = 0;
+    index_reads    = 0;
     hist_req_count = 0;
     foreach (ev_delivered[i]) ev_delivered[i] = 0;
     cand_ready_pct  = 100;

@@ -446,6 +446,7 @@ module tb_str_model
     int                       keep_victim     [NumStreams];
     bit                       mism_core       [  NumCores];
     bit                       late_core       [  NumCores];
+    bit                       held_core       [  NumCores];
     bit                       addr_hit        [NumStreams];
     bit                       push_now        [NumStreams];
     bit                       r_match;
@@ -654,6 +655,7 @@ module tb_str_model
       started_now[c] = 0;
       killed_now[c]  = 0;
       refused_now[c] = 0;
+      held_core[c]   = 0;
     end
     drain_start = maint_i.drain & ~drain_prev;
 
@@ -713,6 +715,8 @@ module tb_str_model
             trig_next[c].asid  = lookup_i[c].asid;
             trig_next[c].vmid  = lookup_i[c].vmid;
           end
+          // Held back by a waiting stream: a trigger refused at admission
+          if (pf_active_i[c] && start_held(c)) held_core[c] = 1;
         end
       end
     end
@@ -1434,11 +1438,11 @@ module tb_str_model
 
     for (int c = 0; c < NumCores; c++) begin
       exp_trig[c] = trig_next[c];
-      m_cnt_trig[c] += int'(trig_next[c].valid);
+      m_cnt_trig[c] += int'(trig_next[c].valid) + int'(held_core[c]);
       m_cnt_started[c] += started_now[c];
       m_cnt_killed[c] += killed_now[c];
       m_cnt_late[c] += int'(late_core[c]);
-      m_cnt_refused[c] += refused_now[c];
+      m_cnt_refused[c] += refused_now[c] + int'(held_core[c]);
     end
 
     // Lookups of the answering stream's core, taken beside the answer

@@ -2309,7 +2309,8 @@ endtask
 
 // A core has one stream waiting for its first line. A further index hit
 // replaces it while it is not confirmed. Once it is confirmed, a miss of the
-// core is no trigger, so nothing is allocated, issued or refused.
+// core reads no index and allocates nothing, and it counts once in TRIGGERS
+// and once in REFUSED.
 task automatic test_one_first_line();
   line_addr_t q       [$];
   idx_entry_t e       [3];
@@ -2318,6 +2319,7 @@ task automatic test_one_first_line();
   int         prior;
   int         heads;
   int         triggers;
+  int         reads;
 
   hist_ready_pct = 0;
   cand_ready_pct = 0;
@@ -2336,18 +2338,23 @@ task automatic test_one_first_line();
   do_lookup(2, e[1].succ0);
   tick(3);
   check(dut.confirmed[s[1]], "first successor lookup did not confirm");
-  // Its index hit would be refused, so the miss is no trigger
+  // Its index hit would be refused, so the miss reads no index and counts
+  // as one trigger refused at admission
   prior              = alloc_log.size();
   heads              = head_count;
+  reads              = index_reads;
   triggers           = model.d_cnt_trig[2];
+  refused            = model.d_cnt_refused[2];
   idx_map[e[2].addr] = e[2];
   do_lookup(2, e[2].addr);
   tick(6);
-  check(model.d_cnt_trig[2] == triggers, "miss beside a confirmed waiting stream triggered");
+  check(index_reads == reads, "miss beside a confirmed waiting stream read the index");
   check(alloc_log.size() == prior, "index hit allocated beside a confirmed waiting stream");
   check(head_count == heads, "refused index hit issued its first successor");
-  check(model.d_cnt_refused[2] == refused, $sformatf(
-        "%0d refusals counted, expected none", model.d_cnt_refused[2] - refused));
+  check(model.d_cnt_trig[2] == triggers + 1, $sformatf(
+        "%0d triggers counted, expected one", model.d_cnt_trig[2] - triggers));
+  check(model.d_cnt_refused[2] == refused + 1, $sformatf(
+        "%0d refusals counted, expected one", model.d_cnt_refused[2] - refused));
   check(dut.active[s[1]], "confirmed waiting stream lost");
   hist_ready_pct = 100;
   release_and_drain(200);
