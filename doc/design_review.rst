@@ -1671,7 +1671,8 @@ history, lookahead 8, every port open), not of the RTL. The mends were:
 skipped and waiting addresses are never pushed out of the kept addresses
 (K6 to K8), the catch-up compare reaches back over more lookups (K9), and a
 trigger whose index hit is certain to be refused is refused at admission
-(K10). Of the three, only the first was built, and section 5.2 states it.
+(K10). The first was built, and K1, K3 and K10 were mended later in the forms
+that section 13 reviews.
 
 .. list-table::
    :header-rows: 1
@@ -1690,11 +1691,14 @@ trigger whose index hit is certain to be refused is refused at admission
        core's lookup and dropped by the demand rule, and the model issues
        about 1.4 prefetches per cycle.
      - Major
-     - Not fixed. The RTL gives 2.000 prefetches per cycle on this trace
-       (top/0/pf_rate_chain and the seeds below), so the convoy was not seen
-       there, and the model leaves out the bank preference of rule 2. One
-       shared round-robin order over both ports was proposed.
-     - top/0/pf_rate_chain, pf_rate_chain_lost, pf_rate_chain_lost_b
+     - Fixed. Both ports share one round-robin order (section 5.2.2, rules
+       4 to 6). With consecutive chain lines the RTL gave 2.000 per cycle at
+       64 seeds before the change. With scattered lines (``+spread``) it gave
+       1.905, 1.972 and 1.975 at three of seeds 1 to 8, and 1.982 to 1.998 at
+       all eight after it. The deeper losses of the model (about 1.4) were
+       not reproduced in the RTL.
+     - top/0/pf_rate_chain_convoy, pf_rate_chain_convoy_b,
+       pf_rate_chain_convoy_c, unit/pfq/shared_order
    * - K2
      - Noise on cores 4 to 15 admits a trigger on both lanes in every cycle.
        Each admitted trigger holds its port's slot in its check cycle
@@ -1710,9 +1714,12 @@ trigger whose index hit is certain to be refused is refused at admission
        lookup every 2 cycles) the condition needs D of 7 or more, and at 4
        cores no D keeps ahead of one lookup per cycle.
      - Major
-     - Not fixed. Section 5.2 derives D for the saturation trace only
-       (known issues, skip distance).
-     - None
+     - Partly fixed. D is taken from the core's lookup gap and is at most 3
+       (section 5.2). Where the bound asks for more (gaps of one or two
+       cycles, three at 16 cores), chosen addresses are still dropped by the
+       demand rule, about 190 per core on the four-core trace at a 2-cycle
+       gap (known issues, skip distance).
+     - unit/str/level_turn_slow, top/1/pf_rate_chain_four_g2
    * - K4
      - A core in turn mode is taken once in two cycles in the reviewer's
        reading of the register's ready rule, against the once in three that
@@ -1727,7 +1734,11 @@ trigger whose index hit is certain to be refused is refused at admission
        met this on cores 12 and 15.
      - Minor
      - Not fixed. The skipped addresses are now kept until the core reaches
-       them (K6), so they no longer start a second stream.
+       them (K6), so they no longer start a second stream. Leaving turn mode
+       after two idle cycles, tried with a ready that lets a core choose at
+       its expected turn, raised the four-core trace at a 2-cycle gap from
+       0.89 to 0.93 per cycle but lowered the 16-core chain trace at a
+       4-cycle gap to 1.500, and was not built.
      - top/0/invall_lookups
    * - K6
      - Skips held apart in D entries that a new skip clears lose the older
@@ -1770,5 +1781,137 @@ trigger whose index hit is certain to be refused is refused at admission
        of unconfirmed streams, and an index miss refused there loses its
        bucket fill.
      - Minor
-     - Not built.
+     - Built in a narrower form: a miss is no trigger while its core has a
+       confirmed stream waiting for its first line (section 5.2). The bucket
+       fill that such a miss would have read is lost (finding S1).
+     - unit/str/one_first_line, top/0/saturation_short,
+       top/0/saturation_chains (known issues)
+
+13 Review of the shared port order, the lookup-gap skip and the held trigger
+===========================================================================
+
+Three mends of the prefetch issue rate near saturation were reviewed by
+reviewers who had no part in them and read only the requirements and the
+specification. One shared round-robin order serves both LLC ports (section
+5.2.2). A skip set by a match of kept addresses alone starts in its own
+cycle, and D follows the core's last lookup gap (section 5.2). A miss is no
+trigger while its core has a confirmed stream waiting for its first line
+(section 5.2). The cases were worked by hand and in small cycle models of the
+specification's text, not of the RTL. Findings P1 to P3, S2, S6 and S7 were
+fixed before the changes landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P1
+     - Five free in-flight entries, the order at core 2, which prefers port
+       1, and core 3 open to both ports. Section 5.2.2 keeps core 2's
+       selection, and three rows of the collision table in section 8 still
+       gave the old per-port outcome.
+     - Major
+     - The rows for two candidates preferring one port, a held slot and one
+       spare in-flight entry were rewritten from the shared order.
+     - unit/pfq/x8_one_entry
+   * - P2
+     - Four cores, core 3 open to port 1 only while its bank 0 waits for
+       fills, and port 1 short of credits in every other cycle. The shared
+       order passes core 3 in each cycle in which port 1 is closed and is back
+       behind it in the next, so core 3 is never selected.
+     - Major
+     - A port closed to every core (credits or a held slot) leaves the other
+       port to select alone from an order of its own, and the shared order
+       does not move. The bound on a core's wait counts both kinds of cycle.
+     - unit/pfq/p2_one_port_alone
+   * - P3
+     - Core 3's first selection is withdrawn in cycle s and core 4 enters the
+       other slot. The order moved past core 4, so core 3's next candidate
+       waited a whole round.
+     - Minor
+     - The order starts at the core of a withdrawn first selection.
+     - unit/pfq/p3_first_withdrawn
+   * - P4
+     - At saturation the first selection of each pair takes its preferred
+       port, so the second core's bank preference (rule 2) is never used and
+       it can evict a valid line while its other bank holds an invalid one.
+     - Minor
+     - Not fixed. Swapping the ports needs the second selection's preference
+       ahead of the port choice, one more stage on the block's worst path.
+     - None
+   * - S1
+     - A miss of a core whose confirmed stream waits for its first line
+       is no trigger, so a line held only in the in-memory bucket is not
+       installed, a hit whose allocation would fall after the wait ends is
+       not started, and a miss in the cycle the waiting stream is killed is
+       lost too.
+     - Major
+     - Not fixed. Judging the miss at allocation would keep the bucket fill
+       but needs a trigger without a port reservation and without the
+       latency bound, which the specification does not have (known issues).
+     - None
+   * - S2
+     - Such a miss changed none of TRIGGERS, INDEX_HITS and REFUSED, so the
+       counter checks could not see it.
+     - Minor
+     - Such a miss counts in TRIGGERS and REFUSED of its core (sections 5.2
+       and 9.2), and section 8 has a row for it.
+     - unit/str/one_first_line
+   * - S3
+     - Four cores, lookup gaps of 13, 4 and 4 cycles repeating. The lookup
+       after the long gap gives D = 0, and the next address is dropped by the
+       demand rule in about half the choices although each gap's own entry
+       meets the bound.
+     - Minor
+     - Not fixed. D follows the last gap only (known issues, skip distance).
+     - None
+   * - S4
+     - Four cores at a 4-cycle gap, port 1 closed for four cycles. Port 0
+       serves the cores alone, the request comes two cycles later than the
+       derivation of D assumes, and the demand rule drops it.
+     - Minor
+     - Not fixed. The derivation assumes both ports open, and section 5.2.2
+       bounds the lone-port wait.
+     - None
+   * - S5
+     - A catch-up match decided by a lookup before the latest one, at a gap
+       of 8 cycles at four cores (D = 0). The next address was already
+       missed by the core, and its request ends evicted unused.
+     - Minor
+     - Not fixed (known issues, skip distance).
+     - None
+   * - S6
+     - The first skipped address was stated to leave in the lookup's cycle,
+       while a kept place freed by that lookup counts only from the next
+       cycle.
+     - Minor
+     - Section 5.2 states that it leaves in the lookup's cycle only when a
+       kept place is free at the start of the cycle. The RTL's skip already
+       judged the place that way.
+     - None
+   * - S7
+     - A lookup matched in a context's allocation cycle could be read as
+       setting a skip for the new stream.
+     - Minor
+     - Section 5.2 states that it sets none and that the allocation clears
+       the skip, as the RTL does.
+     - None
+   * - S8
+     - 16 cores at a 2-cycle gap: D is held at 3 where the bound asks for
+       more, and 72 of 75 choices in the model are dropped by the demand
+       rule, each taking a turn of the core.
+     - Minor
+     - Not fixed (known issues, skip distance).
+     - None
+   * - S9
+     - 16 cores in turn mode. The first successor is found pending in the
+       cycle after its lookup, and the second stored successor, not yet
+       chosen because the core's register holds another candidate, is
+       skipped and never requested. This was so before these mends too.
+     - Minor
+     - Not fixed (known issues, second successor).
      - None
