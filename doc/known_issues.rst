@@ -23,10 +23,10 @@ reason.
      - Issue
    * - top/0/saturation (make accept), top/0/saturation_short and
        top/0/saturation_chains
-     - The recurring trace issues 0.276, 0.357, 0.276 and 0.310 prefetches
+     - The recurring trace issues 0.290, 0.278, 0.326 and 0.301 prefetches
        per cycle against 2 at seeds 703 to 706 (top/0/saturation_short,
        1,000-cycle window, ``make test``), and its form over chains of new
-       lines 0.320, 0.341, 0.300 and 0.313 at seeds 721 to 724
+       lines 0.266, 0.318, 0.524 and 0.307 at seeds 721 to 724
        (top/0/saturation_chains). Streams still start and die at about one
        per core every ten lookups. A first line takes about 67 cycles, a
        read-ahead line about 84, and most first lines come back after their
@@ -35,8 +35,9 @@ reason.
        history request port carries about 0.45 of its 0.5 requests per
        cycle, half of them first lines of streams that are then killed
        (design review, findings K9 and S1). The target has been missed on
-       every attempt and is listed with the figures above, below the 0.296
-       given for it on earlier revisions at two of the four seeds.
+       every attempt and is listed with the figures above, which fall below
+       the 0.296 given for it on earlier revisions at three of the eight
+       seeds.
    * - top/1/pf_rate_chain_four_g2
      - Four cores walking their own chains at one lookup every 2 cycles,
        two lookups per cycle over the block, issue 0.897, 0.890, 0.877 and
