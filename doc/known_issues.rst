@@ -62,14 +62,17 @@ reason.
        seeds). Nothing bounds how many sampled updates the hash puts on one
        array, so a 16-entry queue per bank keeps a small drop rate.
    * - make synth
-     - The whole default build misses 2.5 ns at the slow corner by 29.4 ps
-       at 443 of 381,252 endpoints, without placement or wires (``make
-       synth``). Every failing endpoint is in the arbiter's selection, on
-       paths that start at a stream context's flop. Earlier attempts missed
-       by 583.3, 293.5, 178.6 and 203.6 ps, so the miss is listed with -29.4
-       ps as the best figure.
+     - The whole default build misses 2.5 ns at the slow corner by 152.5 ps
+       at 1,923 of 381,396 endpoints, without placement or wires (``make
+       synth``). Every failing endpoint is in the arbiter, on paths that
+       start at a stream context's flop and pass through the stream core's
+       address compare. The previous revision missed by 29.4 ps at 443
+       endpoints. The same-cycle skip and the shared port order of this
+       revision lengthened these paths (-93.8 ps before the lone-port
+       order), and no timing mend was made. Earlier attempts missed by
+       583.3, 293.5, 178.6 and 203.6 ps.
    * - make pnr
-     - Build 1's layout has not passed with its default unit list. The 13
+     - Build 1's layout has not passed with its default unit list. The 14
        units of the README's layout table route clean on their present RTL
        (``make pnr``). ``dpf_pfq_filter`` at 32 sets and ``dpf_hwc_rd`` at
        answer depth 2 are listed as misses after two attempts each, which
@@ -77,9 +80,7 @@ reason.
        ``dpf_idx_array_data`` failed in detailed routing at 7.2 GB,
        ``dpf_hwc_wq`` stopped at the 10 GB limit at 40 lines, and
        ``dpf_pbuf`` at 8 lines stopped at its 9 GB limit at the start of
-       detailed routing. ``dpf_str_ctx`` routed clean on an earlier revision
-       (672ed5c) and has not been laid out since its kept-address change,
-       because its last run took 113 minutes. The own logic of the split
+       detailed routing. The own logic of the split
        units and of the top level and the wires between units are not laid
        out.
    * - make gls
@@ -89,11 +90,14 @@ reason.
        since and it was not run again. Every other unit passes both checks
        on the revisions that the README's gate-level table gives.
    * - CI run time
-     - A clean-clone ``.ci/run`` of this revision (empty HOME, 7 jobs, on an
-       eight-core machine beside three test runs at a time) took 13 minutes
-       wall and 92 CPU minutes, so about 46 minutes or more on two cores,
-       within the hour it must fit and over the 30 minutes aimed at. No test
-       length was cut.
+     - A clean-clone ``.ci/run`` of this revision's RTL and tests (empty
+       HOME, 5 jobs, on an eight-core machine beside two layouts, a
+       synthesis and a gate-level run) took 38 minutes wall and 152 CPU
+       minutes. Taken at face value that is about 76 minutes on two cores,
+       over the hour it must fit and the 30 minutes aimed at. The previous
+       revision's run of nearly the same suite beside lighter load took 92
+       CPU minutes, so much of the rise is contention, but no run on two
+       cores was made. No test length was cut.
 
 2 Sign-off not complete
 =======================
