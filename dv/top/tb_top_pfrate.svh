@@ -171,21 +171,8 @@ task automatic test_pf_rate_chain(input int unsigned default_gap);
             ));
   u_score.expect_samples = 1'b1;
 
-  // Peers: LLC at 40 to 60 cycles with credits back after 1 to 3, AXI ready in every cycle
-  llc_lat_min        = 40;
-  llc_lat_max        = 60;
-  llc_credit_pct     = 100;
-  llc_credit_lag_min = 1;
-  llc_credit_lag_max = 3;
-  llc_poison_pct     = 0;
-  axi_aw_ready_pct   = 100;
-  axi_w_ready_pct    = 100;
-  axi_ar_ready_pct   = 100;
-  axi_b_lat_min      = 2;
-  axi_b_lat_max      = 12;
-  axi_r_lat_min      = 4;
-  axi_r_lat_max      = 30;
-  axi_r_gap_pct      = 0;
+  // Peers
+  fast_peers();
 
   // Always mode, sampling 1/1 and lookahead pinned, kill after four mismatches
   init_block(2'd1, 10, 0, RateLookahead, RateKill);

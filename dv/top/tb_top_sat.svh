@@ -551,6 +551,25 @@ localparam int unsigned ChainsLength = 128;
 localparam longint unsigned ChainsWarm = 1000;
 localparam longint unsigned ChainsWindow = 1000;
 
+// LLC at 40 to 60 cycles with credits back 1 to 3 cycles after each request, and an AXI
+// subordinate that is ready in every cycle, with B 2 to 12 and R 4 to 30 cycles
+task automatic fast_peers();
+  llc_lat_min        = 40;
+  llc_lat_max        = 60;
+  llc_credit_pct     = 100;
+  llc_credit_lag_min = 1;
+  llc_credit_lag_max = 3;
+  llc_poison_pct     = 0;
+  axi_aw_ready_pct   = 100;
+  axi_w_ready_pct    = 100;
+  axi_ar_ready_pct   = 100;
+  axi_b_lat_min      = 2;
+  axi_b_lat_max      = 12;
+  axi_r_lat_min      = 4;
+  axi_r_lat_max      = 30;
+  axi_r_gap_pct      = 0;
+endtask
+
 // Every core trains its own chain of new lines and then replays the chains of the cores two and
 // more places on, a lookup and a retire in one cycle every four cycles. Unlike the recurring
 // trace above, the lines are scattered and the metadata port is never held back.
@@ -569,21 +588,8 @@ task automatic test_sat_chains();
   counters_t              snap;
   u_score.expect_samples = 1'b1;
 
-  // Peers: LLC at 40 to 60 cycles with credits back after 1 to 3, AXI ready in every cycle
-  llc_lat_min        = 40;
-  llc_lat_max        = 60;
-  llc_credit_pct     = 100;
-  llc_credit_lag_min = 1;
-  llc_credit_lag_max = 3;
-  llc_poison_pct     = 0;
-  axi_aw_ready_pct   = 100;
-  axi_w_ready_pct    = 100;
-  axi_ar_ready_pct   = 100;
-  axi_b_lat_min      = 2;
-  axi_b_lat_max      = 12;
-  axi_r_lat_min      = 4;
-  axi_r_lat_max      = 30;
-  axi_r_gap_pct      = 0;
+  // Peers
+  fast_peers();
 
   // Full sampling while the chains are trained, lookahead 16, kill after 4 mismatches
   init_block(2'd1, 12, 0, 16, 4);
