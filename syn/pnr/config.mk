@@ -43,6 +43,20 @@ PNR_CFG_dpf_hwc_rd       = HistAnswerDepth 2
 PNR_CFG_dpf_hwc_wq       = WriteQueueLines 24
 PNR_CFG_dpf_pbuf         = PbufLines 8
 
+# Address-space limit of each process of a unit's run in GB, about one and a
+# half times the peak resident size of its last clean run, so that pnr.sh can
+# run several units side by side. Units not named here take PNR_MEM_GB.
+PNR_MEM_GB_dpf_thr          = 4
+PNR_MEM_GB_dpf_rec          = 5
+PNR_MEM_GB_dpf_idx_admit    = 4
+PNR_MEM_GB_dpf_pfq_rsv      = 4
+PNR_MEM_GB_dpf_pfq_sel      = 4
+PNR_MEM_GB_dpf_pfq_issue    = 6
+PNR_MEM_GB_dpf_str_hist     = 4
+PNR_MEM_GB_dpf_str_core     = 6
+PNR_MEM_GB_dpf_str_ctx      = 8
+PNR_MEM_GB_dpf_ifl          = 9
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------

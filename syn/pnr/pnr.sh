@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # ============================================================================
-# pnr.sh : Place and route units of build 1, one at a time
+# pnr.sh : Place and route units of build 1 side by side
 # ============================================================================
 # usage: syn/pnr/pnr.sh BUILD_DIR UNIT...
 set -uo pipefail
@@ -16,14 +16,19 @@ for tool in yosys openroad timeout /usr/bin/time; do
   command -v "$tool" > /dev/null || { echo "pnr: $tool not found"; exit 1; }
 done
 
-# Two cores and one flow at a time, because the machine is shared. A unit
-# that runs past the wall-time limit is stopped and reported at the stage it
-# reached, which fails the target. Every process of a unit's run has its
-# address space held to PNR_MEM_GB, which is never below its resident size,
-# so a step that would need more fails there and fails the unit.
+# Each unit's flow runs on PNR_CORES cores, and as many run at once as the
+# cores allow while their memory limits fit PNR_TOTAL_GB. A unit that runs
+# past the wall-time limit is stopped and reported at the stage it reached,
+# which fails the target. Every process of a unit's run has its address space
+# held to the unit's limit (PNR_MEM_GB_<unit> in the config, else
+# PNR_MEM_GB), which is never below its resident size, so a step that would
+# need more fails there and fails the unit.
 cores=${PNR_CORES:-2}
 limit=${PNR_LIMIT:-12600}
-mem_gb=${PNR_MEM_GB:-10}
+mem_default=${PNR_MEM_GB:-10}
+jobs=${PNR_JOBS:-$(( $(nproc) / cores ))}
+(( jobs >= 1 )) || jobs=1
+total_gb=${PNR_TOTAL_GB:-$(( $(awk '/^MemTotal:/ {print int($2 / 1048576)}' /proc/meminfo) - 4 ))}
 export TMPDIR=/tmp
 
 flow() {
@@ -87,14 +92,22 @@ out_of_memory() {
 }
 
 number='^-?[0-9]+(\.[0-9]+)?$'
-failed=()
-rows=()
 
-for unit in "${units[@]}"; do
-  dir=$out/$unit
-  logs=$dir/logs/asap7/$unit/base
-  reports=$dir/reports/asap7/$unit/base
+# usage: finish VERDICT ROW, from within run_unit
+finish() {
+  echo "$2" > "$dir/row"
+  echo "$1" > "$dir/verdict"
+}
+
+# One unit's flow, check and figures. The verdict and the report row are
+# left in the unit's folder.
+run_unit() {
+  local unit=$1 mem_gb=$2
+  local dir=$out/$1
+  local logs=$dir/logs/asap7/$unit/base
+  local reports=$dir/reports/asap7/$unit/base
   mkdir -p "$dir"
+  rm -f "$dir/verdict" "$dir/row"
   echo "pnr: $unit started $(date -u +%H:%M), log in $dir/flow.log"
 
   # Slang ignores a top parameter that the module lacks, so each one named in
@@ -109,18 +122,16 @@ for unit in "${units[@]}"; do
   done
   if (( ${#missing[@]} )); then
     echo "pnr: $unit does not declare ${missing[*]}"
-    failed+=("$unit")
-    rows+=("$(printf '%-18s parameters not declared' "$unit")")
-    continue
+    finish fail "$(printf '%-18s parameters not declared' "$unit")"
+    return
   fi
 
   # Lowered configuration fields, written as the package the config reads
   cfg=$(flow "$unit" print-PNR_CFG 2> /dev/null | sed -n 's/^PNR_CFG: //p')
   if [ -n "$cfg" ] && ! "$root/syn/unit_cfg.sh" $cfg > "$dir/dpf_unit_cfg_pkg.sv"; then
     echo "pnr: the configuration fields of $unit are unreadable"
-    failed+=("$unit")
-    rows+=("$(printf '%-18s configuration fields unreadable' "$unit")")
-    continue
+    finish fail "$(printf '%-18s configuration fields unreadable' "$unit")"
+    return
   fi
 
   # ----------------------------------------------------------------------------
@@ -135,19 +146,16 @@ for unit in "${units[@]}"; do
   echo "pnr: $unit peak memory $peak MB of $((mem_gb * 1024)) MB"
   if (( rc == 124 )); then
     echo "pnr: $unit stopped at the limit of $limit s in ${stage:-1_synth}"
-    failed+=("$unit")
-    rows+=("$(printf '%-18s stopped at %s s in %s, %s MB peak' "$unit" "$limit" "${stage:-1_synth}" "$peak")")
-    continue
+    finish fail "$(printf '%-18s stopped at %s s in %s, %s MB peak' "$unit" "$limit" "${stage:-1_synth}" "$peak")"
+    return
   elif (( rc )) && out_of_memory; then
     echo "pnr: $unit stopped at the memory limit of $mem_gb GB in ${stage:-1_synth}, see $dir/flow.log"
-    failed+=("$unit")
-    rows+=("$(printf '%-18s stopped at %s GB in %s, %s MB peak' "$unit" "$mem_gb" "${stage:-1_synth}" "$peak")")
-    continue
+    finish fail "$(printf '%-18s stopped at %s GB in %s, %s MB peak' "$unit" "$mem_gb" "${stage:-1_synth}" "$peak")"
+    return
   elif (( rc )); then
     echo "pnr: $unit failed in ${stage:-1_synth}, see $dir/flow.log"
-    failed+=("$unit")
-    rows+=("$(printf '%-18s failed in %s, %s MB peak' "$unit" "${stage:-1_synth}" "$peak")")
-    continue
+    finish fail "$(printf '%-18s failed in %s, %s MB peak' "$unit" "${stage:-1_synth}" "$peak")"
+    return
   fi
 
   rm -f "$reports/dpf_summary.txt"
@@ -156,9 +164,8 @@ for unit in "${units[@]}"; do
   summary=$reports/dpf_summary.txt
   if [ ! -s "$summary" ] || grep -q '^\[ERROR\|^Error' "$logs/7_dpf_check.log"; then
     echo "pnr: the check of $unit failed, see $logs/7_dpf_check.log"
-    failed+=("$unit")
-    rows+=("$(printf '%-18s check failed' "$unit")")
-    continue
+    finish fail "$(printf '%-18s check failed' "$unit")"
+    return
   fi
 
   # ----------------------------------------------------------------------------
@@ -191,19 +198,60 @@ for unit in "${units[@]}"; do
     done
   fi
 
-  rows+=("$(printf '%-18s %7s %9.0f %6s %8s %5s %8s %9s %8s %9s %8s %9s %8s %9s %7s %7s' \
+  row=$(printf '%-18s %7s %9.0f %6s %8s %5s %8s %9s %8s %9s %8s %9s %8s %9s %7s %7s' \
     "$unit" "${value[Cells]}" "$(awk -v a="${value[Cell area/um2]}" -v b="${value[Macro area/um2]}" 'BEGIN {print a + b}')" \
     "${value[Macros]}" "${value[Routed nets]}" "$drc" \
     "${value[WC setup slack/ps]}" "${value[WC setup TNS/ps]}" "${value[WC hold slack/ps]}" "${value[WC hold TNS/ps]}" \
     "${value[BC setup slack/ps]}" "${value[BC setup TNS/ps]}" "${value[BC hold slack/ps]}" "${value[BC hold TNS/ps]}" \
-    "$wall" "$peak")")
+    "$wall" "$peak")
   if (( ${#bad[@]} )); then
-    failed+=("$unit")
     printf 'pnr: %s fails: %s\n' "$unit" "$(IFS=,; echo "${bad[*]}" | sed 's/,/, /g')"
+    finish fail "$row"
   else
     echo "pnr: $unit routed and timed clean"
+    finish pass "$row"
   fi
-  unset value
+}
+
+# ----------------------------------------------------------------------------
+# Units side by side, in the order given, within the cores and memory
+# ----------------------------------------------------------------------------
+
+# Memory limit of a unit in GB
+mem_of() {
+  local gb
+  gb=$(flow "$1" print-PNR_MEM_GB_$1 2> /dev/null | sed -n "s/^PNR_MEM_GB_$1: //p")
+  [[ $gb =~ ^[0-9]+$ ]] && echo "$gb" || echo "$mem_default"
+}
+
+echo "pnr: ${#units[@]} units, up to $jobs at once on $cores cores each within $total_gb GB"
+declare -A running=()
+used=0
+for unit in "${units[@]}"; do
+  need=$(mem_of "$unit")
+  # A unit whose limit exceeds the budget alone runs by itself
+  while (( ${#running[@]} )) && { (( ${#running[@]} >= jobs )) || (( used + need > total_gb )); }; do
+    wait -n
+    for pid in "${!running[@]}"; do
+      kill -0 "$pid" 2> /dev/null && continue
+      (( used -= ${running[$pid]} ))
+      unset "running[$pid]"
+    done
+  done
+  run_unit "$unit" "$need" &
+  running[$!]=$need
+  (( used += need ))
+done
+wait
+
+rows=()
+failed=()
+for unit in "${units[@]}"; do
+  verdict=$(cat "$out/$unit/verdict" 2> /dev/null)
+  row=$(cat "$out/$unit/row" 2> /dev/null)
+  [ -n "$row" ] || row=$(printf '%-18s no verdict' "$unit")
+  rows+=("$row")
+  [ "$verdict" = pass ] || failed+=("$unit")
 done
 
 # ----------------------------------------------------------------------------
