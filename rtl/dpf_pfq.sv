@@ -58,24 +58,25 @@ module dpf_pfq
   // Reservations, credits and room
   // ==========================================================================
 
-  logic          [ CountWidth-1:0]                  inflight_free;
-  inflight_idx_t [NumLlcPorts-1:0]                  free_idx;
-  logic          [   NumCores-1:0][NumLlcPorts-1:0] issuing;
-  logic          [   NumCores-1:0][NumLlcPorts-1:0] bank_room;
-  logic          [NumLlcPorts-1:0]                  port_room;
-  logic          [            1:0]                  inflight_room;
-  logic          [NumLlcPorts-1:0]                  slot_valid;
-  pf_cand_t      [NumLlcPorts-1:0]                  slot;
-  core_id_t      [NumLlcPorts-1:0]                  slot_core;
-  logic          [NumLlcPorts-1:0]                  slot_seen;
-  logic          [NumLlcPorts-1:0]                  slot_hold;
-  logic          [NumLlcPorts-1:0]                  issue_valid_d;
-  pfq_issue_t    [NumLlcPorts-1:0]                  issue_d;
-  logic          [NumLlcPorts-1:0]                  issue_valid;
-  pfq_issue_t    [NumLlcPorts-1:0]                  issue;
-  logic          [NumLlcPorts-1:0]                  rsp_credit;
-  logic          [  TrigLanes-1:0]                  head_valid;
-  core_id_t      [  TrigLanes-1:0]                  head_core;
+  logic          [ CountWidth-1:0]                     inflight_free;
+  inflight_idx_t [NumLlcPorts-1:0]                     free_idx;
+  logic          [   NumCores-1:0][   NumLlcPorts-1:0] issuing;
+  logic          [   NumCores-1:0][   NumLlcPorts-1:0] bank_room;
+  logic          [NumLlcPorts-1:0]                     port_room;
+  logic          [            1:0]                     inflight_room;
+  logic          [NumLlcPorts-1:0]                     slot_valid;
+  pf_cand_t      [NumLlcPorts-1:0]                     slot;
+  core_id_t      [NumLlcPorts-1:0]                     slot_core;
+  logic          [NumLlcPorts-1:0]                     slot_seen;
+  logic          [NumLlcPorts-1:0][Cfg.NumStreams-1:0] slot_stream;
+  logic          [NumLlcPorts-1:0]                     slot_hold;
+  logic          [NumLlcPorts-1:0]                     issue_valid_d;
+  pfq_issue_t    [NumLlcPorts-1:0]                     issue_d;
+  logic          [NumLlcPorts-1:0]                     issue_valid;
+  pfq_issue_t    [NumLlcPorts-1:0]                     issue;
+  logic          [NumLlcPorts-1:0]                     rsp_credit;
+  logic          [  TrigLanes-1:0]                     head_valid;
+  core_id_t      [  TrigLanes-1:0]                     head_core;
 
   always_comb begin
     for (int unsigned l = 0; l < TrigLanes; l++) begin
@@ -136,7 +137,8 @@ module dpf_pfq
     .slot_valid_o   (slot_valid),
     .slot_o         (slot),
     .slot_core_o    (slot_core),
-    .slot_seen_o    (slot_seen)
+    .slot_seen_o    (slot_seen),
+    .slot_stream_o  (slot_stream)
   );
 
   // ==========================================================================
@@ -160,6 +162,7 @@ module dpf_pfq
     .slot_i         (slot),
     .slot_core_i    (slot_core),
     .slot_seen_i    (slot_seen),
+    .slot_stream_i  (slot_stream),
     .slot_hold_o    (slot_hold),
     .realloc_i      (realloc_i),
     .kill_i         (kill_i),

@@ -63,6 +63,28 @@ module dpf_pfq_inflight
 
   assign free_count_o = free_count_q;
 
+  typedef struct packed {
+    core_id_t   core;
+    match_key_t key;
+  } alloc_fields_t;
+
+  // An allocation sets its valid bit at once and writes its fields in the
+  // next cycle. The late kill then reaches only the valid bits, not the
+  // fields of every entry. Meanwhile the match reads the fields from here.
+  logic          [NumLlcPorts-1:0] pend_valid_q;
+  inflight_idx_t [NumLlcPorts-1:0] pend_idx_q;
+  alloc_fields_t [NumLlcPorts-1:0] pend_fields_q;
+  logic          [    Entries-1:0] pend_entry;
+
+  always_comb begin
+    pend_entry = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+        pend_entry[e] = pend_entry[e] || (pend_valid_q[p] && (pend_idx_q[p] == inflight_idx_t'(e)));
+      end
+    end
+  end
+
   // ==========================================================================
   // Free entry search
   // ==========================================================================
@@ -100,11 +122,16 @@ module dpf_pfq_inflight
     for (int unsigned q = 0; q < Queries; q++) begin
       logic       [Entries-1:0] entry_hit;
       match_key_t               query_key;
+      logic                     pend_hit;
       query_key = match_key(query_addr_i[q]);
       for (int unsigned e = 0; e < Entries; e++) begin
-        entry_hit[e] = valid_q[e] && (key_q[e] == query_key);
+        entry_hit[e] = valid_q[e] && !pend_entry[e] && (key_q[e] == query_key);
       end
-      query_hit_o[q] = |entry_hit;
+      pend_hit = 1'b0;
+      for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+        pend_hit = pend_hit || (pend_valid_q[p] && (pend_fields_q[p].key == query_key));
+      end
+      query_hit_o[q] = |entry_hit || pend_hit;
     end
   end
 
@@ -140,7 +167,9 @@ module dpf_pfq_inflight
       valid_q      <= '0;
       sent_q       <= '0;
       free_count_q <= CountWidth'(Entries);
+      pend_valid_q <= '0;
     end else begin
+      pend_valid_q <= alloc_valid_i;
       for (int unsigned p = 0; p < NumLlcPorts; p++) begin
         if (rsp_hit_o[p]) begin
           valid_q[rsp_idx_i[p]]   <= 1'b0;
@@ -159,11 +188,6 @@ module dpf_pfq_inflight
 
   // Each entry takes a one-hot AND-OR of its own fields and the two ports'
   // writes, so that a bit maps to one gate instead of a mux per port
-  typedef struct packed {
-    core_id_t   core;
-    match_key_t key;
-  } alloc_fields_t;
-
   alloc_fields_t [NumLlcPorts-1:0]                  alloc_fields;
   logic          [    Entries-1:0][NumLlcPorts-1:0] alloc_entry;
   logic          [    Entries-1:0][NumLlcPorts-1:0] line_entry;
@@ -176,19 +200,21 @@ module dpf_pfq_inflight
     end
     for (int unsigned e = 0; e < Entries; e++) begin
       for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-        alloc_entry[e][p] = alloc_valid_i[p] && (free_idx_o[p] == inflight_idx_t'(e));
+        alloc_entry[e][p] = pend_valid_q[p] && (pend_idx_q[p] == inflight_idx_t'(e));
         line_entry[e][p]  = line_valid_i[p] && (line_idx_i[p] == inflight_idx_t'(e));
       end
       alloc_d[e] = {$bits(alloc_fields_t) {!(|alloc_entry[e])}} & {core_q[e], key_q[e]};
       line_d[e]  = {PbufIdxWidth{!(|line_entry[e])}} & line_q[e];
       for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-        alloc_d[e] = alloc_d[e] | ({$bits(alloc_fields_t) {alloc_entry[e][p]}} & alloc_fields[p]);
+        alloc_d[e] = alloc_d[e] | ({$bits(alloc_fields_t) {alloc_entry[e][p]}} & pend_fields_q[p]);
         line_d[e]  = line_d[e] | ({PbufIdxWidth{line_entry[e][p]}} & line_i[p]);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
+    pend_idx_q    <= free_idx_o;
+    pend_fields_q <= alloc_fields;
     for (int unsigned e = 0; e < Entries; e++) begin
       core_q[e] <= alloc_d[e].core;
       key_q[e]  <= alloc_d[e].key;
@@ -236,6 +262,9 @@ module dpf_pfq_inflight
       rsp_hit_o[p] |-> !(alloc_valid_i[0] && free_idx_o[0] == rsp_idx_i[p]) &&
                        !(alloc_valid_i[1] && free_idx_o[1] == rsp_idx_i[p]))
       else $error("dpf_pfq_inflight: entry freed and allocated in one cycle");
+    a_rsp_written: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_hit_o[p] |-> !pend_entry[rsp_idx_i[p]])
+      else $error("dpf_pfq_inflight: response before the entry's fields were written");
   end
 `endif
 

@@ -9,33 +9,34 @@ module dpf_pfq_issue
   parameter  type         lookup_req_t = dpf_pkg::lookup_req_t,
   localparam int unsigned Queries      = TrigLanes + NumLlcPorts
 ) (
-  input  logic                                                   clk_i,
-  input  logic                                                   rst_ni,
-  input  head_cand_t      [       TrigLanes-1:0]                 head_i,
-  input  logic            [     NumLlcPorts-1:0]                 slot_valid_i,
-  input  pf_cand_t        [     NumLlcPorts-1:0]                 slot_i,
-  input  core_id_t        [     NumLlcPorts-1:0]                 slot_core_i,
-  input  logic            [     NumLlcPorts-1:0]                 slot_seen_i,
-  output logic            [     NumLlcPorts-1:0]                 slot_hold_o,
-  input  stream_realloc_t [StreamAllocLanes-1:0]                 realloc_i,
-  input  logic            [  Cfg.NumStreams-1:0]                 kill_i,
-  input  lookup_req_t     [    Cfg.NumCores-1:0]                 lookup_req_i,
-  input  logic                                                   port_ready_i,
-  input  pbuf_lookup_t    [    Cfg.NumCores-1:0]                 lookup_i,
-  output line_addr_t      [    Cfg.NumCores-1:0][PbufProbes-1:0] probe_addr_o,
-  input  logic            [    Cfg.NumCores-1:0][PbufProbes-1:0] probe_hit_i,
-  output line_addr_t      [         Queries-1:0]                 query_addr_o,
-  output core_id_t        [         Queries-1:0]                 query_core_o,
-  input  logic            [         Queries-1:0]                 filter_hit_i,
-  input  logic            [         Queries-1:0]                 inflight_hit_i,
-  input  inflight_idx_t   [     NumLlcPorts-1:0]                 free_idx_i,
-  output logic            [     NumLlcPorts-1:0]                 issue_valid_d_o,
-  output pfq_issue_t      [     NumLlcPorts-1:0]                 issue_d_o,
-  output logic            [     NumLlcPorts-1:0]                 issue_valid_o,
-  output pfq_issue_t      [     NumLlcPorts-1:0]                 issue_o,
-  output pf_event_t       [    Cfg.NumCores-1:0]                 cand_drop_o,
-  output pf_event_t       [       TrigLanes-1:0]                 head_drop_o,
-  output pfq_core_cnt_t   [    Cfg.NumCores-1:0]                 filt_cnt_o
+  input  logic                                                       clk_i,
+  input  logic                                                       rst_ni,
+  input  head_cand_t      [       TrigLanes-1:0]                     head_i,
+  input  logic            [     NumLlcPorts-1:0]                     slot_valid_i,
+  input  pf_cand_t        [     NumLlcPorts-1:0]                     slot_i,
+  input  core_id_t        [     NumLlcPorts-1:0]                     slot_core_i,
+  input  logic            [     NumLlcPorts-1:0]                     slot_seen_i,
+  input  logic            [     NumLlcPorts-1:0][Cfg.NumStreams-1:0] slot_stream_i,
+  output logic            [     NumLlcPorts-1:0]                     slot_hold_o,
+  input  stream_realloc_t [StreamAllocLanes-1:0]                     realloc_i,
+  input  logic            [  Cfg.NumStreams-1:0]                     kill_i,
+  input  lookup_req_t     [    Cfg.NumCores-1:0]                     lookup_req_i,
+  input  logic                                                       port_ready_i,
+  input  pbuf_lookup_t    [    Cfg.NumCores-1:0]                     lookup_i,
+  output line_addr_t      [    Cfg.NumCores-1:0][    PbufProbes-1:0] probe_addr_o,
+  input  logic            [    Cfg.NumCores-1:0][    PbufProbes-1:0] probe_hit_i,
+  output line_addr_t      [         Queries-1:0]                     query_addr_o,
+  output core_id_t        [         Queries-1:0]                     query_core_o,
+  input  logic            [         Queries-1:0]                     filter_hit_i,
+  input  logic            [         Queries-1:0]                     inflight_hit_i,
+  input  inflight_idx_t   [     NumLlcPorts-1:0]                     free_idx_i,
+  output logic            [     NumLlcPorts-1:0]                     issue_valid_d_o,
+  output pfq_issue_t      [     NumLlcPorts-1:0]                     issue_d_o,
+  output logic            [     NumLlcPorts-1:0]                     issue_valid_o,
+  output pfq_issue_t      [     NumLlcPorts-1:0]                     issue_o,
+  output pf_event_t       [    Cfg.NumCores-1:0]                     cand_drop_o,
+  output pf_event_t       [       TrigLanes-1:0]                     head_drop_o,
+  output pfq_core_cnt_t   [    Cfg.NumCores-1:0]                     filt_cnt_o
 );
 
   // ==========================================================================
@@ -181,11 +182,8 @@ module dpf_pfq_issue
   // ==========================================================================
 
   // A candidate of a stream killed or reallocated in this cycle leaves its
-  // slot without an event
-  logic [2**StreamIdWidth-1:0] kill_any_id;
-
-  assign kill_any_id = (2 ** StreamIdWidth)'(kill_i);
-
+  // slot without an event. The slot's stream is one-hot, so the late kill
+  // meets it in an AND-OR rather than through a mux over every stream.
   // A slot waits while a head stands on its port, or a head of its core on
   // either port, so a core never gets a head and an ordinary in one cycle.
   // The hold reads the registered valid bit and not the late issue bit, so a
@@ -222,29 +220,40 @@ module dpf_pfq_issue
     slot_same = slot_i[0].addr == slot_i[1].addr;
   end
 
-  // Late qualifiers
+  // Late qualifiers. The kill comes last from the stream engine, so every
+  // other term is settled without it and the kill only gates the result.
+  logic [NumLlcPorts-1:0] slot_head_wait;
+  logic [NumLlcPorts-1:0] slot_ready;
+  logic [NumLlcPorts-1:0] slot_pass;
+  logic                   slot_pass_twin;
+
   always_comb begin
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-      slot_kill[p] = slot_valid_i[p] && kill_any_id[slot_i[p].stream];
+      slot_kill[p] = slot_valid_i[p] && ((slot_stream_i[p] & kill_i) != '0);
       for (int unsigned k = 0; k < StreamAllocLanes; k++) begin
         if (realloc_i[k].valid && (realloc_i[k].stream == slot_i[p].stream)) begin
           slot_kill[p] = slot_valid_i[p];
         end
       end
-      slot_hold[p] = slot_valid_i[p] && !slot_kill[p] &&
-                     (head_i[p].valid || (head_i[0].valid && slot_head_core[0][p]) ||
-                      (head_i[1].valid && slot_head_core[1][p]));
+      slot_head_wait[p] = head_i[p].valid || (head_i[0].valid && slot_head_core[0][p]) ||
+                          (head_i[1].valid && slot_head_core[1][p]);
+      slot_hold[p] = slot_valid_i[p] && !slot_kill[p] && slot_head_wait[p];
       slot_eq_head[p] = (head_select[0] && slot_head_line[0][p]) ||
                         (head_select[1] && slot_head_line[1][p]);
-      slot_check[p] = slot_valid_i[p] && !slot_kill[p] && !slot_hold[p];
+      slot_ready[p] = slot_valid_i[p] && !slot_head_wait[p];
+      slot_check[p] = slot_ready[p] && !slot_kill[p];
     end
 
     // Drop rules for the two slots, then the equal-line rule in port order
+    slot_pass[0]   = slot_ready[0] && !slot_reject[0] && !slot_eq_head[0];
+    slot_pass[1]   = slot_ready[1] && !slot_reject[1] && !slot_eq_head[1];
+    slot_pass_twin = slot_pass[0] && slot_same;
+
     slot_twin[0]   = slot_eq_head[0];
-    slot_select[0] = slot_check[0] && !slot_reject[0] && !slot_twin[0];
+    slot_select[0] = slot_pass[0] && !slot_kill[0];
     slot_drop[0]   = slot_check[0] && (slot_reject[0] || slot_twin[0]);
-    slot_twin[1]   = slot_eq_head[1] || (slot_select[0] && slot_same);
-    slot_select[1] = slot_check[1] && !slot_reject[1] && !slot_twin[1];
+    slot_twin[1]   = slot_eq_head[1] || (slot_pass_twin && !slot_kill[0]);
+    slot_select[1] = slot_pass[1] && !slot_kill[1] && !(slot_pass_twin && !slot_kill[0]);
     slot_drop[1]   = slot_check[1] && (slot_reject[1] || slot_twin[1]);
   end
 

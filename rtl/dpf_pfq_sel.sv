@@ -7,24 +7,25 @@ module dpf_pfq_sel
 #(
   parameter dpf_cfg_t Cfg = DefaultCfg
 ) (
-  input  logic                                                    clk_i,
-  input  logic                                                    rst_ni,
-  input  pf_cand_t        [    Cfg.NumCores-1:0]                  cand_i,
-  output logic            [    Cfg.NumCores-1:0]                  cand_ready_o,
-  output logic            [    Cfg.NumCores-1:0]                  cand_turn_o,
-  input  stream_realloc_t [StreamAllocLanes-1:0]                  realloc_i,
-  input  logic            [  Cfg.NumStreams-1:0]                  kill_i,
-  input  logic            [    Cfg.NumCores-1:0][NumLlcPorts-1:0] bank_room_i,
-  input  logic            [     NumLlcPorts-1:0]                  port_room_i,
-  input  logic            [                 1:0]                  inflight_room_i,
-  input  logic            [     NumLlcPorts-1:0]                  slot_hold_i,
-  input  logic            [       TrigLanes-1:0]                  head_valid_i,
-  input  core_id_t        [       TrigLanes-1:0]                  head_core_i,
-  input  pbuf_lookup_t    [    Cfg.NumCores-1:0]                  lookup_i,
-  output logic            [     NumLlcPorts-1:0]                  slot_valid_o,
-  output pf_cand_t        [     NumLlcPorts-1:0]                  slot_o,
-  output core_id_t        [     NumLlcPorts-1:0]                  slot_core_o,
-  output logic            [     NumLlcPorts-1:0]                  slot_seen_o
+  input  logic                                                       clk_i,
+  input  logic                                                       rst_ni,
+  input  pf_cand_t        [    Cfg.NumCores-1:0]                     cand_i,
+  output logic            [    Cfg.NumCores-1:0]                     cand_ready_o,
+  output logic            [    Cfg.NumCores-1:0]                     cand_turn_o,
+  input  stream_realloc_t [StreamAllocLanes-1:0]                     realloc_i,
+  input  logic            [  Cfg.NumStreams-1:0]                     kill_i,
+  input  logic            [    Cfg.NumCores-1:0][   NumLlcPorts-1:0] bank_room_i,
+  input  logic            [     NumLlcPorts-1:0]                     port_room_i,
+  input  logic            [                 1:0]                     inflight_room_i,
+  input  logic            [     NumLlcPorts-1:0]                     slot_hold_i,
+  input  logic            [       TrigLanes-1:0]                     head_valid_i,
+  input  core_id_t        [       TrigLanes-1:0]                     head_core_i,
+  input  pbuf_lookup_t    [    Cfg.NumCores-1:0]                     lookup_i,
+  output logic            [     NumLlcPorts-1:0]                     slot_valid_o,
+  output pf_cand_t        [     NumLlcPorts-1:0]                     slot_o,
+  output core_id_t        [     NumLlcPorts-1:0]                     slot_core_o,
+  output logic            [     NumLlcPorts-1:0]                     slot_seen_o,
+  output logic            [     NumLlcPorts-1:0][Cfg.NumStreams-1:0] slot_stream_o
 );
 
   // ==========================================================================
@@ -88,22 +89,23 @@ module dpf_pfq_sel
   // State
   // ==========================================================================
 
-  core_vec_t                        main_valid_q;
-  pf_cand_t  [        NumCores-1:0] main_q;
-  core_vec_t                        main_seen_q;
-  core_vec_t                        skid_valid_q;
-  pf_cand_t  [        NumCores-1:0] skid_q;
-  core_vec_t                        skid_seen_q;
-  core_vec_t                        ready_q;
-  core_vec_t                        main_new_q;
-  core_vec_t                        turn_q;
-  core_vec_t                        rr_mask_q;
-  core_vec_t [     NumLlcPorts-1:0] alone_mask_q;
-  core_vec_t                        next_port_q;
-  logic      [     NumLlcPorts-1:0] slot_valid_q;
-  pf_cand_t  [     NumLlcPorts-1:0] slot_q;
-  core_id_t  [     NumLlcPorts-1:0] slot_core_q;
-  logic      [     NumLlcPorts-1:0] slot_seen_q;
+  core_vec_t                                            main_valid_q;
+  pf_cand_t  [        NumCores-1:0]                     main_q;
+  core_vec_t                                            main_seen_q;
+  core_vec_t                                            skid_valid_q;
+  pf_cand_t  [        NumCores-1:0]                     skid_q;
+  core_vec_t                                            skid_seen_q;
+  core_vec_t                                            ready_q;
+  core_vec_t                                            main_new_q;
+  core_vec_t                                            turn_q;
+  core_vec_t                                            rr_mask_q;
+  core_vec_t [     NumLlcPorts-1:0]                     alone_mask_q;
+  core_vec_t                                            next_port_q;
+  logic      [     NumLlcPorts-1:0]                     slot_valid_q;
+  pf_cand_t  [     NumLlcPorts-1:0]                     slot_q;
+  core_id_t  [     NumLlcPorts-1:0]                     slot_core_q;
+  logic      [     NumLlcPorts-1:0]                     slot_seen_q;
+  logic      [     NumLlcPorts-1:0][Cfg.NumStreams-1:0] slot_stream_q;
 
   // ==========================================================================
   // Reallocation and kill
@@ -112,7 +114,7 @@ module dpf_pfq_sel
   // Candidates of a reallocated or killed stream leave without an event, in
   // the input registers and at the handshake. A killed context is inactive
   // until reallocation resets its counts, so it needs no event.
-  logic      [2**StreamIdWidth-1:0] kill_any_id;
+  logic      [2**StreamIdWidth-1:0]                     kill_any_id;
 
   assign kill_any_id = (2 ** StreamIdWidth)'(kill_i);
 
@@ -259,15 +261,16 @@ module dpf_pfq_sel
   // A winner moves into its slot, because a slot that is not busy is empty
   // or leaves in this cycle. A winner withdrawn in this cycle stays behind,
   // and its port takes nothing. Winners are one-hot, so their fields are
-  // gathered by OR.
+  // gathered by OR, and a core's own kill bit decides its take.
   pf_cand_t  [NumLlcPorts-1:0] win_cand;
   core_id_t  [NumLlcPorts-1:0] win_core;
   logic      [NumLlcPorts-1:0] win_kill;
   logic      [NumLlcPorts-1:0] take;
+  core_vec_t                   won;
   core_vec_t                   taken;
 
   always_comb begin
-    taken = '0;
+    won = '0;
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
       win_cand[p] = '0;
       win_core[p] = '0;
@@ -278,8 +281,9 @@ module dpf_pfq_sel
         win_kill[p] = win_kill[p] | (win[p][c] && main_kill[c]);
       end
       take[p] = win_valid[p] && !win_kill[p];
-      taken   = taken | (take[p] ? win[p] : '0);
+      won     = won | (win_valid[p] ? win[p] : '0);
     end
+    taken = won & ~main_kill;
   end
 
   // ==========================================================================
@@ -345,7 +349,7 @@ module dpf_pfq_sel
 
   always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
-      leave[c]  = taken[c] || (main_valid_q[c] && main_kill[c]);
+      leave[c]  = won[c] || (main_valid_q[c] && main_kill[c]);
       accept[c] = cand_i[c].valid && ready_q[c] && !take_kill[c];
       keep[c]   = skid_valid_q[c] && !skid_kill[c];
       if (!main_valid_q[c] || leave[c]) begin
@@ -470,21 +474,27 @@ module dpf_pfq_sel
     end
   end
 
+  // The payload loads on every winner, withdrawn or not, so the kill reaches
+  // only the valid bit. A winner's slot is empty or leaves in this cycle, and
+  // the payload of an empty slot is never read. The stream is also kept
+  // one-hot, so the slot's kill test is an AND-OR of the kill vector.
   always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-      if (take[p]) begin
-        slot_q[p]      <= win_cand[p];
-        slot_core_q[p] <= win_core[p];
+      if (win_valid[p]) begin
+        slot_q[p]        <= win_cand[p];
+        slot_core_q[p]   <= win_core[p];
+        slot_stream_q[p] <= Cfg.NumStreams'(1) << win_cand[p].stream;
       end
     end
   end
 
-  assign cand_ready_o = ready_q;
-  assign cand_turn_o  = turn_q;
-  assign slot_valid_o = slot_valid_q;
-  assign slot_o       = slot_q;
-  assign slot_core_o  = slot_core_q;
-  assign slot_seen_o  = slot_seen_q;
+  assign cand_ready_o  = ready_q;
+  assign cand_turn_o   = turn_q;
+  assign slot_valid_o  = slot_valid_q;
+  assign slot_o        = slot_q;
+  assign slot_core_o   = slot_core_q;
+  assign slot_seen_o   = slot_seen_q;
+  assign slot_stream_o = slot_stream_q;
 
 `ifndef SYNTHESIS
   // ==========================================================================
@@ -528,6 +538,9 @@ module dpf_pfq_sel
       win[p] != '0 && (open_any & rr_ahead(win[p], pick_mask)) == '0 |->
         ((win[p] & prefer_one) != '0) == (p == 1) && win_valid[p])
     else $error("dpf_pfq_sel: first pick not on its preferred port %0d or not kept", p);
+    a_win_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(win[p]))
+    else $error("dpf_pfq_sel: port %0d picked more than one core", p);
     a_pick_order :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       win[p] != '0 |-> (usable[p] & ~win[1-p] & rr_ahead(win[p], pick_mask)) == '0)
