@@ -154,11 +154,21 @@ module dpf_pfq_inflight
   // Update
   // ==========================================================================
 
-  logic [1:0] alloc_count;
-  logic [1:0] free_count;
+  logic [           1:0] free_count;
+  logic [CountWidth-1:0] count_base;
+  logic [CountWidth-1:0] count_next;
 
-  assign alloc_count = 2'(alloc_valid_i[0]) + 2'(alloc_valid_i[1]);
-  assign free_count  = 2'(rsp_hit_o[0]) + 2'(rsp_hit_o[1]);
+  assign free_count = 2'(rsp_hit_o[0]) + 2'(rsp_hit_o[1]);
+  assign count_base = free_count_q + CountWidth'(free_count);
+
+  // The allocations come late, so they only pick one of three early sums
+  always_comb begin
+    case (alloc_valid_i)
+      2'b00:   count_next = count_base;
+      2'b11:   count_next = count_base - CountWidth'(2);
+      default: count_next = count_base - CountWidth'(1);
+    endcase
+  end
 
   // The buffer line is written in the request's cycle, which also marks the
   // entry sent on that port
@@ -182,7 +192,7 @@ module dpf_pfq_inflight
           sent_q[p][line_idx_i[p]] <= 1'b1;
         end
       end
-      free_count_q <= free_count_q - CountWidth'(alloc_count) + CountWidth'(free_count);
+      free_count_q <= count_next;
     end
   end
 

@@ -149,6 +149,15 @@ module dpf_pfq_rsv
   // Credits
   // ==========================================================================
 
+  // The request comes late, so it only picks between two early sums
+  credit_t [NumLlcPorts-1:0] credit_base;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumLlcPorts; p++) begin
+      credit_base[p] = credit_q[p] + credit_t'(credit_return_i[p]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned p = 0; p < NumLlcPorts; p++) begin
@@ -156,7 +165,7 @@ module dpf_pfq_rsv
       end
     end else begin
       for (int unsigned p = 0; p < NumLlcPorts; p++) begin
-        credit_q[p] <= credit_q[p] - credit_t'(issue_valid_i[p]) + credit_t'(credit_return_i[p]);
+        credit_q[p] <= issue_valid_i[p] ? credit_base[p] - 1'b1 : credit_base[p];
       end
     end
   end
