@@ -306,12 +306,13 @@ synth:
 
 # The units laid out whole, then the sub-units that stand for dpf_pfq,
 # dpf_str, dpf_hwc and dpf_idx, which are over 40,000 cells at build 1.
-# dpf_idx_array is split once more, into its data path alone. pnr.sh starts
+# dpf_idx_array is split once more, into its data path alone. dpf_pfq is
+# also laid out whole at reduced sizes, for its own logic. pnr.sh starts
 # them in the order of PNR_UNITS, the longest runs first, side by side as the
 # cores and memory allow. PNR_CORES, PNR_JOBS, PNR_TOTAL_GB, PNR_MEM_GB and
 # PNR_LIMIT (wall seconds per unit) pass through.
 PNR_WHOLE    := dpf_csr dpf_mif dpf_ifl dpf_pbuf dpf_rec dpf_thr
-PNR_SUBUNITS := dpf_str_ctx dpf_idx_updq dpf_pfq_inflight dpf_hwc_wq dpf_hwc_rd dpf_pfq_filter \
+PNR_SUBUNITS := dpf_pfq dpf_str_ctx dpf_idx_updq dpf_pfq_inflight dpf_hwc_wq dpf_hwc_rd dpf_pfq_filter \
                 dpf_idx_array_data dpf_str_core dpf_pfq_sel dpf_pfq_issue dpf_idx_admit dpf_str_hist \
                 dpf_pfq_rsv
 PNR_UNITS    ?= $(PNR_SUBUNITS) $(PNR_WHOLE)

@@ -72,7 +72,7 @@ reason.
        order), and no timing mend was made. Earlier attempts missed by
        583.3, 293.5, 178.6 and 203.6 ps.
    * - make pnr
-     - Build 1's layout has not passed with its default unit list. The 14
+     - Build 1's layout has not passed with its default unit list. The 15
        units of the README's layout table route clean on their present RTL
        (``make pnr``). ``dpf_pfq_filter`` at 32 sets and ``dpf_hwc_rd`` at
        answer depth 2 are listed as misses after two attempts each, which
@@ -80,9 +80,12 @@ reason.
        ``dpf_idx_array_data`` failed in detailed routing at 7.2 GB,
        ``dpf_hwc_wq`` stopped at the 10 GB limit at 40 lines, and
        ``dpf_pbuf`` at 8 lines stopped at its 9 GB limit at the start of
-       detailed routing. The own logic of the split
-       units and of the top level and the wires between units are not laid
-       out.
+       detailed routing. ``dpf_pfq`` is laid out whole at reduced sizes
+       and routes clean. The own logic of ``dpf_str``, ``dpf_hwc`` and
+       ``dpf_idx`` is not laid out, because each stays over 40,000 cells at
+       the lowest sizes that its RTL accepts with four cores (README,
+       section Layout), and the top level and the wires between units are
+       not laid out either.
    * - make gls
      - ``dpf_idx`` passed the reset check at its layout sizes
        (``UpdQueueDepth`` 8) on 672ed5c, and its smoke test was stopped at

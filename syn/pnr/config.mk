@@ -43,6 +43,15 @@ PNR_CFG_dpf_hwc_rd       = HistAnswerDepth 2
 PNR_CFG_dpf_hwc_wq       = WriteQueueLines 24
 PNR_CFG_dpf_pbuf         = PbufLines 8
 
+# Split units laid out whole, beside their sub-units, at sizes under 40,000
+# cells. The ports of dpf_pfq also take pins on M6 and M7, because on the
+# larger die that M4 and M5 alone need, detailed routing passed 6 GB.
+PNR_CFG_dpf_pfq             = InflightMax 8 FilterSets 2
+PNR_UTILIZATION_dpf_pfq     = 50
+PNR_PIN_LAYERS_H_dpf_pfq    = M4 M6
+PNR_PIN_LAYERS_V_dpf_pfq    = M5 M7
+PNR_MEM_GB_dpf_pfq          = 9
+
 # Address-space limit of each process of a unit's run in GB, about one and a
 # half times the peak resident size of its last clean run, so that pnr.sh can
 # run several units side by side. Units not named here take PNR_MEM_GB.
@@ -96,6 +105,11 @@ PNR_UTILIZATION_dpf_pfq_issue      = 25
 PNR_UTILIZATION_dpf_idx_array_data = 10
 PNR_UTILIZATION_dpf_hwc_rd         = 14
 PNR_UTILIZATION_dpf_str_core       = 22
+
+# Pin layers. A unit with more ports than M4 and M5 hold at a useful
+# utilization also takes pins on M6 and M7.
+export IO_PLACER_H = $(or $(PNR_PIN_LAYERS_H_$(PNR_TOP)),M4)
+export IO_PLACER_V = $(or $(PNR_PIN_LAYERS_V_$(PNR_TOP)),M5)
 
 export CORE_UTILIZATION  ?= $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
