@@ -106,6 +106,8 @@ module dpf_pfq_sel
   core_id_t  [     NumLlcPorts-1:0]                     slot_core_q;
   logic      [     NumLlcPorts-1:0]                     slot_seen_q;
   logic      [     NumLlcPorts-1:0][Cfg.NumStreams-1:0] slot_stream_q;
+  logic      [        NumCores-1:0][Cfg.NumStreams-1:0] main_stream_q;
+  logic      [        NumCores-1:0][Cfg.NumStreams-1:0] skid_stream_q;
 
   // ==========================================================================
   // Reallocation and kill
@@ -113,14 +115,17 @@ module dpf_pfq_sel
 
   // Candidates of a reallocated or killed stream leave without an event, in
   // the input registers and at the handshake. A killed context is inactive
-  // until reallocation resets its counts, so it needs no event.
-  logic      [2**StreamIdWidth-1:0]                     kill_any_id;
+  // until reallocation resets its counts, so it needs no event. The input
+  // registers keep their streams one-hot beside the candidate, because the
+  // kill arrives late in the cycle and an AND-OR of the kill vector is
+  // shallower than a select by stream number.
+  logic [NumCores-1:0][Cfg.NumStreams-1:0] cand_stream;
 
-  assign kill_any_id = (2 ** StreamIdWidth)'(kill_i);
-
-  function automatic logic killed(stream_id_t stream);
-    return kill_any_id[stream];
-  endfunction
+  always_comb begin
+    for (int unsigned c = 0; c < NumCores; c++) begin
+      cand_stream[c] = Cfg.NumStreams'(1) << cand_i[c].stream;
+    end
+  end
 
   core_vec_t main_kill;
   core_vec_t skid_kill;
@@ -133,9 +138,9 @@ module dpf_pfq_sel
     take_kill   = '0;
     cand_killed = '0;
     for (int unsigned c = 0; c < NumCores; c++) begin
-      main_kill[c]   = killed(main_q[c].stream);
-      skid_kill[c]   = killed(skid_q[c].stream);
-      cand_killed[c] = killed(cand_i[c].stream);
+      main_kill[c]   = |(kill_i & main_stream_q[c]);
+      skid_kill[c]   = |(kill_i & skid_stream_q[c]);
+      cand_killed[c] = |(kill_i & cand_stream[c]);
       take_kill[c]   = cand_killed[c];
       for (int unsigned k = 0; k < StreamAllocLanes; k++) begin
         if (realloc_i[k].valid) begin
@@ -402,9 +407,11 @@ module dpf_pfq_sel
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < NumCores; c++) begin
       if (!main_valid_q[c] || leave[c]) begin
-        main_q[c] <= keep[c] ? skid_q[c] : cand_i[c];
+        main_q[c]        <= keep[c] ? skid_q[c] : cand_i[c];
+        main_stream_q[c] <= keep[c] ? skid_stream_q[c] : cand_stream[c];
       end else if (accept[c]) begin
-        skid_q[c] <= cand_i[c];
+        skid_q[c]        <= cand_i[c];
+        skid_stream_q[c] <= cand_stream[c];
       end
     end
   end
@@ -507,6 +514,16 @@ module dpf_pfq_sel
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       cand_i[c].valid && !cand_ready_o[c] && !cand_killed[c] |=> cand_i[c].valid && $stable(cand_i[c]))
     else $error("dpf_pfq_sel: candidate changed while not accepted");
+
+    a_main_stream :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      main_valid_q[c] |-> main_stream_q[c] == Cfg.NumStreams'(1) << main_q[c].stream)
+    else $error("dpf_pfq_sel: waiting candidate's one-hot stream differs from its number");
+
+    a_skid_stream :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skid_valid_q[c] |-> skid_stream_q[c] == Cfg.NumStreams'(1) << skid_q[c].stream)
+    else $error("dpf_pfq_sel: held candidate's one-hot stream differs from its number");
   end
 
   // Cores ahead of a core in the order
