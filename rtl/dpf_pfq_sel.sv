@@ -89,25 +89,25 @@ module dpf_pfq_sel
   // State
   // ==========================================================================
 
-  core_vec_t                                            main_valid_q;
-  pf_cand_t  [        NumCores-1:0]                     main_q;
-  core_vec_t                                            main_seen_q;
-  core_vec_t                                            skid_valid_q;
-  pf_cand_t  [        NumCores-1:0]                     skid_q;
-  core_vec_t                                            skid_seen_q;
-  core_vec_t                                            ready_q;
-  core_vec_t                                            main_new_q;
-  core_vec_t                                            turn_q;
-  core_vec_t                                            rr_mask_q;
-  core_vec_t [     NumLlcPorts-1:0]                     alone_mask_q;
-  core_vec_t                                            next_port_q;
-  logic      [     NumLlcPorts-1:0]                     slot_valid_q;
-  pf_cand_t  [     NumLlcPorts-1:0]                     slot_q;
-  core_id_t  [     NumLlcPorts-1:0]                     slot_core_q;
-  logic      [     NumLlcPorts-1:0]                     slot_seen_q;
-  logic      [     NumLlcPorts-1:0][Cfg.NumStreams-1:0] slot_stream_q;
-  logic      [        NumCores-1:0][Cfg.NumStreams-1:0] main_stream_q;
-  logic      [        NumCores-1:0][Cfg.NumStreams-1:0] skid_stream_q;
+  core_vec_t                                       main_valid_q;
+  pf_cand_t  [   NumCores-1:0]                     main_q;
+  core_vec_t                                       main_seen_q;
+  core_vec_t                                       skid_valid_q;
+  pf_cand_t  [   NumCores-1:0]                     skid_q;
+  core_vec_t                                       skid_seen_q;
+  core_vec_t                                       ready_q;
+  core_vec_t                                       main_new_q;
+  core_vec_t                                       turn_q;
+  core_vec_t                                       rr_mask_q;
+  core_vec_t [NumLlcPorts-1:0]                     alone_mask_q;
+  core_vec_t                                       next_port_q;
+  logic      [NumLlcPorts-1:0]                     slot_valid_q;
+  pf_cand_t  [NumLlcPorts-1:0]                     slot_q;
+  core_id_t  [NumLlcPorts-1:0]                     slot_core_q;
+  logic      [NumLlcPorts-1:0]                     slot_seen_q;
+  logic      [NumLlcPorts-1:0][Cfg.NumStreams-1:0] slot_stream_q;
+  logic      [   NumCores-1:0][Cfg.NumStreams-1:0] main_stream_q;
+  logic      [   NumCores-1:0][Cfg.NumStreams-1:0] skid_stream_q;
 
   // ==========================================================================
   // Reallocation and kill
@@ -119,7 +119,7 @@ module dpf_pfq_sel
   // registers keep their streams one-hot beside the candidate, because the
   // kill arrives late in the cycle and an AND-OR of the kill vector is
   // shallower than a select by stream number.
-  logic [NumCores-1:0][Cfg.NumStreams-1:0] cand_stream;
+  logic      [   NumCores-1:0][Cfg.NumStreams-1:0] cand_stream;
 
   always_comb begin
     for (int unsigned c = 0; c < NumCores; c++) begin
