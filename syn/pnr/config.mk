@@ -80,10 +80,28 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # the die edge at the default gives is placed on a larger die.
 PNR_UTILIZATION_dpf_pfq_issue      = 25
 PNR_UTILIZATION_dpf_idx_array_data = 10
-PNR_UTILIZATION_dpf_hwc_rd         = 14
+PNR_UTILIZATION_dpf_hwc_rd         = 30
 PNR_UTILIZATION_dpf_str_core       = 22
+
+# Pin layers. A unit with more ports than one layer pair holds at a useful
+# utilization also takes pins on M6 and M7, where the pin placer keeps clear
+# of the power grid's M6 pins.
+PNR_PIN_LAYERS_H_dpf_hwc_rd = M4 M6
+PNR_PIN_LAYERS_V_dpf_hwc_rd = M5 M7
+
+export IO_PLACER_H = $(or $(PNR_PIN_LAYERS_H_$(PNR_TOP)),M4)
+export IO_PLACER_V = $(or $(PNR_PIN_LAYERS_V_$(PNR_TOP)),M5)
 
 export CORE_UTILIZATION  ?= $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
 export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
+
+# The macro placer pushes the tiles of a small unit against the die edge,
+# where they cut the port pins behind them off from the low layers. These
+# units have their tiles placed in rows at the core centre instead.
+PNR_MACROS_CENTRED = dpf_hwc_rd
+
+ifneq ($(filter $(PNR_TOP),$(PNR_MACROS_CENTRED)),)
+export MACRO_PLACEMENT_TCL = $(PNR_ROOT)/syn/pnr/macros.tcl
+endif
