@@ -306,12 +306,13 @@ synth:
 
 # The units laid out whole, then the sub-units that stand for dpf_pfq,
 # dpf_str, dpf_hwc and dpf_idx, which are over 40,000 cells at build 1.
-# dpf_idx_array is split once more, into its data path alone. PNR_CORES,
-# PNR_MEM_GB and PNR_LIMIT (wall seconds per unit) pass through.
+# Of dpf_idx_array only the data path is laid out, as its LRU ages and one
+# of its eight alike ways. PNR_CORES, PNR_MEM_GB and PNR_LIMIT (wall seconds
+# per unit) pass through.
 PNR_WHOLE    := dpf_thr dpf_rec dpf_csr dpf_mif dpf_ifl dpf_pbuf
 PNR_SUBUNITS := dpf_idx_admit dpf_pfq_rsv dpf_pfq_sel dpf_str_hist dpf_str_core dpf_pfq_issue \
-                dpf_pfq_inflight dpf_idx_updq dpf_pfq_filter dpf_str_ctx dpf_idx_array_data \
-                dpf_hwc_rd dpf_hwc_wq
+                dpf_pfq_inflight dpf_idx_updq dpf_pfq_filter_bank dpf_str_ctx dpf_idx_array_ages \
+                dpf_idx_array_way dpf_hwc_rd dpf_hwc_wq
 PNR_UNITS    ?= $(PNR_WHOLE) $(PNR_SUBUNITS)
 
 .PHONY: pnr

@@ -19,6 +19,8 @@ rtl/dpf_idx_updq_store.sv
 rtl/dpf_idx_updq.sv
 rtl/dpf_idx_place_row.sv
 rtl/dpf_idx_place.sv
+rtl/dpf_idx_array_ages.sv
+rtl/dpf_idx_array_way.sv
 rtl/dpf_idx_array_data.sv
 rtl/dpf_idx_array.sv
 rtl/dpf_idx.sv
@@ -29,6 +31,7 @@ rtl/dpf_str_ctx.sv
 rtl/dpf_str_core.sv
 rtl/dpf_str_hist.sv
 rtl/dpf_str.sv
+rtl/dpf_pfq_filter_bank.sv
 rtl/dpf_pfq_filter.sv
 rtl/dpf_pfq_inflight.sv
 rtl/dpf_pfq_rsv.sv

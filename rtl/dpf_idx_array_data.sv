@@ -25,68 +25,52 @@ module dpf_idx_array_data
   output idx_entry_t [IndexWays-1:0]                  row_data_o
 );
 
-  typedef idx_entry_t [IndexWays-1:0] row_data_t;
-  typedef logic [IndexWays-1:0][LruAgeWidth-1:0] ages_t;
-
-  function automatic ages_t ages_reset();
-    ages_t ages;
-    for (int unsigned w = 0; w < IndexWays; w++) begin
-      ages[w] = LruAgeWidth'(w);
-    end
-    return ages;
-  endfunction
-
   // ==========================================================================
   // LRU ages
   // ==========================================================================
 
-  ages_t [Rows-1:0] ages_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned r = 0; r < Rows; r++) begin
-        ages_q[r] <= ages_reset();
-      end
-    end else begin
-      for (int unsigned r = 0; r < Rows; r++) begin
-        if (ages_write_i && row_one_i[r]) begin
-          ages_q[r] <= next_ages_i;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    row_ages_o = '0;
-    for (int unsigned r = 0; r < Rows; r++) begin
-      row_ages_o = row_ages_o | (row_one_i[r] ? ages_q[r] : '0);
-    end
-  end
+  dpf_idx_array_ages #(
+    .Cfg(Cfg)
+  ) u_ages (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .row_one_i   (row_one_i),
+    .ages_write_i(ages_write_i),
+    .next_ages_i (next_ages_i),
+    .row_ages_o  (row_ages_o)
+  );
 
   // ==========================================================================
-  // Pending rows, oldest first
+  // Pending rows, one way per slice
   // ==========================================================================
 
-  row_data_t [PendDepth-1:0] pend_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned p = 0; p < PendDepth; p++) begin
-      if (pend_load_i[p]) begin
-        pend_q[p] <= next_data_i;
-      end else if (pend_shift_i && p + 1 < PendDepth) begin
-        pend_q[p] <= pend_q[(p+1)%PendDepth];
-      end
-    end
+  for (genvar w = 0; w < IndexWays; w++) begin : g_way
+    dpf_idx_array_way #(
+      .PendDepth(PendDepth)
+    ) u_way (
+      .clk_i       (clk_i),
+      .next_data_i (next_data_i[w]),
+      .pend_load_i (pend_load_i),
+      .pend_shift_i(pend_shift_i),
+      .pend_data_o (pend_data_o[w]),
+      .ram_data_i  (ram_data_i[w]),
+      .ram_use_i   (ram_use_i),
+      .pend_use_i  (pend_use_i),
+      .row_data_o  (row_data_o[w])
+    );
   end
 
-  assign pend_data_o = pend_q[0];
+`ifndef SYNTHESIS
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+  // verilog_format: off
 
-  // Row with pending writes merged
-  always_comb begin
-    row_data_o = ram_use_i ? ram_data_i : '0;
-    for (int unsigned p = 0; p < PendDepth; p++) begin
-      row_data_o = row_data_o | (pend_use_i[p] ? pend_q[p] : '0);
-    end
-  end
+  a_one_load: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(pend_load_i))
+    else $error("dpf_idx_array_data: one write loaded into two pending rows");
+
+  // verilog_format: on
+`endif
 
 endmodule

@@ -7,7 +7,8 @@ module dpf_pfq_filter
 #(
   parameter dpf_cfg_t    Cfg    = DefaultCfg,
   parameter int unsigned Reads  = TrigLanes + NumLlcPorts,
-  parameter int unsigned Writes = NumLlcPorts
+  parameter int unsigned Writes = NumLlcPorts,
+  parameter int unsigned Banks  = 4
 ) (
   input  logic                    clk_i,
   input  logic                    rst_ni,
@@ -29,120 +30,41 @@ module dpf_pfq_filter
   localparam int unsigned TagBits = Cfg.FilterTagWidth;
   localparam int unsigned SetWidth = (Sets > 1) ? $clog2(Sets) : 1;
   localparam int unsigned WayWidth = (Ways > 1) ? $clog2(Ways) : 1;
-  localparam int unsigned FoldWidth = SetWidth + TagBits;
   localparam int unsigned FlopBits = Sets * Ways * (1 + TagBits) + Sets * WayWidth;
 
-  typedef logic [SetWidth-1:0] set_t;
-  typedef logic [WayWidth-1:0] way_t;
-  typedef logic [TagBits-1:0] tag_t;
-  typedef logic [FoldWidth-1:0] hash_bits_t;
-
-  // XOR fold of the line, with the core in the top tag bits. Keeping the core
-  // away from the low line bits avoids aliasing {c, X + c} patterns.
-  function automatic hash_bits_t filter_hash(core_id_t core, line_addr_t addr);
-    hash_bits_t hash;
-    hash = '0;
-    for (int unsigned i = 0; i < LineAddrWidth; i++) begin
-      hash[i%FoldWidth] ^= addr[i];
-    end
-    hash[FoldWidth-1-:CoreIdWidth] ^= core;
-    return hash;
-  endfunction
-
   // ==========================================================================
-  // Storage
+  // Banks
   // ==========================================================================
 
-  logic       [ Sets-1:0][Ways-1:0] valid_q;
-  tag_t       [ Sets-1:0][Ways-1:0] tag_q;
-  way_t       [ Sets-1:0]           next_way_q;
+  // Every bank hashes each port itself and answers only for its own sets, so
+  // a hit is the OR of the banks
+  logic [Banks-1:0][Reads-1:0] bank_hit;
 
-  // ==========================================================================
-  // Reads
-  // ==========================================================================
-
-  hash_bits_t [Reads-1:0]           rd_hash;
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    dpf_pfq_filter_bank #(
+      .Cfg   (Cfg),
+      .Reads (Reads),
+      .Writes(Writes),
+      .Banks (Banks),
+      .Bank  (b)
+    ) u_bank (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (clear_i),
+      .rd_core_i (rd_core_i),
+      .rd_addr_i (rd_addr_i),
+      .rd_hit_o  (bank_hit[b]),
+      .wr_valid_i(wr_valid_i),
+      .wr_core_i (wr_core_i),
+      .wr_addr_i (wr_addr_i)
+    );
+  end
 
   always_comb begin
-    for (int unsigned r = 0; r < Reads; r++) begin
-      logic [Ways-1:0] way_hit;
-      rd_hash[r] = filter_hash(rd_core_i[r], rd_addr_i[r]);
-      for (int unsigned w = 0; w < Ways; w++) begin
-        way_hit[w] = valid_q[rd_hash[r][SetWidth-1:0]][w] &&
-                     (tag_q[rd_hash[r][SetWidth-1:0]][w] == rd_hash[r][FoldWidth-1:SetWidth]);
-      end
-      rd_hit_o[r] = |way_hit;
+    rd_hit_o = '0;
+    for (int unsigned b = 0; b < Banks; b++) begin
+      rd_hit_o = rd_hit_o | bank_hit[b];
     end
-  end
-
-  // ==========================================================================
-  // Inserts
-  // ==========================================================================
-
-  // A second insert into the same set takes the way after the first one
-  hash_bits_t [Writes-1:0] wr_hash;
-  way_t       [Writes-1:0] wr_way;
-  logic       [Writes-1:0] wr_same_set;
-
-  always_comb begin
-    for (int unsigned i = 0; i < Writes; i++) begin
-      wr_hash[i]     = filter_hash(wr_core_i[i], wr_addr_i[i]);
-      wr_same_set[i] = 1'b0;
-      for (int unsigned j = 0; j < i; j++) begin
-        if (wr_valid_i[j] && (wr_hash[j][SetWidth-1:0] == wr_hash[i][SetWidth-1:0])) begin
-          wr_same_set[i] = 1'b1;
-        end
-      end
-      wr_way[i] = next_way_q[wr_hash[i][SetWidth-1:0]] + way_t'(wr_same_set[i]);
-    end
-  end
-
-  // Each entry takes a one-hot AND-OR of its own tag and the two inserts, so
-  // that a tag bit maps to one gate instead of a mux per port
-  logic [Sets-1:0][Ways-1:0][Writes-1:0] wr_entry;
-  logic [Sets-1:0][Ways-1:0]             entry_keep;
-  tag_t [Sets-1:0][Ways-1:0]             tag_d;
-
-  always_comb begin
-    for (int unsigned set = 0; set < Sets; set++) begin
-      for (int unsigned w = 0; w < Ways; w++) begin
-        for (int unsigned i = 0; i < Writes; i++) begin
-          wr_entry[set][w][i] = wr_valid_i[i] && !clear_i &&
-                                (wr_hash[i][SetWidth-1:0] == set_t'(set)) &&
-                                (wr_way[i] == way_t'(w));
-        end
-        entry_keep[set][w] = !(|wr_entry[set][w]);
-        tag_d[set][w]      = {TagBits{entry_keep[set][w]}} & tag_q[set][w];
-        for (int unsigned i = 0; i < Writes; i++) begin
-          tag_d[set][w] = tag_d[set][w] |
-                          ({TagBits{wr_entry[set][w][i]}} & wr_hash[i][FoldWidth-1:SetWidth]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q    <= '0;
-      next_way_q <= '0;
-    end else if (clear_i) begin
-      valid_q <= '0;
-    end else begin
-      for (int unsigned set = 0; set < Sets; set++) begin
-        for (int unsigned w = 0; w < Ways; w++) begin
-          valid_q[set][w] <= valid_q[set][w] || !entry_keep[set][w];
-        end
-      end
-      for (int unsigned i = 0; i < Writes; i++) begin
-        if (wr_valid_i[i]) begin
-          next_way_q[wr_hash[i][SetWidth-1:0]] <= wr_way[i] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    tag_q <= tag_d;
   end
 
 `ifndef SYNTHESIS
@@ -151,23 +73,17 @@ module dpf_pfq_filter
   // ==========================================================================
   // verilog_format: off
 
-  for (genvar i = 0; i < Writes; i++) begin : g_write_checks
-    a_insert_lands: assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_valid_i[i] && !clear_i |=>
-        valid_q[$past(wr_hash[i][SetWidth-1:0])][$past(wr_way[i])] &&
-        tag_q[$past(wr_hash[i][SetWidth-1:0])][$past(wr_way[i])] ==
-        $past(wr_hash[i][FoldWidth-1:SetWidth]))
-      else $error("dpf_pfq_filter: inserted entry not held");
+  for (genvar r = 0; r < Reads; r++) begin : g_read_checks
+    logic [Banks-1:0] answered;
+
+    for (genvar b = 0; b < Banks; b++) begin : g_answer
+      assign answered[b] = bank_hit[b][r];
+    end
+
+    a_one_bank: assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $onehot0(answered))
+      else $error("dpf_pfq_filter: two banks answered one read");
   end
-
-  a_distinct_entries: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_valid_i[0] && wr_valid_i[1] |->
-      (wr_hash[0][SetWidth-1:0] != wr_hash[1][SetWidth-1:0]) || (wr_way[0] != wr_way[1]))
-    else $error("dpf_pfq_filter: two inserts into one entry");
-
-  a_clear: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    clear_i |=> valid_q == '0)
-    else $error("dpf_pfq_filter: entries left after a clear");
 
   if (FlopBits >= 4096) begin : g_size_check
     $error("dpf_pfq_filter: filter needs %0d bits, at least the 4,096-bit flop limit", FlopBits);

@@ -23,13 +23,20 @@ PNR_RTL     = $(addprefix $(PNR_ROOT)/,$(shell cat $(PNR_ROOT)/rtl/dpf.f))
 
 export VERILOG_FILES      = $(firstword $(PNR_RTL)) $(if $(PNR_CFG),$(PNR_CFG_PKG)) $(wordlist 2,$(words $(PNR_RTL)),$(PNR_RTL))
 export VERILOG_DEFINES    = -D DPF_ASAP7_RAM
-export VERILOG_TOP_PARAMS = Cfg $(if $(PNR_CFG),dpf_unit_cfg_pkg::UnitCfg,dpf_pkg::SmallCfg) $(PNR_PARAMS_$(PNR_TOP))
+export VERILOG_TOP_PARAMS = $(if $(filter $(PNR_TOP),$(PNR_NO_CFG)),, \
+                              Cfg $(if $(PNR_CFG),dpf_unit_cfg_pkg::UnitCfg,dpf_pkg::SmallCfg)) \
+                            $(PNR_PARAMS_$(PNR_TOP))
 export SDC_FILE           = $(PNR_ROOT)/syn/dpf.sdc
 
 # Other parameters of a sub-unit, as its parent sets them in build 1. The
 # four stream cores differ only in their stream base, and the first is laid
-# out.
-PNR_PARAMS_dpf_str_core = Core 0
+# out, as is the first of the four banks of the prefetch filter, which differ
+# only in the sets they hold. The eight ways of an index array are alike and
+# take no configuration.
+PNR_NO_CFG                     = dpf_idx_array_way
+PNR_PARAMS_dpf_str_core        = Core 0
+PNR_PARAMS_dpf_pfq_filter_bank = Banks 4 Bank 0
+PNR_PARAMS_dpf_idx_array_way   = PendDepth 2
 
 # Configuration fields lowered for a unit that does not fit the memory and
 # time limits at build 1, as field and value pairs. The README gives the
@@ -38,7 +45,6 @@ PNR_CFG_dpf_mif          = AxiReadIds 16 AxiWriteIds 8
 PNR_CFG_dpf_ifl          = IflEntries 4
 PNR_CFG_dpf_idx_updq     = UpdQueueDepth 8
 PNR_CFG_dpf_pfq_inflight = InflightMax 64
-PNR_CFG_dpf_pfq_filter   = FilterSets 32
 PNR_CFG_dpf_hwc_rd       = HistAnswerDepth 2
 PNR_CFG_dpf_hwc_wq       = WriteQueueLines 24
 PNR_CFG_dpf_pbuf         = PbufLines 8
@@ -79,7 +85,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Utilization in percent. A unit whose ports need more pin positions than
 # the die edge at the default gives is placed on a larger die.
 PNR_UTILIZATION_dpf_pfq_issue      = 25
-PNR_UTILIZATION_dpf_idx_array_data = 10
 PNR_UTILIZATION_dpf_hwc_rd         = 14
 PNR_UTILIZATION_dpf_str_core       = 22
 
