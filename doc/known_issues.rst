@@ -74,11 +74,11 @@ reason.
    * - make pnr
      - Build 1's layout has not passed with its default unit list. The 14
        units of the README's layout table route clean on their present RTL
-       (``make pnr``). ``dpf_pfq_filter`` at 32 sets and ``dpf_hwc_rd`` at
-       answer depth 2 are listed as misses after two attempts each, which
-       stopped in detailed routing at their memory limits.
-       ``dpf_idx_array_data`` failed in detailed routing at 7.2 GB,
-       ``dpf_hwc_wq`` stopped at the 10 GB limit at 40 lines, and
+       (``make pnr``). ``dpf_hwc_rd`` at answer depth 2 is listed as a miss
+       after two attempts, which stopped in detailed routing at its memory
+       limit. ``dpf_idx_array_ages`` stopped at the 6 GB limit in the
+       stubborn-tile pass of detailed routing with four violations left, and
+       its padded placement has not been run. ``dpf_hwc_wq`` stopped at the 10 GB limit at 40 lines, and
        ``dpf_pbuf`` at 8 lines stopped at its 9 GB limit at the start of
        detailed routing. The own logic of the split
        units and of the top level and the wires between units are not laid

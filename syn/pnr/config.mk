@@ -87,8 +87,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 PNR_UTILIZATION_dpf_pfq_issue      = 25
 PNR_UTILIZATION_dpf_hwc_rd         = 14
 PNR_UTILIZATION_dpf_str_core       = 22
+PNR_UTILIZATION_dpf_idx_array_ages = 30
 
 export CORE_UTILIZATION  ?= $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
 export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
+
+# Cell padding in sites on each side. The LRU ages are a block of reset
+# flops, each with a tie cell for its unused set pin. Packed tight, they left
+# four spacing violations on M1 at flop pins that detailed routing could not
+# clear, and its stubborn-tile pass then ran past 6 GB, so they are spread.
+PNR_CELL_PAD_dpf_idx_array_ages = 1
+
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(or $(PNR_CELL_PAD_$(PNR_TOP)),0)
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = $(or $(PNR_CELL_PAD_$(PNR_TOP)),0)
