@@ -72,7 +72,7 @@ reason.
        order), and no timing mend was made. Earlier attempts missed by
        583.3, 293.5, 178.6 and 203.6 ps.
    * - make pnr
-     - Build 1's layout has not passed with its default unit list. The 14
+     - Build 1's layout has not passed with its default unit list. The 16
        units of the README's layout table route clean on their present RTL
        (``make pnr``). ``dpf_hwc_rd`` at answer depth 2 is listed as a miss
        after two attempts, which stopped in detailed routing at its memory
