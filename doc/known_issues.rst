@@ -61,31 +61,31 @@ reason.
        stimulus differs from the same seed (weaknesses, unit testbench
        seeds). Nothing bounds how many sampled updates the hash puts on one
        array, so a 16-entry queue per bank keeps a small drop rate.
-   * - make synth
-     - The whole default build misses 2.5 ns at the slow corner by 152.5 ps
-       at 1,923 of 381,396 endpoints, without placement or wires (``make
-       synth``). Every failing endpoint is in the arbiter, on paths that
-       start at a stream context's flop and pass through the stream core's
-       address compare. The previous revision missed by 29.4 ps at 443
-       endpoints. The same-cycle skip and the shared port order of this
-       revision lengthened these paths (-93.8 ps before the lone-port
-       order), and no timing mend was made. Earlier attempts missed by
-       583.3, 293.5, 178.6 and 203.6 ps.
    * - make pnr
-     - Build 1's layout has not passed with its default unit list. The 16
-       units of the README's layout table route clean on their present RTL
-       (``make pnr``). ``dpf_hwc_rd`` at answer depth 2 is listed as a miss
-       after two attempts, which stopped in detailed routing at its memory
-       limit. ``dpf_idx_array_ages`` stopped at the 6 GB limit in the
-       stubborn-tile pass of detailed routing with four violations left, and
-       its padded placement has not been run. ``dpf_hwc_wq`` stopped at the 10 GB limit at 40 lines, and
-       ``dpf_pbuf`` at 8 lines stopped at its 9 GB limit at the start of
-       detailed routing. ``dpf_pfq`` is laid out whole at reduced sizes
-       and routes clean. The own logic of ``dpf_str``, ``dpf_hwc`` and
+     - Build 1's layout fails with its default unit list, because three of
+       its 21 entries do not route. ``dpf_pbuf`` at 8 lines passed 6 GB in
+       the first pass of detailed routing at 40% and 65% utilization, with
+       global routing clean. At 72% and a placement density of 0.85, as
+       the config now sets, its first pass finished at 7.4 GB of an 8 GB
+       limit with 4,196 violations, and the run was stopped before it
+       cleared them. ``dpf_hwc_rd`` at answer depth 2
+       routes globally with no overflow once its tiles are centred, and its
+       detailed routing stopped at a 6 GB limit in its first pass. It was
+       not run at the default 10 GB, and before the tiles were centred its
+       global routing failed with 3,396 overflows. ``dpf_hwc_wq`` at 24
+       lines was floorplanned only, with its tiles at the die edge as
+       ``dpf_hwc_rd``'s were. Detailed routing of these units grows with the
+       die area, and the cause of the memory was not found. Two entries are
+       stale: ``dpf_pfq`` whole routed clean before the arbiter's kill mend
+       and the filter's split, and is now set to 4 filter sets, which has
+       not been run, and ``dpf_pfq_inflight`` was not laid out again after
+       the kill mend. The other 16 route clean on their present RTL (README,
+       section Layout). The own logic of ``dpf_str``, ``dpf_hwc`` and
        ``dpf_idx`` is not laid out, because each stays over 40,000 cells at
-       the lowest sizes that its RTL accepts with four cores (README,
-       section Layout), and the top level and the wires between units are
-       not laid out either.
+       the lowest sizes that its RTL accepts with four cores, and the top
+       level and the wires between units are not laid out either. The whole
+       list was never run in one ``make pnr``, and its run time on eight
+       cores was not measured.
    * - make gls
      - ``dpf_idx`` passed the reset check at its layout sizes
        (``UpdQueueDepth`` 8) on 672ed5c, and its smoke test was stopped at
@@ -93,14 +93,12 @@ reason.
        since and it was not run again. Every other unit passes both checks
        on the revisions that the README's gate-level table gives.
    * - CI run time
-     - A clean-clone ``.ci/run`` of this revision's RTL and tests (empty
-       HOME, 5 jobs, on an eight-core machine beside two layouts, a
-       synthesis and a gate-level run) took 38 minutes wall and 152 CPU
-       minutes. Taken at face value that is about 76 minutes on two cores,
-       over the hour it must fit and the 30 minutes aimed at. The previous
-       revision's run of nearly the same suite beside lighter load took 92
-       CPU minutes, so much of the rise is contention, but no run on two
-       cores was made. No test length was cut.
+     - A clean-clone ``.ci/run`` of this revision (empty HOME, 6 jobs, on an
+       eight-core machine beside four layouts and a synthesis run) took 48
+       minutes wall and 194 CPU minutes. Taken at face value that is about
+       97 minutes on two cores, over the hour it must fit and the 30 minutes
+       aimed at. Much of the rise over earlier runs is contention, but no run
+       on two cores was made. No test length was cut.
 
 2 Sign-off not complete
 =======================
@@ -142,6 +140,17 @@ fixed.
 
    * - Area
      - Weakness
+   * - Whole-block timing margin
+     - ``make synth`` meets 2.5 ns by 14.5 ps, without placement or wires,
+       on paths from a stream context's address compare through its kill
+       into the arbiter's input registers. These paths cross from ``dpf_str`` into ``dpf_pfq``, and no
+       layout times them end to end, because the units are laid out alone
+       against port budgets.
+   * - Filter banks
+     - ``dpf_pfq_filter`` is built of four banks, so ``FilterSets`` must be a
+       multiple of four. Every tested build has 64 sets, and the elaboration
+       check of ``dpf_pfq_filter_bank`` refuses a count of fewer than four
+       sets.
    * - Catch-up compare
      - A history line that arrives after its core is more than eight lookups
        past it finds no match, and with ``kill_threshold`` at 0 a diverged

@@ -61,16 +61,19 @@ PNR_MEM_GB_dpf_pfq          = 9
 # Address-space limit of each process of a unit's run in GB, about one and a
 # half times the peak resident size of its last clean run, so that pnr.sh can
 # run several units side by side. Units not named here take PNR_MEM_GB.
-PNR_MEM_GB_dpf_thr          = 4
-PNR_MEM_GB_dpf_rec          = 5
-PNR_MEM_GB_dpf_idx_admit    = 4
-PNR_MEM_GB_dpf_pfq_rsv      = 4
-PNR_MEM_GB_dpf_pfq_sel      = 4
-PNR_MEM_GB_dpf_pfq_issue    = 6
-PNR_MEM_GB_dpf_str_hist     = 4
-PNR_MEM_GB_dpf_str_core     = 6
-PNR_MEM_GB_dpf_str_ctx      = 8
-PNR_MEM_GB_dpf_ifl          = 9
+PNR_MEM_GB_dpf_thr             = 4
+PNR_MEM_GB_dpf_rec             = 5
+PNR_MEM_GB_dpf_idx_admit       = 4
+PNR_MEM_GB_dpf_pfq_rsv         = 4
+PNR_MEM_GB_dpf_pfq_sel         = 4
+PNR_MEM_GB_dpf_pfq_issue       = 6
+PNR_MEM_GB_dpf_str_hist        = 4
+PNR_MEM_GB_dpf_str_core        = 6
+PNR_MEM_GB_dpf_str_ctx         = 8
+PNR_MEM_GB_dpf_pfq_filter_bank = 7
+PNR_MEM_GB_dpf_idx_array_way   = 4
+PNR_MEM_GB_dpf_idx_array_ages  = 4
+PNR_MEM_GB_dpf_ifl             = 9
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -112,6 +115,13 @@ PNR_UTILIZATION_dpf_hwc_rd         = 30
 PNR_UTILIZATION_dpf_str_core       = 22
 PNR_UTILIZATION_dpf_idx_array_ages = 30
 
+# The detailed router keeps the finished regions of a quarter of the die, with
+# their rail vias, until that quarter is written back, so its memory grows
+# with the core area as well as with the cells. The prefetch buffer, whose
+# pins fit a smaller die, is packed denser.
+PNR_UTILIZATION_dpf_pbuf           = 72
+PNR_DENSITY_dpf_pbuf               = 0.85
+
 # Pin layers. A unit with more ports than M4 and M5 hold at a useful
 # utilization also takes pins on M6 and M7.
 PNR_PIN_LAYERS_H_dpf_hwc_rd = M4 M6
@@ -122,7 +132,7 @@ export IO_PLACER_V = $(or $(PNR_PIN_LAYERS_V_$(PNR_TOP)),M5)
 
 export CORE_UTILIZATION  ?= $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO ?= 1
-export PLACE_DENSITY     ?= 0.60
+export PLACE_DENSITY     ?= $(or $(PNR_DENSITY_$(PNR_TOP)),0.60)
 export MACRO_PLACE_HALO   = 2 2
 
 # The macro placer pushes the tiles of a small unit against the die edge,
