@@ -66,9 +66,9 @@ reason.
        its 21 entries do not route. ``dpf_pbuf`` at 8 lines passed 6 GB in
        the first pass of detailed routing at 40% and 65% utilization, with
        global routing clean. At 72% and a placement density of 0.85, as
-       the config now sets, its first pass finished at 7.4 GB of an 8 GB
-       limit with 4,196 violations, and the run was stopped before it
-       cleared them. ``dpf_hwc_rd`` at answer depth 2
+       the config now sets, its first pass finished with 7,470 violations,
+       and the second stopped at the run's 8 GB limit (7.9 GB peak). It was
+       not run at the default 10 GB. ``dpf_hwc_rd`` at answer depth 2
        routes globally with no overflow once its tiles are centred, and its
        detailed routing stopped at a 6 GB limit in its first pass. It was
        not run at the default 10 GB, and before the tiles were centred its
