@@ -79,7 +79,8 @@ reason.
        stale: ``dpf_pfq`` whole routed clean before the arbiter's kill mend
        and the filter's split, and is now set to 4 filter sets, which has
        not been run, and ``dpf_pfq_inflight`` was not laid out again after
-       the kill mend. The other 16 route clean on their present RTL (README,
+       the kill mend (a run on the present RTL was stopped after the first
+       pass of detailed routing, with 5,546 violations). The other 16 route clean on their present RTL (README,
        section Layout). The own logic of ``dpf_str``, ``dpf_hwc`` and
        ``dpf_idx`` is not laid out, because each stays over 40,000 cells at
        the lowest sizes that its RTL accepts with four cores, and the top
