@@ -152,3 +152,11 @@ PNR_CELL_PAD_dpf_idx_array_ages = 1
 
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(or $(PNR_CELL_PAD_$(PNR_TOP)),0)
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = $(or $(PNR_CELL_PAD_$(PNR_TOP)),0)
+
+# Hold repair margin in ps. The arbiter's fill data leaves from flops whose
+# clock arrives up to 19 ps before that of the flop that the port delays are
+# referred to, and at a margin of 0 the routed parasitics left the fast
+# corner's hold 2 ps short on those outputs.
+PNR_HOLD_MARGIN_dpf_pfq = 20
+
+export HOLD_SLACK_MARGIN = $(or $(PNR_HOLD_MARGIN_$(PNR_TOP)),0)
